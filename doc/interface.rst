@@ -1,0 +1,300 @@
+Interface specification
+=======================
+
+Eichstatt-VPU executes RVV 1.0 vector instructions with Zvfh (VLEN 512, ELEN 64)
+beside a RISC-V core. The core sends vector instructions from its commit stage in
+program order, the VPU answers each one on the response port, translates
+addresses through the core's MMU and moves data over one AXI4 master port. This
+page specifies everything that is seen at the ports of ``ev_top`` and in the
+vector CSRs, so that the unit can be verified from it.
+
+Parameters
+----------
+
+========================== ========= ==============================================
+parameter                  value     meaning
+========================== ========= ==============================================
+VLEN                       512       bits per vector register
+ELEN                       64        widest element
+lanes                      4         64-bit lanes, one 256-bit row per cycle
+instruction queue          16        instructions accepted but not yet dispatched
+in-flight instructions     16        dispatched and not yet retired
+micro-TLB                  16        entries, 4 KiB, 2 MiB and 1 GiB pages
+outstanding reads          32        AXI read bursts in flight
+AXI data width             256       bits
+physical address           56        bits
+virtual address            Sv39      39 bits, sign-extended to 64
+========================== ========= ==============================================
+
+Clock and reset
+---------------
+
+The unit has one clock (``clk_i``, 400 MHz in the target technology) and one
+synchronous, active-low reset (``rst_ni``). While ``rst_ni`` is low every valid
+and ready output is low. After reset ``vtype.vill`` is set, ``vl`` and ``vstart``
+are zero, all queues are empty and the vector register contents are undefined.
+The first cycle with ``rst_ni`` high can already transfer an instruction.
+
+The VPU belongs to the reset domain of the core, the MMU port and the AXI
+interconnect, and its reset is asserted only together with theirs. AXI gives a
+master no way to abandon a half-finished burst, so a reset of the VPU alone
+while transfers are outstanding is not supported.
+
+Ports
+-----
+
+Issue port
+~~~~~~~~~~
+
+====================== ===== ====== ==============================================
+signal                 dir   width  meaning
+====================== ===== ====== ==============================================
+issue_valid_i          in    1      an instruction is offered
+issue_ready_o          out   1      the VPU takes it in this cycle
+issue_insn_i           in    32     instruction word
+issue_rs1_i            in    64     x[rs1], or f[rs1] NaN-boxed to 64 bits for
+                                    the ``.vf`` forms and ``vfmv.s.f``
+issue_rs2_i            in    64     x[rs2] (stride of strided accesses, vtype
+                                    of ``vsetvl``)
+issue_frm_i            in    3      frm in force for this instruction
+issue_vxrm_i           in    2      vxrm in force for this instruction
+issue_trap_taken_i     in    1      one-cycle pulse: the core has taken the trap
+                                    of the last illegal or fault response
+====================== ===== ====== ==============================================
+
+An instruction is transferred in a cycle with ``issue_valid_i`` and
+``issue_ready_o`` both high. ``issue_ready_o`` does not depend on
+``issue_valid_i``. The core may lower ``issue_valid_i`` or change the offered
+instruction while ``issue_ready_o`` is low, so it can withdraw an instruction
+that is younger than a trap.
+
+The core sends only instructions that belong to the vector unit: every OP-V
+instruction, vector loads and stores (LOAD-FP and STORE-FP with a vector width
+encoding) and CSR instructions (``csrrw``, ``csrrs``, ``csrrc`` and their
+immediate forms) whose CSR is ``vstart``, ``vl``, ``vtype`` or ``vlenb``.
+Anything else that arrives is answered illegal.
+
+Entry closes, that is ``issue_ready_o`` stays low,
+
+* from the cycle after a memory instruction is accepted until its answer has
+  been written into the response queue,
+* from the cycle after an instruction is found illegal, or a memory instruction
+  is answered with a fault, until the cycle after ``issue_trap_taken_i`` is
+  seen high,
+* while the instruction queue or the response queue is full.
+
+A trim answer does not need ``issue_trap_taken_i``. The core pulses
+``issue_trap_taken_i`` only after it has taken a fault or illegal response from
+the response port.
+
+Response port
+~~~~~~~~~~~~~
+
+====================== ===== ====== ==============================================
+signal                 dir   width  meaning
+====================== ===== ====== ==============================================
+resp_valid_o           out   1      a response is offered
+resp_ready_i           in    1      the core takes it in this cycle
+resp_kind_o            out   3      kind (table below)
+resp_value_o           out   64     value of RESP_VALUE, new vl of RESP_TRIM
+resp_cause_o           out   4      exception cause of RESP_FAULT and
+                                    RESP_ILLEGAL (mcause encoding)
+resp_elem_o            out   9      faulting element index of RESP_FAULT
+resp_tval_o            out   64     faulting virtual address of RESP_FAULT,
+                                    instruction word of RESP_ILLEGAL
+====================== ===== ====== ==============================================
+
+Every accepted instruction gets exactly one response, and responses come in
+program order. A response's fields hold while ``resp_valid_o`` is high and
+``resp_ready_i`` is low. Responses do not wait for the instruction to finish.
+
+============ ===== ====================================================================
+kind         code  sent for
+============ ===== ====================================================================
+RESP_ACCEPT  0     every arithmetic instruction, at entry
+RESP_VALUE   1     vset* (new vl) and CSR instructions (old CSR value), at entry
+RESP_ILLEGAL 2     an illegal or reserved encoding, an instruction not legal for the
+                   current vtype, or an instruction the unit does not execute
+RESP_NOFAULT 3     a memory instruction whose every active element is accessible
+RESP_FAULT   4     a memory instruction with a faulting active element
+RESP_TRIM    5     a fault-only-first load faulting above its first active element
+============ ===== ====================================================================
+
+A unit-stride access whose pages hit in the micro-TLB is answered at most three
+cycles after the cycle it was accepted (measured by ``make test``, test
+``answer_latency``).
+
+Fault causes follow the privileged architecture: 2 illegal instruction, 5 load
+access fault, 7 store access fault, 13 load page fault, 15 store page fault.
+
+MMU port
+~~~~~~~~
+
+======================= ===== ====== ==============================================
+signal                  dir   width  meaning
+======================= ===== ====== ==============================================
+mmu_req_valid_o         out   1      translation request
+mmu_req_ready_i         in    1      the MMU takes it
+mmu_req_vpn_o           out   27     Sv39 virtual page number
+mmu_req_store_o         out   1      the access is a store
+mmu_resp_valid_i        in    1      translation response, always taken
+mmu_resp_ppn_i          in    44     physical page number (for a 2 MiB or 1 GiB
+                                     page the low VPN bits are ignored)
+mmu_resp_size_i         in    2      0 for 4 KiB, 1 for 2 MiB, 2 for 1 GiB
+mmu_resp_read_i         in    1      the page may be read
+mmu_resp_write_i        in    1      the page may be written
+mmu_resp_page_fault_i   in    1      the requested access page-faults
+mmu_resp_access_fault_i in    1      the requested access faults on access
+mmu_flush_req_i         in    1      flush the micro-TLB (held until acknowledged)
+mmu_flush_ack_o         out   1      one-cycle acknowledge
+======================= ===== ====== ==============================================
+
+Responses come back in request order, any number of cycles later, and the VPU
+may have several requests outstanding. A response with a fault bit set is the
+answer for the access type of its request. The read and write bits are the
+page's permissions as the micro-TLB may cache them. The VPU does not ask the MMU
+again for a page it has already checked for an instruction.
+
+A flush request is acknowledged once no memory instruction lies between its
+page check and its completion and the micro-TLB is empty. No memory instruction
+is checked between the request and the acknowledge. The core lowers
+``mmu_flush_req_i`` in the cycle after the acknowledge.
+
+AXI4 master port
+~~~~~~~~~~~~~~~~
+
+The port carries the AXI4 signals ``AW``, ``W``, ``B``, ``AR`` and ``R`` with
+256-bit data, 56-bit addresses and 4-bit IDs (``axi_*_o`` outputs and
+``axi_*_i`` inputs, named after the AXI4 signals). Signals of AXI4 that are not
+listed (lock, cache, prot, qos, region, user) are not driven and are tied by the
+integrator. The VPU uses read ID 0 and write ID 0, so responses return in order.
+
+* Every transfer has AxSIZE 5 (32 bytes) and AxBURST INCR.
+* Unit-stride accesses use 64-byte aligned bursts of two beats. An end block
+  that the access touches in one beat only gets a single-beat burst.
+* Strided accesses use single-beat transfers with the address aligned down to
+  32 bytes. An element that crosses a 32-byte boundary or a page boundary is
+  split into two transfers.
+* WSTRB covers exactly the bytes of active elements below the first fault.
+* At most 32 read bursts are outstanding.
+* ``SLVERR`` and ``DECERR`` are imprecise. The instruction completes normally,
+  read data is written to the register as returned, written bytes may be lost,
+  and ``bus_error_o`` rises with the physical address of the first erroring
+  transfer in ``bus_error_addr_o``.
+
+Status
+~~~~~~
+
+====================== ===== ====== ==============================================
+signal                 dir   width  meaning
+====================== ===== ====== ==============================================
+fflags_valid_o         out   1      OR ``fflags_o`` into fflags this cycle
+fflags_o               out   5      NV DZ OF UF NX (bits 4 to 0)
+vxsat_valid_o          out   1      set vxsat this cycle
+drained_o              out   1      no instruction is queued, in flight or
+                                    unanswered and every write has its response
+mem_busy_o             out   1      an accepted vector memory instruction has
+                                    not finished all its memory accesses
+bus_error_o            out   1      sticky bus error
+bus_error_addr_o       out   56     address of the first bus error
+bus_error_clear_i      in    1      clears ``bus_error_o``
+====================== ===== ====== ==============================================
+
+Vector CSRs
+-----------
+
+The CSRs are reached by CSR instructions on the issue port. ``vxsat``, ``vxrm``
+and ``vcsr`` live in the core, which sends the values of frm and vxrm with every
+instruction. The register header ``include/ev_vpu_csr.h`` gives the same numbers
+and fields for software.
+
+======== ====== ====== ============================================= ==============
+CSR      number access fields                                        reset
+======== ====== ====== ============================================= ==============
+vstart   0x008  RW     bits 8:0 element index, higher bits read zero 0
+vl       0xC20  RO     bits 9:0 vector length                        0
+vtype    0xC21  RO     vlmul 2:0, vsew 5:3, vta 6, vma 7, vill 63    vill set, 0
+vlenb    0xC22  RO     64                                            64
+======== ====== ====== ============================================= ==============
+
+A CSR instruction answers with the old value. A write to a read-only CSR is
+illegal (``csrrs`` and ``csrrc`` with ``rs1 = x0`` and their immediate forms with
+a zero immediate do not write). ``vsetvli``, ``vsetivli`` and ``vsetvl`` set
+``vl = min(AVL, VLMAX)`` and answer with the new vl. An unsupported vtype sets
+vill with all other vtype bits and vl zero. ``rs1 = x0`` with ``rd != x0`` gives
+``AVL = VLMAX``. ``rs1 = rd = x0`` keeps vl and sets vill if VLMAX would change.
+
+Execution
+---------
+
+Instructions execute as the RVV 1.0 specification defines them, with these
+choices:
+
+* Tail and inactive elements are left undisturbed under every policy.
+* Elements below vstart are not changed, and vstart returns to zero as soon as
+  an instruction has been accepted.
+* FP results use the canonical NaN, detect tininess after rounding, and round
+  with the frm sent with the instruction. An frm of 5, 6 or 7 makes every
+  rounding FP instruction illegal.
+* A ``.vf`` operand that is not properly NaN-boxed for the SEW is the canonical
+  NaN.
+* fflags and vxsat collect the flags of active elements only. The update comes
+  when the instruction retires.
+* Misaligned elements are accessed, never trapped.
+* Inactive elements never fault and never access memory.
+* Instructions not yet executed by this unit are answered illegal. The README
+  lists them.
+
+Memory instructions
+~~~~~~~~~~~~~~~~~~~
+
+Before any data of a memory instruction moves, the VPU checks every page that
+its active elements touch and answers. If element ``i`` is the first active
+element in element order with a faulting byte, the answer is RESP_FAULT with
+``resp_elem_o = i``, ``resp_tval_o`` the lowest faulting byte address of that
+element, and vstart becomes ``i``. Every active element below ``i`` completes,
+and no register byte or memory byte of element ``i`` or above changes. A
+fault-only-first load whose first active element is accessible and whose
+element ``i`` faults is answered RESP_TRIM with ``resp_value_o = i``, and vl
+becomes ``i``.
+
+Where requests meet
+-------------------
+
+=================================================== ========================================
+situation                                           outcome
+=================================================== ========================================
+instruction offered behind an unanswered memory     held off until the answer is recorded
+instruction
+instruction offered behind an illegal instruction   held off until ``issue_trap_taken_i``
+or a fault
+vset* or ``csrw vstart`` behind a faulting load     held off, so the trap handler reads the
+                                                    values in force at the fault
+responses                                           program order
+two vector memory instructions on one byte          program order, also when two virtual
+                                                    pages map to one physical page
+a vector store and the core's scalar access         the core holds scalar loads and stores
+                                                    while ``mem_busy_o`` is high, and
+                                                    finishes its older scalar stores before
+                                                    it sends a vector memory instruction
+elements of one strided store on one address        element order, the last active element
+                                                    wins
+elements of one ordered indexed store on one        element order, the last active element
+address                                             wins
+elements of one unordered indexed store on one      one of the active elements wins, which
+address                                             one is free
+flag updates and the core's fflags accesses         the core waits for ``drained_o`` before
+                                                    it reads or writes fflags, fcsr, vxsat or
+                                                    vcsr
+micro-TLB flush and memory instructions             the flush waits for every checked
+                                                    instruction to finish, and new
+                                                    instructions wait for the acknowledge
+bus error and instruction completion                the instruction completes, the error is
+                                                    reported on ``bus_error_o``
+reset                                               ends every transfer together with the
+                                                    core, MMU and interconnect
+=================================================== ========================================
+
+``drained_o`` is high when no instruction is queued or in flight, no response
+is waiting and every AXI write has its B response. It is the signal the core
+waits for at a fence.

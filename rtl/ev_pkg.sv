@@ -1,0 +1,321 @@
+// Shared constants, encodings and transfer types of the vector unit
+package ev_pkg;
+
+  // Geometry
+  localparam int unsigned VLEN = 512;
+  localparam int unsigned ELEN = 64;
+  localparam int unsigned NUM_LANES = 4;
+  localparam int unsigned LANE_W = 64;
+  localparam int unsigned LANE_BYTES = LANE_W / 8;
+  localparam int unsigned ROW_W = NUM_LANES * LANE_W;
+  localparam int unsigned ROW_BYTES = ROW_W / 8;
+  localparam int unsigned ROWS_PER_REG = VLEN / ROW_W;
+  localparam int unsigned NUM_VREGS = 32;
+  localparam int unsigned NUM_ROWS = NUM_VREGS * ROWS_PER_REG;
+  localparam int unsigned ROW_IDX_W = $clog2(NUM_ROWS);
+  localparam int unsigned ROW_LIM_W = ROW_IDX_W + 1;
+  localparam int unsigned REG_IDX_W = 5;
+  localparam int unsigned VLMAX_MAX = VLEN;
+  localparam int unsigned VL_W = $clog2(VLMAX_MAX) + 1;
+  localparam int unsigned VSTART_W = $clog2(VLMAX_MAX);
+  localparam int unsigned VLENB = VLEN / 8;
+
+  // Operand exchange between lanes: vs1, vs2 and vd words of one micro-op
+  localparam int unsigned XCHG_OPNDS = 3;
+  localparam int unsigned XCHG_VS1 = 0;
+  localparam int unsigned XCHG_VS2 = 1;
+  localparam int unsigned XCHG_VD = 2;
+
+  // Steps of one instruction: at most 8 registers of 2 rows, or 16 rows
+  localparam int unsigned MAX_STEPS = 8 * ROWS_PER_REG;
+  localparam int unsigned STEP_W = $clog2(MAX_STEPS);
+  localparam int unsigned STEP_CNT_W = STEP_W + 1;
+
+  // Queues and in-flight tracking
+  localparam int unsigned IQ_DEPTH = 16;
+  localparam int unsigned NUM_IDS = 16;
+  localparam int unsigned ID_W = $clog2(NUM_IDS);
+  localparam int unsigned UQ_DEPTH = 4;
+  localparam int unsigned RESPQ_DEPTH = 4;
+
+  // Addresses and memory
+  localparam int unsigned XLEN = 64;
+  localparam int unsigned VADDR_W = 64;
+  localparam int unsigned PADDR_W = 56;
+  localparam int unsigned PAGE_OFFSET_W = 12;
+  localparam int unsigned VPN_W = 27;
+  localparam int unsigned PPN_W = PADDR_W - PAGE_OFFSET_W;
+  localparam int unsigned UTLB_ENTRIES = 16;
+  localparam int unsigned XLAT_DEPTH = 512;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_ADDR_W = PADDR_W;
+  localparam int unsigned MAX_READS = 32;
+  localparam int unsigned BURST_BYTES = 64;
+  localparam logic [AXI_ID_W-1:0] AXI_RD_ID = '0;
+  localparam logic [AXI_ID_W-1:0] AXI_WR_ID = '0;
+
+  // AXI4 codes
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // Page sizes reported by the MMU
+  localparam int unsigned PGSIZE_W = 2;
+  localparam logic [PGSIZE_W-1:0] PGSIZE_4K = 2'd0;
+  localparam logic [PGSIZE_W-1:0] PGSIZE_2M = 2'd1;
+  localparam logic [PGSIZE_W-1:0] PGSIZE_1G = 2'd2;
+
+  // FP flags in fflags bit order: NV DZ OF UF NX
+  localparam int unsigned FFLAGS_W = 5;
+  localparam int unsigned FLAG_NX = 0;
+  localparam int unsigned FLAG_UF = 1;
+  localparam int unsigned FLAG_OF = 2;
+  localparam int unsigned FLAG_DZ = 3;
+  localparam int unsigned FLAG_NV = 4;
+
+  // Vector CSR numbers
+  localparam logic [11:0] CSR_VSTART = 12'h008;
+  localparam logic [11:0] CSR_VXSAT = 12'h009;
+  localparam logic [11:0] CSR_VXRM = 12'h00A;
+  localparam logic [11:0] CSR_VCSR = 12'h00F;
+  localparam logic [11:0] CSR_VL = 12'hC20;
+  localparam logic [11:0] CSR_VTYPE = 12'hC21;
+  localparam logic [11:0] CSR_VLENB = 12'hC22;
+
+  // Major opcodes
+  localparam logic [6:0] OPC_LOAD_FP = 7'b0000111;
+  localparam logic [6:0] OPC_STORE_FP = 7'b0100111;
+  localparam logic [6:0] OPC_OP_V = 7'b1010111;
+  localparam logic [6:0] OPC_SYSTEM = 7'b1110011;
+
+  // OP-V funct3 categories
+  localparam logic [2:0] F3_OPIVV = 3'b000;
+  localparam logic [2:0] F3_OPFVV = 3'b001;
+  localparam logic [2:0] F3_OPMVV = 3'b010;
+  localparam logic [2:0] F3_OPIVI = 3'b011;
+  localparam logic [2:0] F3_OPIVX = 3'b100;
+  localparam logic [2:0] F3_OPFVF = 3'b101;
+  localparam logic [2:0] F3_OPMVX = 3'b110;
+  localparam logic [2:0] F3_OPCFG = 3'b111;
+
+  // Exception causes as the core's mcause encodes them
+  localparam int unsigned CAUSE_W = 4;
+  localparam logic [CAUSE_W-1:0] CAUSE_ILLEGAL = 4'd2;
+  localparam logic [CAUSE_W-1:0] CAUSE_LOAD_ACCESS = 4'd5;
+  localparam logic [CAUSE_W-1:0] CAUSE_STORE_ACCESS = 4'd7;
+  localparam logic [CAUSE_W-1:0] CAUSE_LOAD_PAGE = 4'd13;
+  localparam logic [CAUSE_W-1:0] CAUSE_STORE_PAGE = 4'd15;
+
+  // vtype fields
+  typedef enum logic [2:0] {
+    SEW_8  = 3'd0,
+    SEW_16 = 3'd1,
+    SEW_32 = 3'd2,
+    SEW_64 = 3'd3
+  } vsew_e;
+
+  typedef enum logic [2:0] {
+    LMUL_1    = 3'd0,
+    LMUL_2    = 3'd1,
+    LMUL_4    = 3'd2,
+    LMUL_8    = 3'd3,
+    LMUL_RSVD = 3'd4,
+    LMUL_F8   = 3'd5,
+    LMUL_F4   = 3'd6,
+    LMUL_F2   = 3'd7
+  } vlmul_e;
+
+  typedef struct packed {
+    logic   vill;
+    logic   vma;
+    logic   vta;
+    logic   sew_hi;
+    vsew_e  vsew;
+    vlmul_e vlmul;
+  } vtype_t;
+
+  localparam vtype_t VTYPE_RESET = '{
+    vill: 1'b1,
+    vma: 1'b0,
+    vta: 1'b0,
+    sew_hi: 1'b0,
+    vsew: SEW_8,
+    vlmul: LMUL_1
+  };
+
+  // Response port kinds
+  localparam int unsigned RESP_KIND_W = 3;
+  typedef enum logic [RESP_KIND_W-1:0] {
+    RESP_ACCEPT  = 3'd0,
+    RESP_VALUE   = 3'd1,
+    RESP_ILLEGAL = 3'd2,
+    RESP_NOFAULT = 3'd3,
+    RESP_FAULT   = 3'd4,
+    RESP_TRIM    = 3'd5
+  } resp_kind_e;
+
+  // Execution units behind the dispatcher
+  typedef enum logic [2:0] {
+    UNIT_LOAD  = 3'd0,
+    UNIT_STORE = 3'd1,
+    UNIT_FMA   = 3'd2,
+    UNIT_IALU  = 3'd3,
+    UNIT_CVT   = 3'd4,
+    UNIT_FDIV  = 3'd5,
+    UNIT_PERM  = 3'd6,
+    UNIT_RED   = 3'd7
+  } unit_e;
+
+  // FMA operations; the lane maps vs1, vs2, vd and the scalar onto a, b and c
+  localparam int unsigned UOP_OP_W = 6;
+  typedef enum logic [UOP_OP_W-1:0] {
+    FMA_ADD   = 6'd0,
+    FMA_SUB   = 6'd1,
+    FMA_RSUB  = 6'd2,
+    FMA_MUL   = 6'd3,
+    FMA_MACC  = 6'd4,
+    FMA_NMACC = 6'd5,
+    FMA_MSAC  = 6'd6,
+    FMA_NMSAC = 6'd7,
+    FMA_MADD  = 6'd8,
+    FMA_NMADD = 6'd9,
+    FMA_MSUB  = 6'd10,
+    FMA_NMSUB = 6'd11
+  } fma_op_e;
+
+  // FP formats at the FMA ports
+  typedef enum logic [1:0] {
+    FMT_FP16 = 2'd0,
+    FMT_FP32 = 2'd1,
+    FMT_FP64 = 2'd2
+  } fp_fmt_e;
+
+  // Rounding modes
+  localparam logic [2:0] RM_RNE = 3'd0;
+  localparam logic [2:0] RM_RTZ = 3'd1;
+  localparam logic [2:0] RM_RDN = 3'd2;
+  localparam logic [2:0] RM_RUP = 3'd3;
+  localparam logic [2:0] RM_RMM = 3'd4;
+
+  // Lane micro-op: one destination row of one instruction, the same in every lane
+  typedef struct packed {
+    logic [ID_W-1:0]      id;
+    logic                 last;
+    unit_e                unit;
+    logic [UOP_OP_W-1:0]  op;
+    vsew_e                sew;
+    logic                 widen;
+    logic                 vs2_wide;
+    logic [STEP_W-1:0]    step;
+    logic [ROW_IDX_W-1:0] vd_row;
+    logic [ROW_IDX_W-1:0] vs1_row;
+    logic [ROW_IDX_W-1:0] vs2_row;
+    logic                 src_half;
+    logic                 use_scalar;
+    logic [XLEN-1:0]      scalar;
+    logic                 vm;
+    logic [VL_W-1:0]      vl;
+    logic [VSTART_W-1:0]  vstart;
+    logic [2:0]           frm;
+    logic [1:0]           vxrm;
+  } lane_uop_t;
+
+  // Memory instruction as the LSU sees it
+  typedef enum logic [2:0] {
+    MEM_UNIT    = 3'd0,
+    MEM_STRIDED = 3'd1,
+    MEM_IDX_UNO = 3'd2,
+    MEM_IDX_ORD = 3'd3,
+    MEM_WHOLE   = 3'd4,
+    MEM_MASK    = 3'd5,
+    MEM_FOF     = 3'd6
+  } mem_mode_e;
+
+  typedef struct packed {
+    logic [ID_W-1:0]      id;
+    logic                 store;
+    mem_mode_e            mode;
+    logic [2:0]           nf;
+    vsew_e                eew;
+    vsew_e                sew;
+    vlmul_e               vlmul;
+    logic [REG_IDX_W-1:0] vd;
+    logic [REG_IDX_W-1:0] vs2;
+    logic                 vm;
+    logic [VL_W-1:0]      evl;
+    logic [VSTART_W-1:0]  vstart;
+    logic [XLEN-1:0]      base;
+    logic [XLEN-1:0]      stride;
+  } mem_instr_t;
+
+  // Scoreboard registration of one instruction
+  localparam int unsigned NUM_SRC = 4;
+  localparam int unsigned SRC_VS1 = 0;
+  localparam int unsigned SRC_VS2 = 1;
+  localparam int unsigned SRC_VD = 2;
+  localparam int unsigned SRC_V0 = 3;
+
+  typedef enum logic [1:0] {
+    RATE_SAME   = 2'd0,
+    RATE_HALF   = 2'd1,
+    RATE_DOUBLE = 2'd2,
+    RATE_WHOLE  = 2'd3
+  } sb_rate_e;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [ROW_IDX_W-1:0] base;
+    logic [ROW_LIM_W-1:0] rows;
+    sb_rate_e             rate;
+  } sb_opnd_t;
+
+  typedef struct packed {
+    sb_opnd_t                 dst;
+    sb_opnd_t [NUM_SRC-1:0]   src;
+    logic [STEP_CNT_W-1:0]    steps;
+  } sb_entry_t;
+
+  // Response queue entry written at entry
+  typedef struct packed {
+    resp_kind_e           kind;
+    logic [XLEN-1:0]      value;
+    logic [CAUSE_W-1:0]   cause;
+    logic [VSTART_W-1:0]  elem;
+    logic [VADDR_W-1:0]   tval;
+    logic                 mem;
+  } resp_entry_t;
+
+  // Page check answer of one memory instruction
+  typedef struct packed {
+    resp_kind_e          kind;
+    logic [CAUSE_W-1:0]  cause;
+    logic [VSTART_W-1:0] elem;
+    logic [VADDR_W-1:0]  vaddr;
+  } mem_ans_t;
+
+  // Checker to pipe: one translation per page visit, in visit order
+  typedef struct packed {
+    logic [PPN_W-1:0]    ppn;
+    logic [PGSIZE_W-1:0] size;
+    logic                no_access;
+  } xlat_t;
+
+  // Checker to pipe: one result per instruction
+  typedef struct packed {
+    logic [VL_W-1:0] elem_limit;
+  } chk_res_t;
+
+  // Helpers
+  function automatic int unsigned sew_bytes(vsew_e sew);
+    return 1 << sew;
+  endfunction
+
+  function automatic int unsigned elems_per_row(vsew_e sew);
+    return ROW_BYTES >> sew;
+  endfunction
+
+endpackage

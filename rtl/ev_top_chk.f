@@ -1,0 +1,8 @@
+rtl/common/ev_fifo_chk.sv
+-f rtl/seq/ev_seq_chk.f
+-f rtl/sb/ev_sb_chk.f
+-f rtl/cmt/ev_cmt_chk.f
+-f rtl/fma/ev_fma_chk.f
+-f rtl/lane/ev_lane_chk.f
+-f rtl/lsu/ev_lsu_chk_chk.f
+-f rtl/lsu/ev_lsu_pipe_chk.f

@@ -1,0 +1,330 @@
+// Eichstatt-VPU top level. Instructions enter ev_seq in program order, lane
+// micro-ops go to all four lanes at once, and memory instructions go to ev_lsu.
+// ev_sb gates every row by the progress of older instructions and ev_cmt sends
+// the responses and retires instructions in order. Lanes run in lockstep, so
+// lane 0 reports progress and completion for all four and the others only add flags.
+module ev_top
+  import ev_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // issue
+    input  logic             issue_valid_i,
+    output logic             issue_ready_o,
+    input  logic [     31:0] issue_insn_i,
+    input  logic [ XLEN-1:0] issue_rs1_i,
+    input  logic [ XLEN-1:0] issue_rs2_i,
+    input  logic [      2:0] issue_frm_i,
+    input  logic [      1:0] issue_vxrm_i,
+    input  logic             issue_trap_taken_i,
+
+    // response
+    output logic                   resp_valid_o,
+    input  logic                   resp_ready_i,
+    output logic [RESP_KIND_W-1:0] resp_kind_o,
+    output logic [       XLEN-1:0] resp_value_o,
+    output logic [    CAUSE_W-1:0] resp_cause_o,
+    output logic [   VSTART_W-1:0] resp_elem_o,
+    output logic [    VADDR_W-1:0] resp_tval_o,
+
+    // MMU
+    output logic                mmu_req_valid_o,
+    input  logic                mmu_req_ready_i,
+    output logic [   VPN_W-1:0] mmu_req_vpn_o,
+    output logic                mmu_req_store_o,
+    input  logic                mmu_resp_valid_i,
+    input  logic [   PPN_W-1:0] mmu_resp_ppn_i,
+    input  logic [PGSIZE_W-1:0] mmu_resp_size_i,
+    input  logic                mmu_resp_read_i,
+    input  logic                mmu_resp_write_i,
+    input  logic                mmu_resp_page_fault_i,
+    input  logic                mmu_resp_access_fault_i,
+    input  logic                mmu_flush_req_i,
+    output logic                mmu_flush_ack_o,
+
+    // AXI4 master
+    output logic [  AXI_ID_W-1:0] axi_awid_o,
+    output logic [AXI_ADDR_W-1:0] axi_awaddr_o,
+    output logic [           7:0] axi_awlen_o,
+    output logic [           2:0] axi_awsize_o,
+    output logic [           1:0] axi_awburst_o,
+    output logic                  axi_awvalid_o,
+    input  logic                  axi_awready_i,
+    output logic [AXI_DATA_W-1:0] axi_wdata_o,
+    output logic [AXI_STRB_W-1:0] axi_wstrb_o,
+    output logic                  axi_wlast_o,
+    output logic                  axi_wvalid_o,
+    input  logic                  axi_wready_i,
+    input  logic [  AXI_ID_W-1:0] axi_bid_i,
+    input  logic [           1:0] axi_bresp_i,
+    input  logic                  axi_bvalid_i,
+    output logic                  axi_bready_o,
+    output logic [  AXI_ID_W-1:0] axi_arid_o,
+    output logic [AXI_ADDR_W-1:0] axi_araddr_o,
+    output logic [           7:0] axi_arlen_o,
+    output logic [           2:0] axi_arsize_o,
+    output logic [           1:0] axi_arburst_o,
+    output logic                  axi_arvalid_o,
+    input  logic                  axi_arready_i,
+    input  logic [  AXI_ID_W-1:0] axi_rid_i,
+    input  logic [AXI_DATA_W-1:0] axi_rdata_i,
+    input  logic [           1:0] axi_rresp_i,
+    input  logic                  axi_rlast_i,
+    input  logic                  axi_rvalid_i,
+    output logic                  axi_rready_o,
+
+    // status
+    output logic                  fflags_valid_o,
+    output logic [  FFLAGS_W-1:0] fflags_o,
+    output logic                  vxsat_valid_o,
+    output logic                  drained_o,
+    output logic                  mem_busy_o,
+    output logic                  bus_error_o,
+    output logic [   PADDR_W-1:0] bus_error_addr_o,
+    input  logic                  bus_error_clear_i
+);
+
+  // Unit connections
+  ev_resp_if resp_push ();
+  ev_ans_if mem_ans ();
+  ev_mem_if chk_mem ();
+  ev_mem_if ld_mem ();
+  ev_mem_if st_mem ();
+  ev_sb_if sb ();
+  ev_uop_if seq_uop ();
+  ev_uop_if lane_uop[NUM_LANES] ();
+  ev_prog_if lane_prog[NUM_LANES] ();
+  ev_prog_if ld_prog ();
+  ev_prog_if st_prog ();
+  ev_done_if lane_done[NUM_LANES] ();
+  ev_done_if lanes_done ();
+  ev_done_if ld_done ();
+  ev_done_if st_done ();
+  ev_vrf_wr_if lsu_wr ();
+  ev_vrf_wr_if lane_wr[NUM_LANES] ();
+  ev_vrf_rd_if lsu_rd ();
+  ev_vrf_rd_if lane_rd[NUM_LANES] ();
+  ev_v0_if lane_v0[NUM_LANES] ();
+  ev_v0_if v0_bcast ();
+  ev_mmu_if mmu ();
+  ev_axi_if axi ();
+
+  logic seq_idle;
+
+  // Sequencer
+  ev_seq u_seq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .issue_valid_i     (issue_valid_i),
+      .issue_ready_o     (issue_ready_o),
+      .issue_insn_i      (issue_insn_i),
+      .issue_rs1_i       (issue_rs1_i),
+      .issue_rs2_i       (issue_rs2_i),
+      .issue_frm_i       (issue_frm_i),
+      .issue_vxrm_i      (issue_vxrm_i),
+      .issue_trap_taken_i(issue_trap_taken_i),
+      .resp              (resp_push),
+      .ans               (mem_ans),
+      .chk               (chk_mem),
+      .ld                (ld_mem),
+      .st                (st_mem),
+      .sb                (sb),
+      .uop               (seq_uop),
+      .idle_o            (seq_idle)
+  );
+
+  // Scoreboard
+  ev_sb u_sb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .sb       (sb),
+      .lane_prog(lane_prog[0]),
+      .ld_prog  (ld_prog),
+      .st_prog  (st_prog)
+  );
+
+  // Completion
+  ev_cmt u_cmt (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .resp_in       (resp_push),
+      .ans           (mem_ans),
+      .sb            (sb),
+      .lane_done     (lanes_done),
+      .ld_done       (ld_done),
+      .st_done       (st_done),
+      .seq_idle_i    (seq_idle),
+      .resp_valid_o  (resp_valid_o),
+      .resp_ready_i  (resp_ready_i),
+      .resp_kind_o   (resp_kind_o),
+      .resp_value_o  (resp_value_o),
+      .resp_cause_o  (resp_cause_o),
+      .resp_elem_o   (resp_elem_o),
+      .resp_tval_o   (resp_tval_o),
+      .fflags_valid_o(fflags_valid_o),
+      .fflags_o      (fflags_o),
+      .vxsat_valid_o (vxsat_valid_o),
+      .drained_o     (drained_o),
+      .mem_busy_o    (mem_busy_o)
+  );
+
+  // Lane fan-out: every lane takes the same micro-op, LSU write and LSU read
+  logic [NUM_LANES-1:0] uop_ready;
+  logic [NUM_LANES-1:0] wr_ready;
+  logic [NUM_LANES-1:0] rd_ready;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_fan
+    assign uop_ready[l] = lane_uop[l].ready;
+    assign wr_ready[l] = lane_wr[l].ready;
+    assign rd_ready[l] = lane_rd[l].req_ready;
+
+    assign lane_uop[l].valid = seq_uop.valid & (&uop_ready);
+    assign lane_uop[l].uop = seq_uop.uop;
+
+    assign lane_wr[l].valid = lsu_wr.valid & (&wr_ready);
+    assign lane_wr[l].id = lsu_wr.id;
+    assign lane_wr[l].row = lsu_wr.row;
+    assign lane_wr[l].data = lsu_wr.data;
+    assign lane_wr[l].be = lsu_wr.be;
+
+    assign lane_rd[l].req_valid = lsu_rd.req_valid & (&rd_ready);
+    assign lane_rd[l].req_id = lsu_rd.req_id;
+    assign lane_rd[l].req_row = lsu_rd.req_row;
+  end
+
+  assign seq_uop.ready = &uop_ready;
+  assign lsu_wr.ready = &wr_ready;
+  assign lsu_rd.req_ready = &rd_ready;
+
+  // Lane join: lane 0 carries timing, every lane adds its data and flags
+  logic [NUM_LANES-1:0][FFLAGS_W-1:0] lane_fflags;
+  logic [NUM_LANES-1:0] lane_vxsat;
+  logic [NUM_LANES-1:0][LANE_W-1:0] lane_rd_word;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_join
+    assign lane_fflags[l] = lane_done[l].fflags;
+    assign lane_vxsat[l] = lane_done[l].vxsat;
+    assign lane_rd_word[l] = lane_rd[l].resp_data[l*LANE_W+:LANE_W];
+  end
+
+  always_comb begin
+    lanes_done.valid = lane_done[0].valid;
+    lanes_done.id = lane_done[0].id;
+    lanes_done.last = lane_done[0].last;
+    lanes_done.fflags = '0;
+    lanes_done.vxsat = |lane_vxsat;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lanes_done.fflags |= lane_fflags[l];
+    end
+  end
+
+  assign lsu_rd.resp_valid = lane_rd[0].resp_valid;
+  assign lsu_rd.resp_data = lane_rd_word;
+
+  // Operand exchange: each lane sees the words every lane read last cycle
+  logic [NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words;
+  logic [NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_lane_word;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_xchg
+    assign xchg_words[l] = xchg_lane_word[l];
+  end
+
+  // Lanes
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    ev_lane #(
+        .LANE(l)
+    ) u_lane (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .uop         (lane_uop[l]),
+        .lsu_wr      (lane_wr[l]),
+        .lsu_rd      (lane_rd[l]),
+        .v0_wr       (lane_v0[l]),
+        .v0_bcast    (v0_bcast),
+        .xchg_word_o (xchg_lane_word[l]),
+        .xchg_words_i(xchg_words),
+        .prog        (lane_prog[l]),
+        .done        (lane_done[l])
+    );
+  end
+
+  // v0 broadcast
+  ev_v0_bcast u_v0_bcast (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .lane_wr(lane_v0),
+      .bcast  (v0_bcast)
+  );
+
+  // Load-store unit
+  ev_lsu u_lsu (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .chk              (chk_mem),
+      .ld               (ld_mem),
+      .st               (st_mem),
+      .ans              (mem_ans),
+      .sb               (sb),
+      .ld_prog          (ld_prog),
+      .st_prog          (st_prog),
+      .ld_done          (ld_done),
+      .st_done          (st_done),
+      .vrf_wr           (lsu_wr),
+      .vrf_rd           (lsu_rd),
+      .v0               (v0_bcast),
+      .mmu              (mmu),
+      .axi_rd           (axi),
+      .axi_wr           (axi),
+      .bus_error_o      (bus_error_o),
+      .bus_error_addr_o (bus_error_addr_o),
+      .bus_error_clear_i(bus_error_clear_i)
+  );
+
+  // MMU port
+  assign mmu_req_valid_o = mmu.req_valid;
+  assign mmu.req_ready = mmu_req_ready_i;
+  assign mmu_req_vpn_o = mmu.req_vpn;
+  assign mmu_req_store_o = mmu.req_store;
+  assign mmu.resp_valid = mmu_resp_valid_i;
+  assign mmu.resp_ppn = mmu_resp_ppn_i;
+  assign mmu.resp_size = mmu_resp_size_i;
+  assign mmu.resp_read = mmu_resp_read_i;
+  assign mmu.resp_write = mmu_resp_write_i;
+  assign mmu.resp_page_fault = mmu_resp_page_fault_i;
+  assign mmu.resp_access_fault = mmu_resp_access_fault_i;
+  assign mmu.flush_req = mmu_flush_req_i;
+  assign mmu_flush_ack_o = mmu.flush_ack;
+
+  // AXI4 port
+  assign axi_awid_o = axi.aw_id;
+  assign axi_awaddr_o = axi.aw_addr;
+  assign axi_awlen_o = axi.aw_len;
+  assign axi_awsize_o = axi.aw_size;
+  assign axi_awburst_o = axi.aw_burst;
+  assign axi_awvalid_o = axi.aw_valid;
+  assign axi.aw_ready = axi_awready_i;
+  assign axi_wdata_o = axi.w_data;
+  assign axi_wstrb_o = axi.w_strb;
+  assign axi_wlast_o = axi.w_last;
+  assign axi_wvalid_o = axi.w_valid;
+  assign axi.w_ready = axi_wready_i;
+  assign axi.b_id = axi_bid_i;
+  assign axi.b_resp = axi_bresp_i;
+  assign axi.b_valid = axi_bvalid_i;
+  assign axi_bready_o = axi.b_ready;
+  assign axi_arid_o = axi.ar_id;
+  assign axi_araddr_o = axi.ar_addr;
+  assign axi_arlen_o = axi.ar_len;
+  assign axi_arsize_o = axi.ar_size;
+  assign axi_arburst_o = axi.ar_burst;
+  assign axi_arvalid_o = axi.ar_valid;
+  assign axi.ar_ready = axi_arready_i;
+  assign axi.r_id = axi_rid_i;
+  assign axi.r_data = axi_rdata_i;
+  assign axi.r_resp = axi_rresp_i;
+  assign axi.r_last = axi_rlast_i;
+  assign axi.r_valid = axi_rvalid_i;
+  assign axi_rready_o = axi.r_ready;
+
+endmodule
