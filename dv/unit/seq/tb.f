@@ -1,0 +1,11 @@
+rtl/ev_pkg.sv
+rtl/if/ev_resp_if.sv
+rtl/if/ev_ans_if.sv
+rtl/if/ev_mem_if.sv
+rtl/if/ev_sb_if.sv
+rtl/if/ev_uop_if.sv
+rtl/common/ev_fifo.sv
+rtl/common/ev_fifo_chk.sv
+-f rtl/seq/ev_seq.f
+-f rtl/seq/ev_seq_chk.f
+dv/unit/seq/ev_seq_tb.sv

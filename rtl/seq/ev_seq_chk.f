@@ -1,0 +1,1 @@
+rtl/seq/ev_seq_chk.sv

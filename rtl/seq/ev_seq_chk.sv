@@ -1,0 +1,221 @@
+// Assertions for ev_seq
+module ev_seq_chk
+  import ev_pkg::*;
+(
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       issue_valid_i,
+    input logic                                       issue_ready_o,
+    input logic                                       issue_trap_taken_i,
+    input logic                                       accept_mem,
+    input logic                                       resp_valid,
+    input logic                                       resp_ready,
+    input resp_entry_t                                resp_entry,
+    input logic                                       ans_valid,
+    input resp_kind_e                                 ans_kind,
+    input logic                                       chk_valid,
+    input logic                                       chk_ready,
+    input mem_instr_t                                 chk_instr,
+    input logic                                       ld_valid,
+    input logic                                       ld_ready,
+    input mem_instr_t                                 ld_instr,
+    input logic                                       st_valid,
+    input logic                                       st_ready,
+    input mem_instr_t                                 st_instr,
+    input logic                                       alloc_valid,
+    input logic        [     ID_W-1:0]                alloc_id,
+    input logic                                       free_valid,
+    input logic        [     ID_W-1:0]                free_id,
+    input logic        [  NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim           [NUM_IDS],
+    input logic        [ROW_LIM_W-1:0]                dst_lim           [NUM_IDS],
+    input logic                                       uop_valid,
+    input logic                                       uop_ready,
+    input lane_uop_t                                  uop,
+    input logic                                       uop_reads_vs1,
+    input logic                                       uop_reads_vd,
+    input logic                                       idle_o
+);
+
+  logic accept;
+  logic resp_fire;
+  logic chk_fire;
+  logic uop_fire;
+
+  assign accept = issue_valid_i & issue_ready_o;
+  assign resp_fire = resp_valid & resp_ready;
+  assign chk_fire = chk_valid & chk_ready;
+  assign uop_fire = uop_valid & uop_ready;
+
+  // Reference state
+  logic answer_due_q;
+  logic chk_out_q;
+  logic trap_due_q;
+  logic [ID_W-1:0] next_alloc_q;
+  logic [ID_W-1:0] oldest_q;
+  localparam int unsigned LIVE_W = $clog2(NUM_IDS + 1);
+
+  logic [LIVE_W-1:0] live_q;
+  logic in_instr_q;
+  logic [ID_W-1:0] uop_id_q;
+  logic [STEP_W-1:0] uop_step_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      answer_due_q <= 1'b0;
+      chk_out_q <= 1'b0;
+      trap_due_q <= 1'b0;
+      next_alloc_q <= '0;
+      oldest_q <= '0;
+      live_q <= '0;
+      in_instr_q <= 1'b0;
+      uop_id_q <= '0;
+      uop_step_q <= '0;
+    end else begin
+      if (accept && accept_mem) answer_due_q <= 1'b1;
+      else if (ans_valid) answer_due_q <= 1'b0;
+      if (chk_fire) chk_out_q <= 1'b1;
+      else if (ans_valid) chk_out_q <= 1'b0;
+      if (resp_fire && resp_entry.kind == RESP_ILLEGAL) trap_due_q <= 1'b1;
+      else if (ans_valid && ans_kind == RESP_FAULT) trap_due_q <= 1'b1;
+      else if (issue_trap_taken_i) trap_due_q <= 1'b0;
+      if (alloc_valid) next_alloc_q <= next_alloc_q + 1'b1;
+      if (free_valid) oldest_q <= oldest_q + 1'b1;
+      live_q <= live_q + LIVE_W'(alloc_valid) - LIVE_W'(free_valid);
+      if (uop_fire) begin
+        in_instr_q <= !uop.last;
+        uop_id_q   <= uop.id;
+        uop_step_q <= uop.step;
+      end
+    end
+  end
+
+  // Nothing moves in reset
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> !issue_ready_o && !resp_valid && !chk_valid &&
+                   !ld_valid && !st_valid && !uop_valid && !alloc_valid);
+
+  // Handshakes hold until taken
+  a_resp_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid && !resp_ready |=>
+                   resp_valid && $stable(
+      resp_entry
+  ));
+  a_chk_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid && !chk_ready |=>
+                   chk_valid && $stable(
+      chk_instr
+  ));
+  a_ld_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid && !ld_ready |=>
+                   ld_valid && $stable(
+      ld_instr
+  ));
+  a_st_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_valid && !st_ready |=>
+                   st_valid && $stable(
+      st_instr
+  ));
+  a_uop_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid && !uop_ready |=>
+                   uop_valid && $stable(
+      uop
+  ));
+
+  // Entry stays closed behind a memory instruction and behind a trap
+  a_no_accept_unanswered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_due_q && !(ans_valid && ans_kind == RESP_NOFAULT) |-> !accept);
+  a_no_accept_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trap_due_q |-> !accept);
+  a_no_accept_with_illegal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   resp_fire && resp_entry.kind == RESP_ILLEGAL |-> !accept);
+  a_one_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_fire |-> !chk_out_q);
+  a_answer_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ans_valid |-> chk_out_q);
+  a_illegal_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   resp_valid && resp_entry.kind == RESP_ILLEGAL |-> resp_entry.cause == CAUSE_ILLEGAL);
+
+  // IDs are allocated and freed in circular order, at most NUM_IDS live
+  a_alloc_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> alloc_id == next_alloc_q);
+  a_alloc_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_valid |-> live_q < LIVE_W'(NUM_IDS) || free_valid);
+  a_free_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_valid |-> live_q != 0 && free_id == oldest_q);
+  a_ld_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ld_valid |-> LIVE_W'(ID_W'(ld_instr.id - oldest_q)) < live_q);
+  a_st_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   st_valid |-> LIVE_W'(ID_W'(st_instr.id - oldest_q)) < live_q);
+
+  // Micro-ops respect the scoreboard and run in row order
+  a_uop_dst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   uop_valid |-> {1'b0, uop.vd_row} < dst_lim[uop.id]);
+  a_uop_vs1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   uop_valid && uop_reads_vs1 |-> {1'b0, uop.vs1_row} < src_lim[uop.id][SRC_VS1]);
+  a_uop_vs2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   uop_valid |-> {1'b0, uop.vs2_row} < src_lim[uop.id][SRC_VS2]);
+  a_uop_vd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   uop_valid && uop_reads_vd |-> {1'b0, uop.vd_row} < src_lim[uop.id][SRC_VD]);
+  a_uop_v0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   uop_valid && !uop.vm |-> ROW_LIM_W'(ROWS_PER_REG) <= src_lim[uop.id][SRC_V0]);
+  a_uop_next_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   uop_fire && in_instr_q |-> uop.id == uop_id_q && uop.step == uop_step_q + 1'b1);
+  a_uop_first_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_fire && !in_instr_q |-> uop.step == 0);
+  a_uop_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   uop_valid |-> LIVE_W'(ID_W'(uop.id - oldest_q)) < live_q);
+
+  // Idle means nothing is offered
+  a_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   idle_o |-> !resp_valid && !chk_valid && !ld_valid && !st_valid && !uop_valid);
+
+endmodule
+
+bind ev_seq ev_seq_chk u_ev_seq_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .issue_valid_i     (issue_valid_i),
+    .issue_ready_o     (issue_ready_o),
+    .issue_trap_taken_i(issue_trap_taken_i),
+    .accept_mem        (u_entry.dec.mem),
+    .resp_valid        (resp.valid),
+    .resp_ready        (resp.ready),
+    .resp_entry        (resp.entry),
+    .ans_valid         (ans.valid),
+    .ans_kind          (ans.ans.kind),
+    .chk_valid         (chk.valid),
+    .chk_ready         (chk.ready),
+    .chk_instr         (chk.instr),
+    .ld_valid          (ld.valid),
+    .ld_ready          (ld.ready),
+    .ld_instr          (ld.instr),
+    .st_valid          (st.valid),
+    .st_ready          (st.ready),
+    .st_instr          (st.instr),
+    .alloc_valid       (sb.alloc_valid),
+    .alloc_id          (sb.alloc_id),
+    .free_valid        (sb.free_valid),
+    .free_id           (sb.free_id),
+    .src_lim           (sb.src_lim),
+    .dst_lim           (sb.dst_lim),
+    .uop_valid         (uop.valid),
+    .uop_ready         (uop.ready),
+    .uop               (uop.uop),
+    .uop_reads_vs1     (!u_fma.cur_q.instr.use_scalar),
+    .uop_reads_vd      (u_fma.cur_q.instr.reads_vd),
+    .idle_o            (idle_o)
+);

@@ -1,0 +1,517 @@
+// Instruction decode and legality at entry. It classifies the issued word as
+// vset*, vector CSR access or vector instruction against the vtype, vl and vstart
+// in force, computes what entry writes back, and fills the queue record with
+// its scoreboard registration. Anything not recognized or not built is illegal.
+module ev_seq_dec
+  import ev_pkg::*;
+  import ev_seq_pkg::*;
+(
+    input  logic     [        31:0] insn_i,
+    input  logic     [    XLEN-1:0] rs1_i,
+    input  logic     [    XLEN-1:0] rs2_i,
+    input  logic     [         2:0] frm_i,
+    input  logic     [         1:0] vxrm_i,
+    // sew_hi is never set, because a reserved SEW sets vill instead
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vtype_t                  vtype_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [    VL_W-1:0] vl_i,
+    input  logic     [VSTART_W-1:0] vstart_i,
+    output seq_dec_t                dec_o
+);
+
+  localparam logic [2:0] WIDTH_E8 = 3'b000;
+  localparam logic [2:0] WIDTH_E16 = 3'b101;
+  localparam logic [2:0] WIDTH_E32 = 3'b110;
+  localparam logic [2:0] WIDTH_E64 = 3'b111;
+
+  localparam logic [4:0] LUMOP_UNIT = 5'b00000;
+  localparam logic [4:0] LUMOP_WHOLE = 5'b01000;
+  localparam logic [4:0] LUMOP_MASK = 5'b01011;
+  localparam logic [4:0] LUMOP_FOF = 5'b10000;
+
+  localparam logic [1:0] MOP_UNIT = 2'b00;
+  localparam logic [1:0] MOP_STRIDED = 2'b10;
+
+  localparam logic [2:0] RM_FIRST_INVALID = 3'd5;
+
+  // log2 of LMUL, -3 to 3
+  function automatic logic signed [3:0] lmul_log(vlmul_e lmul);
+    return signed'({lmul[2], lmul});
+  endfunction
+
+  // registers in a group of EMUL 2^log, at least one
+  function automatic logic [3:0] group_regs(logic signed [3:0] emul_log);
+    logic [3:0] regs;
+    regs = 4'd1;
+    if (emul_log > 0) regs = 4'd1 << emul_log[1:0];
+    return regs;
+  endfunction
+
+  function automatic logic aligned(logic [REG_IDX_W-1:0] vreg, logic [3:0] regs);
+    return (vreg & REG_IDX_W'(regs - 4'd1)) == '0;
+  endfunction
+
+  function automatic logic [VL_W-1:0] vlmax(logic [1:0] sew, vlmul_e lmul);
+    logic [VL_W-1:0] per_reg;
+    per_reg = VL_W'(VLENB) >> sew;
+    if (lmul[2]) return per_reg >> (3'd0 - lmul);
+    return per_reg << lmul[1:0];
+  endfunction
+
+  // SEW and LMUL that the unit supports
+  function automatic logic vtype_supported(vsew_e sew, vlmul_e lmul);
+    logic ok;
+    ok = !sew[2] && (lmul != LMUL_RSVD);
+    if (lmul[2] && ({1'b0, sew[1:0]} + (3'd0 - lmul) > 3'd3)) ok = 1'b0;
+    return ok;
+  endfunction
+
+  // Sources that overlap a wider destination must sit in its upper half
+  function automatic logic narrow_overlap_ok(logic [REG_IDX_W-1:0] src, logic [3:0] src_regs,
+                                             logic [REG_IDX_W-1:0] dst, logic [3:0] dst_regs,
+                                             logic src_frac);
+    logic [REG_IDX_W:0] src_end;
+    logic [REG_IDX_W:0] dst_end;
+    logic overlap;
+    src_end = {1'b0, src} + (REG_IDX_W + 1)'(src_regs);
+    dst_end = {1'b0, dst} + (REG_IDX_W + 1)'(dst_regs);
+    overlap = ({1'b0, src} < dst_end) && ({1'b0, dst} < src_end);
+    return !overlap || (!src_frac && ({1'b0, src} == dst_end - (REG_IDX_W + 1)'(src_regs)));
+  endfunction
+
+  function automatic sb_opnd_t opnd(logic [REG_IDX_W-1:0] vreg, logic [3:0] regs, sb_rate_e rate);
+    sb_opnd_t o;
+    o.valid = 1'b1;
+    o.base  = {vreg, 1'b0};
+    o.rows  = ROW_LIM_W'(regs) << 1;
+    o.rate  = rate;
+    return o;
+  endfunction
+
+  // Fields
+  logic [6:0] opcode;
+  logic [REG_IDX_W-1:0] vd;
+  logic [REG_IDX_W-1:0] rs1_field;
+  logic [REG_IDX_W-1:0] rs2_field;
+  logic [2:0] funct3;
+  logic [5:0] funct6;
+  logic vm;
+  logic [2:0] nf;
+  logic mew;
+  logic [1:0] mop;
+
+  assign opcode = insn_i[6:0];
+  assign vd = insn_i[11:7];
+  assign funct3 = insn_i[14:12];
+  assign rs1_field = insn_i[19:15];
+  assign rs2_field = insn_i[24:20];
+  assign vm = insn_i[25];
+  assign funct6 = insn_i[31:26];
+  assign nf = insn_i[31:29];
+  assign mew = insn_i[28];
+  assign mop = insn_i[27:26];
+
+  logic signed [3:0] lmul_l;
+  logic [3:0] lmul_regs;
+  logic [3:0] wide_regs;
+  logic masked;
+
+  assign lmul_l = lmul_log(vtype_i.vlmul);
+  assign lmul_regs = group_regs(lmul_l);
+  assign wide_regs = group_regs(lmul_l + 4'sd1);
+  assign masked = !vm;
+
+  // vset*
+  logic is_vsetvli;
+  logic is_vsetivli;
+  logic is_vsetvl;
+  logic [XLEN-1:0] new_vtype_raw;
+  vtype_t new_vtype;
+  logic [XLEN-1:0] avl;
+  logic [VL_W-1:0] new_vlmax;
+  logic [VL_W-1:0] new_vl;
+  logic new_vill;
+
+  assign is_vsetvli  = !insn_i[31];
+  assign is_vsetivli = insn_i[31:30] == 2'b11;
+  assign is_vsetvl   = insn_i[31:25] == 7'b1000000;
+
+  always_comb begin
+    if (is_vsetvl) new_vtype_raw = rs2_i;
+    else if (is_vsetivli) new_vtype_raw = XLEN'(insn_i[29:20]);
+    else new_vtype_raw = XLEN'(insn_i[30:20]);
+
+    avl = is_vsetivli ? XLEN'(rs1_field) : rs1_i;
+    new_vlmax = vlmax(new_vtype_raw[4:3], vlmul_e'(new_vtype_raw[2:0]));
+    new_vill = (new_vtype_raw[XLEN-1:8] != '0) ||
+        !vtype_supported(vsew_e'(new_vtype_raw[5:3]), vlmul_e'(new_vtype_raw[2:0]));
+
+    // rs1 = x0 and rd = x0 keeps vl only while VLMAX stays the same
+    new_vl = '0;
+    if (!is_vsetivli && rs1_field == '0 && vd == '0) begin
+      if (vtype_i.vill || vlmax(vtype_i.vsew[1:0], vtype_i.vlmul) != new_vlmax) new_vill = 1'b1;
+      new_vl = vl_i;
+    end else if (!is_vsetivli && rs1_field == '0) begin
+      new_vl = new_vlmax;
+    end else if (avl[XLEN-1:VL_W] != '0 || avl[VL_W-1:0] > new_vlmax) begin
+      new_vl = new_vlmax;
+    end else begin
+      new_vl = avl[VL_W-1:0];
+    end
+
+    new_vtype = VTYPE_RESET;
+    if (!new_vill) begin
+      new_vtype.vill  = 1'b0;
+      new_vtype.vma   = new_vtype_raw[7];
+      new_vtype.vta   = new_vtype_raw[6];
+      new_vtype.vsew  = vsew_e'(new_vtype_raw[5:3]);
+      new_vtype.vlmul = vlmul_e'(new_vtype_raw[2:0]);
+    end else begin
+      new_vl = '0;
+    end
+  end
+
+  // CSR accesses
+  logic csr_imm;
+  logic csr_writes;
+  logic [VSTART_W-1:0] csr_src;
+  logic [XLEN-1:0] csr_old;
+  logic [VSTART_W-1:0] csr_new;
+  logic csr_known;
+  logic csr_read_only;
+
+  assign csr_imm = funct3[2];
+  assign csr_src = csr_imm ? VSTART_W'(rs1_field) : rs1_i[VSTART_W-1:0];
+  assign csr_writes = (funct3[1:0] == 2'b01) || (rs1_field != '0);
+
+  always_comb begin
+    csr_known = 1'b1;
+    csr_read_only = 1'b1;
+    csr_old = '0;
+    unique case (insn_i[31:20])
+      CSR_VSTART: begin
+        csr_old = XLEN'(vstart_i);
+        csr_read_only = 1'b0;
+      end
+      CSR_VL: csr_old = XLEN'(vl_i);
+      CSR_VTYPE: begin
+        csr_old[XLEN-1] = vtype_i.vill;
+        csr_old[7] = vtype_i.vma;
+        csr_old[6] = vtype_i.vta;
+        csr_old[5:3] = vtype_i.vsew;
+        csr_old[2:0] = vtype_i.vlmul;
+      end
+      CSR_VLENB: csr_old = XLEN'(VLENB);
+      default: csr_known = 1'b0;
+    endcase
+
+    unique case (funct3[1:0])
+      2'b01:   csr_new = csr_src;
+      2'b10:   csr_new = vstart_i | csr_src;
+      default: csr_new = vstart_i & ~csr_src;
+    endcase
+  end
+
+  // FMA class
+  logic fma_known;
+  logic fma_vf_only;
+  logic [UOP_OP_W-1:0] fma_op;
+  logic fma_widen;
+  logic fma_vs2_wide;
+  logic fma_reads_vd;
+
+  always_comb begin
+    fma_known = 1'b1;
+    fma_vf_only = 1'b0;
+    fma_op = FMA_ADD;
+    fma_widen = 1'b0;
+    fma_vs2_wide = 1'b0;
+    fma_reads_vd = 1'b0;
+    unique case (funct6)
+      6'b000000: fma_op = FMA_ADD;
+      6'b000010: fma_op = FMA_SUB;
+      6'b100111: begin
+        fma_op = FMA_RSUB;
+        fma_vf_only = 1'b1;
+      end
+      6'b100100: fma_op = FMA_MUL;
+      6'b101000: fma_op = FMA_MADD;
+      6'b101001: fma_op = FMA_NMADD;
+      6'b101010: fma_op = FMA_MSUB;
+      6'b101011: fma_op = FMA_NMSUB;
+      6'b101100: fma_op = FMA_MACC;
+      6'b101101: fma_op = FMA_NMACC;
+      6'b101110: fma_op = FMA_MSAC;
+      6'b101111: fma_op = FMA_NMSAC;
+      6'b110000: begin
+        fma_op = FMA_ADD;
+        fma_widen = 1'b1;
+      end
+      6'b110010: begin
+        fma_op = FMA_SUB;
+        fma_widen = 1'b1;
+      end
+      6'b110100: begin
+        fma_op = FMA_ADD;
+        fma_widen = 1'b1;
+        fma_vs2_wide = 1'b1;
+      end
+      6'b110110: begin
+        fma_op = FMA_SUB;
+        fma_widen = 1'b1;
+        fma_vs2_wide = 1'b1;
+      end
+      6'b111000: begin
+        fma_op = FMA_MUL;
+        fma_widen = 1'b1;
+      end
+      6'b111100: begin
+        fma_op = FMA_MACC;
+        fma_widen = 1'b1;
+      end
+      6'b111101: begin
+        fma_op = FMA_NMACC;
+        fma_widen = 1'b1;
+      end
+      6'b111110: begin
+        fma_op = FMA_MSAC;
+        fma_widen = 1'b1;
+      end
+      6'b111111: begin
+        fma_op = FMA_NMSAC;
+        fma_widen = 1'b1;
+      end
+      default:   fma_known = 1'b0;
+    endcase
+    fma_reads_vd = fma_known && (funct6[5:3] == 3'b101 || funct6[5:2] == 4'b1111);
+  end
+
+  // .vf scalar: NaN-box check, then one copy per element slot
+  logic [XLEN-1:0] fma_scalar;
+
+  always_comb begin
+    logic [15:0] f16;
+    logic [31:0] f32;
+    f16 = (rs1_i[XLEN-1:16] == '1) ? rs1_i[15:0] : 16'h7e00;
+    f32 = (rs1_i[XLEN-1:32] == '1) ? rs1_i[31:0] : 32'h7fc0_0000;
+    unique case ({
+      fma_widen, vtype_i.vsew
+    })
+      {1'b0, SEW_16} : fma_scalar = {4{f16}};
+      {1'b0, SEW_32} : fma_scalar = {2{f32}};
+      {1'b1, SEW_16} : fma_scalar = {2{16'h0000, f16}};
+      {1'b1, SEW_32} : fma_scalar = {32'h0000_0000, f32};
+      default: fma_scalar = rs1_i;
+    endcase
+  end
+
+  logic fma_legal;
+  logic [3:0] fma_dst_regs;
+  logic [3:0] fma_vs2_regs;
+
+  assign fma_dst_regs = fma_widen ? wide_regs : lmul_regs;
+  assign fma_vs2_regs = fma_vs2_wide ? wide_regs : lmul_regs;
+
+  always_comb begin
+    fma_legal = fma_known && !vtype_i.vill && (funct3 == F3_OPFVF || !fma_vf_only);
+    if (vtype_i.vsew == SEW_8 || (fma_widen && vtype_i.vsew == SEW_64)) fma_legal = 1'b0;
+    if (fma_widen && vtype_i.vlmul == LMUL_8) fma_legal = 1'b0;
+    if (frm_i >= RM_FIRST_INVALID) fma_legal = 1'b0;
+    if (!aligned(vd, fma_dst_regs) || !aligned(rs2_field, fma_vs2_regs)) fma_legal = 1'b0;
+    if (funct3 == F3_OPFVV && !aligned(rs1_field, lmul_regs)) fma_legal = 1'b0;
+    if (masked && vd == '0) fma_legal = 1'b0;
+    if (fma_widen && !fma_vs2_wide && !narrow_overlap_ok(
+            rs2_field, lmul_regs, vd, wide_regs, lmul_l < 0
+        )) begin
+      fma_legal = 1'b0;
+    end
+    if (fma_widen && funct3 == F3_OPFVV && !narrow_overlap_ok(
+            rs1_field, lmul_regs, vd, wide_regs, lmul_l < 0
+        )) begin
+      fma_legal = 1'b0;
+    end
+  end
+
+  // Loads and stores
+  logic mem_store;
+  logic mem_width_ok;
+  vsew_e mem_eew;
+  logic mem_legal;
+  mem_mode_e mem_mode;
+  logic signed [3:0] mem_emul_l;
+  logic [3:0] mem_regs;
+  logic [VL_W-1:0] mem_evl;
+  vsew_e mem_sew;
+  vlmul_e mem_vlmul;
+
+  assign mem_store = opcode == OPC_STORE_FP;
+  assign mem_emul_l = 4'(signed'({2'b00, mem_eew[1:0]})) - 4'(signed'({2'b00, vtype_i.vsew[1:0]}))
+      + lmul_l;
+
+  always_comb begin
+    mem_width_ok = 1'b1;
+    unique case (funct3)
+      WIDTH_E8:  mem_eew = SEW_8;
+      WIDTH_E16: mem_eew = SEW_16;
+      WIDTH_E32: mem_eew = SEW_32;
+      WIDTH_E64: mem_eew = SEW_64;
+      default: begin
+        mem_eew = SEW_8;
+        mem_width_ok = 1'b0;
+      end
+    endcase
+
+    // element accesses at EMUL = EEW / SEW * LMUL
+    mem_legal = mem_width_ok && !mew && !vtype_i.vill && (nf == '0);
+    mem_mode  = MEM_UNIT;
+    mem_regs  = group_regs(mem_emul_l);
+    mem_evl   = vl_i;
+    mem_sew   = vtype_i.vsew;
+    mem_vlmul = vtype_i.vlmul;
+    if (mem_emul_l < -4'sd3 || mem_emul_l > 4'sd3) mem_legal = 1'b0;
+
+    unique case (mop)
+      MOP_UNIT: begin
+        unique case (rs2_field)
+          LUMOP_UNIT: mem_mode = MEM_UNIT;
+          LUMOP_FOF: begin
+            mem_mode = MEM_FOF;
+            if (mem_store) mem_legal = 1'b0;
+          end
+          LUMOP_MASK: begin
+            mem_mode = MEM_MASK;
+            mem_regs = 4'd1;
+            mem_evl = (vl_i + VL_W'(7)) >> 3;
+            mem_sew = SEW_8;
+            mem_vlmul = LMUL_1;
+            mem_legal = mem_width_ok && !mew && !vtype_i.vill && (nf == '0) && vm &&
+                (funct3 == WIDTH_E8);
+          end
+          // whole registers ignore vtype and vl
+          LUMOP_WHOLE: begin
+            mem_mode = MEM_WHOLE;
+            mem_regs = 4'(nf) + 4'd1;
+            mem_evl = VL_W'(mem_regs) << (3'd6 - {1'b0, mem_eew[1:0]});
+            mem_sew = mem_eew;
+            mem_vlmul = vlmul_e'({1'b0, nf[2], nf[1], nf[0] & !nf[1]});
+            mem_legal = mem_width_ok && !mew && vm && (nf == 3'd0 || nf == 3'd1 ||
+                nf == 3'd3 || nf == 3'd7) && (!mem_store || funct3 == WIDTH_E8);
+          end
+          default: mem_legal = 1'b0;
+        endcase
+      end
+      MOP_STRIDED: mem_mode = MEM_STRIDED;
+      // indexed accesses are not built yet
+      default: mem_legal = 1'b0;
+    endcase
+
+    if (!aligned(vd, mem_regs)) mem_legal = 1'b0;
+    if (!mem_store && masked && vd == '0) mem_legal = 1'b0;
+  end
+
+  // Scoreboard registration
+  sb_entry_t fma_sb;
+  sb_entry_t mem_sb;
+
+  always_comb begin
+    fma_sb = '0;
+    fma_sb.dst = opnd(vd, fma_dst_regs, RATE_SAME);
+    if (funct3 == F3_OPFVV)
+      fma_sb.src[SRC_VS1] = opnd(rs1_field, lmul_regs, fma_widen ? RATE_HALF : RATE_SAME);
+    fma_sb.src[SRC_VS2] =
+        opnd(rs2_field, fma_vs2_regs, (fma_widen && !fma_vs2_wide) ? RATE_HALF : RATE_SAME);
+    if (fma_widen) begin
+      if (funct3 == F3_OPFVV) fma_sb.src[SRC_VS1].rows = ROW_LIM_W'(fma_dst_regs);
+      if (!fma_vs2_wide) fma_sb.src[SRC_VS2].rows = ROW_LIM_W'(fma_dst_regs);
+    end
+    if (fma_reads_vd) fma_sb.src[SRC_VD] = opnd(vd, fma_dst_regs, RATE_SAME);
+    if (masked) fma_sb.src[SRC_V0] = opnd('0, 4'd1, RATE_WHOLE);
+    fma_sb.steps = STEP_CNT_W'(fma_dst_regs) << 1;
+
+    mem_sb = '0;
+    if (mem_store) mem_sb.src[SRC_VD] = opnd(vd, mem_regs, RATE_SAME);
+    else mem_sb.dst = opnd(vd, mem_regs, RATE_SAME);
+    if (masked) mem_sb.src[SRC_V0] = opnd('0, 4'd1, RATE_WHOLE);
+    mem_sb.steps = STEP_CNT_W'(mem_regs) << 1;
+  end
+
+  // Result
+  logic is_fma;
+  logic is_mem;
+
+  assign is_fma = opcode == OPC_OP_V && (funct3 == F3_OPFVV || funct3 == F3_OPFVF);
+  assign is_mem = opcode == OPC_LOAD_FP || opcode == OPC_STORE_FP;
+
+  always_comb begin
+    seq_instr_t instr;
+
+    instr = '0;
+    instr.sew = vtype_i.vsew;
+    instr.vlmul = vtype_i.vlmul;
+    instr.vm = vm;
+    instr.vd = vd;
+    instr.vs1 = rs1_field;
+    instr.vs2 = rs2_field;
+    instr.vl = vl_i;
+    instr.vstart = vstart_i;
+    instr.frm = frm_i;
+    instr.vxrm = vxrm_i;
+    instr.opnd_a = rs1_i;
+    instr.opnd_b = rs2_i;
+    instr.eew = mem_eew;
+    instr.mode = mem_mode;
+    instr.mem_sew = mem_sew;
+    instr.mem_vlmul = mem_vlmul;
+
+    dec_o = '0;
+    dec_o.kind = DEC_ILLEGAL;
+    dec_o.vtype = new_vtype;
+    dec_o.vl = new_vl;
+
+    if (opcode == OPC_OP_V && funct3 == F3_OPCFG) begin
+      if (is_vsetvli || is_vsetivli || is_vsetvl) begin
+        dec_o.kind = DEC_VSET;
+        dec_o.value = XLEN'(new_vl);
+        dec_o.vtype_we = 1'b1;
+        dec_o.vstart_we = 1'b1;
+      end
+    end else if (opcode == OPC_SYSTEM && funct3[1:0] != 2'b00) begin
+      if (csr_known && !(csr_read_only && csr_writes)) begin
+        dec_o.kind = DEC_CSR;
+        dec_o.value = csr_old;
+        dec_o.vstart_we = !csr_read_only && csr_writes;
+        dec_o.vstart = csr_new;
+      end
+    end else if (is_fma) begin
+      instr.unit = UNIT_FMA;
+      instr.op = fma_op;
+      instr.widen = fma_widen;
+      instr.vs2_wide = fma_vs2_wide;
+      instr.reads_vd = fma_reads_vd;
+      instr.use_scalar = funct3 == F3_OPFVF;
+      instr.opnd_a = fma_scalar;
+      instr.sb = fma_sb;
+      instr.wr_v0 = vd == '0;
+      if (fma_legal) begin
+        dec_o.kind = DEC_VEC;
+        dec_o.vstart_we = 1'b1;
+      end
+    end else if (is_mem) begin
+      instr.unit = mem_store ? UNIT_STORE : UNIT_LOAD;
+      instr.store = mem_store;
+      instr.nf = (mem_mode == MEM_WHOLE) ? nf : 3'd0;
+      instr.vl = mem_evl;
+      instr.sb = mem_sb;
+      instr.wr_v0 = !mem_store && vd == '0;
+      if (mem_legal) begin
+        dec_o.kind = DEC_VEC;
+        dec_o.mem = 1'b1;
+        dec_o.vstart_we = 1'b1;
+      end
+    end
+
+    dec_o.instr = instr;
+  end
+
+endmodule
