@@ -1,0 +1,5 @@
+rtl/lsu/ev_utlb.sv
+rtl/lsu/ev_lsu_chk_ffs.sv
+rtl/lsu/ev_lsu_chk_buf.sv
+rtl/lsu/ev_lsu_chk_out.sv
+rtl/lsu/ev_lsu_chk.sv

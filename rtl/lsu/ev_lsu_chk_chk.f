@@ -1,0 +1,2 @@
+rtl/lsu/ev_lsu_chk_buf_chk.sv
+rtl/lsu/ev_lsu_chk_chk.sv

@@ -1,0 +1,149 @@
+// Assertions for ev_lsu_chk
+module ev_lsu_chk_chk
+  import ev_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  chk_valid,
+    input logic                  chk_ready,
+    input logic                  chk_store,
+    input mem_mode_e             chk_mode,
+    input logic      [      2:0] chk_nf,
+    input vsew_e                 chk_eew,
+    input logic      [ VL_W-1:0] chk_evl,
+    input logic                  ans_valid,
+    input logic                  req_valid,
+    input logic                  req_ready,
+    input logic      [VPN_W-1:0] req_vpn,
+    input logic                  req_store,
+    input logic                  resp_valid,
+    input logic                  flush_req,
+    input logic                  flush_ack,
+    input logic                  ld_xlat_valid,
+    input logic                  st_xlat_valid,
+    input logic                  ld_res_valid,
+    input logic                  st_res_valid,
+    input logic                  res_push,
+    input logic                  ld_retire,
+    input logic                  st_retire,
+    input logic                  idle,
+    input logic                  s1_answer,
+    input logic                  s2_answer,
+    input logic                  s2_fault_answer
+);
+
+  logic       unanswered_q;
+  logic [1:0] req_count_q;
+  logic [7:0] checked_q;
+  logic       chk_fire;
+
+  assign chk_fire = chk_valid & chk_ready;
+
+  // Reference counts kept by the checker itself
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      unanswered_q <= 1'b0;
+      req_count_q <= '0;
+      checked_q <= '0;
+    end else begin
+      if (chk_fire) unanswered_q <= 1'b1;
+      else if (ans_valid) unanswered_q <= 1'b0;
+      req_count_q <= req_count_q + 2'(req_valid & req_ready) - 2'(resp_valid);
+      checked_q   <= checked_q + 8'(res_push) - 8'(ld_retire) - 8'(st_retire);
+    end
+  end
+
+  // Nothing is offered or accepted in reset
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |->
+      !chk_ready && !ans_valid && !req_valid && !flush_ack &&
+      !ld_xlat_valid && !st_xlat_valid && !ld_res_valid && !st_res_valid);
+
+  // Instructions the checker handles now
+  a_chk_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid |->
+      chk_mode inside {MEM_UNIT, MEM_STRIDED, MEM_WHOLE, MEM_MASK, MEM_FOF} &&
+      (chk_mode != MEM_MASK || chk_nf == '0) && (chk_mode != MEM_FOF || !chk_store));
+
+  // An access covers at most eight registers of 64 bytes
+  a_chk_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid && chk_mode != MEM_WHOLE |->
+      ((32'(chk_evl) * (32'(chk_nf) + 1)) << chk_eew) <= 32'(VLENB * 8));
+
+  a_chk_whole_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid && chk_mode == MEM_WHOLE |->
+      (32'(chk_evl) << chk_eew) <= 32'(VLENB * 8));
+
+  // MMU handshake
+  a_req_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid && !req_ready |=>
+      req_valid && $stable(
+      req_vpn
+  ) && $stable(
+      req_store
+  ));
+
+  a_resp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid |-> req_count_q != '0);
+
+  a_req_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid |-> req_count_q == '0);
+
+  // One answer per instruction, only while one is being checked
+  a_ans_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ans_valid |-> unanswered_q);
+
+  a_entry_after_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_fire |-> !unanswered_q || ans_valid);
+
+  a_answer_single_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {s1_answer, s2_answer, s2_fault_answer}
+  ));
+
+  // Flush
+  a_flush_ack_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_ack |->
+      flush_req && checked_q == '0 && $past(
+      idle
+  ) && !unanswered_q);
+
+  a_no_entry_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_req |-> !chk_ready);
+
+  a_retire_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ld_retire || st_retire) |-> checked_q >= 8'(ld_retire) + 8'(st_retire));
+
+endmodule
+
+bind ev_lsu_chk ev_lsu_chk_chk u_ev_lsu_chk_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .chk_valid      (chk.valid),
+    .chk_ready      (chk.ready),
+    .chk_store      (chk.instr.store),
+    .chk_mode       (chk.instr.mode),
+    .chk_nf         (chk.instr.nf),
+    .chk_eew        (chk.instr.eew),
+    .chk_evl        (chk.instr.evl),
+    .ans_valid      (ans.valid),
+    .req_valid      (mmu.req_valid),
+    .req_ready      (mmu.req_ready),
+    .req_vpn        (mmu.req_vpn),
+    .req_store      (mmu.req_store),
+    .resp_valid     (mmu.resp_valid),
+    .flush_req      (mmu.flush_req),
+    .flush_ack      (mmu.flush_ack),
+    .ld_xlat_valid  (ld_xlat.valid),
+    .st_xlat_valid  (st_xlat.valid),
+    .ld_res_valid   (ld_res.valid),
+    .st_res_valid   (st_res.valid),
+    .res_push       (u_out.res_push),
+    .ld_retire      (ld_retire_i),
+    .st_retire      (st_retire_i),
+    .idle           (idle),
+    .s1_answer      (s1_answer),
+    .s2_answer      (s2_answer),
+    .s2_fault_answer(s2_fault_answer)
+);
