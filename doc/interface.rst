@@ -30,8 +30,10 @@ Clock and reset
 ---------------
 
 The unit has one clock (``clk_i``, 400 MHz in the target technology) and one
-synchronous, active-low reset (``rst_ni``). While ``rst_ni`` is low every valid
-and ready output is low. After reset ``vtype.vill`` is set, ``vl`` and ``vstart``
+synchronous, active-low reset (``rst_ni``). The reset acts on the first rising
+edge of the clock with ``rst_ni`` low, and from then on, while ``rst_ni`` stays
+low, every valid and ready output is low. A reset therefore lasts at least one
+clock cycle. After reset ``vtype.vill`` is set, ``vl`` and ``vstart``
 are zero, all queues are empty and the vector register contents are undefined.
 The first cycle with ``rst_ni`` high can already transfer an instruction.
 

@@ -52,7 +52,9 @@ and write pipes of ``ev_lsu``, which step through the rows themselves and check
 Lane micro-ops
 --------------
 
-A lane micro-op covers destination row ``vd_row`` of instruction ``id``. The
+A lane micro-op covers destination row ``vd_row`` of instruction ``id``. Its
+``sew`` is the SEW of vtype, so for a widening micro-op the destination
+elements are ``2*sew`` wide. The
 ``step`` field is the row index inside the destination group, which gives the
 element numbers of the row (see the data layout). Source rows are absolute:
 ``vs1_row``, ``vs2_row`` and, for the multiply-add forms, ``vd_row`` as a
@@ -193,6 +195,12 @@ inactive elements touch is passed with ``no_access`` and is never accessed.
 A micro-TLB flush request is acknowledged once no checked memory instruction
 is still moving data (``ld_retire_i`` and ``st_retire_i`` count them down) and
 the entries are invalid. No instruction is checked while a flush is pending.
+
+A ``mem_instr_t`` carries the register group as follows. For a whole-register
+access ``sew`` equals ``eew``, ``vlmul`` is the register count and ``nf`` the raw
+field (register count minus one). For ``vlm.v`` and ``vsm.v`` ``eew`` and
+``sew`` are 8, ``vlmul`` is 1 and ``evl`` is ``ceil(vl/8)``. Every other access
+carries vtype's ``sew`` and ``vlmul``, so EMUL is ``eew/sew * LMUL``.
 
 A pipe takes the instruction from its dispatch queue, waits for its check
 result and processes the elements from vstart below the limit. It pops one

@@ -4,6 +4,7 @@ module ev_fifo_chk #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic flush_i,
     input logic push_valid_i,
     input logic push_ready_o,
     input logic pop_valid_o,
@@ -11,14 +12,27 @@ module ev_fifo_chk #(
     input logic [$clog2(DEPTH+1)-1:0] count_o
 );
 
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+
   a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= DEPTH);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= CNT_W'(DEPTH));
 
   a_no_pop_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (count_o == 0) |-> !pop_valid_o);
 
   a_no_push_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (count_o == DEPTH) |-> !push_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (count_o == CNT_W'(DEPTH)) |-> !push_ready_o);
+
+  // count follows the handshakes
+  logic push;
+  logic pop;
+
+  assign push = push_valid_i & push_ready_o;
+  assign pop = pop_valid_o & pop_ready_i;
+
+  a_count_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !flush_i |=> count_o == $past(count_o) + CNT_W'($past(push)) - CNT_W'($past(pop)));
 
 endmodule
 
@@ -27,6 +41,7 @@ bind ev_fifo ev_fifo_chk #(
 ) u_ev_fifo_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .flush_i     (flush_i),
     .push_valid_i(push_valid_i),
     .push_ready_o(push_ready_o),
     .pop_valid_o (pop_valid_o),

@@ -1,0 +1,125 @@
+// Four lanes wired as in ev_top (fan-out, exchange, v0 broadcast) with flat ports
+module ev_lane_quad
+  import ev_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      uop_valid_i,
+    output logic                                      uop_ready_o,
+    input  lane_uop_t                                 uop_i,
+    input  logic                                      wr_valid_i,
+    output logic                                      wr_ready_o,
+    input  logic      [     ID_W-1:0]                 wr_id_i,
+    input  logic      [ROW_IDX_W-1:0]                 wr_row_i,
+    input  logic      [    ROW_W-1:0]                 wr_data_i,
+    input  logic      [ROW_BYTES-1:0]                 wr_be_i,
+    input  logic                                      rd_req_valid_i,
+    output logic                                      rd_req_ready_o,
+    input  logic      [     ID_W-1:0]                 rd_req_id_i,
+    input  logic      [ROW_IDX_W-1:0]                 rd_req_row_i,
+    output logic                                      rd_resp_valid_o,
+    output logic      [    ROW_W-1:0]                 rd_resp_data_o,
+    output logic                                      v0_valid_o,
+    output logic      [ROW_IDX_W-1:0]                 v0_row_o,
+    output logic      [    ROW_W-1:0]                 v0_data_o,
+    output logic      [ROW_BYTES-1:0]                 v0_be_o,
+    output logic      [NUM_LANES-1:0]                 prog_rd_valid_o,
+    output logic      [NUM_LANES-1:0][      ID_W-1:0] prog_rd_id_o,
+    output logic      [NUM_LANES-1:0][STEP_CNT_W-1:0] prog_rd_count_o,
+    output logic      [NUM_LANES-1:0]                 prog_wr_valid_o,
+    output logic      [NUM_LANES-1:0][      ID_W-1:0] prog_wr_id_o,
+    output logic      [NUM_LANES-1:0][STEP_CNT_W-1:0] prog_wr_count_o,
+    output logic      [NUM_LANES-1:0]                 done_valid_o,
+    output logic      [NUM_LANES-1:0][      ID_W-1:0] done_id_o,
+    output logic      [NUM_LANES-1:0]                 done_last_o,
+    output logic      [NUM_LANES-1:0][  FFLAGS_W-1:0] done_fflags_o,
+    output logic      [NUM_LANES-1:0]                 done_vxsat_o,
+    output logic      [NUM_LANES-1:0]                 uop_lane_ready_o,
+    output logic      [NUM_LANES-1:0]                 wr_lane_ready_o,
+    output logic      [NUM_LANES-1:0]                 rd_lane_ready_o
+);
+
+  ev_uop_if lane_uop[NUM_LANES] ();
+  ev_vrf_wr_if lane_wr[NUM_LANES] ();
+  ev_vrf_rd_if lane_rd[NUM_LANES] ();
+  ev_v0_if lane_v0[NUM_LANES] ();
+  ev_v0_if v0_bcast ();
+  ev_prog_if lane_prog[NUM_LANES] ();
+  ev_done_if lane_done[NUM_LANES] ();
+
+  logic [NUM_LANES-1:0] uop_ready;
+  logic [NUM_LANES-1:0] wr_ready;
+  logic [NUM_LANES-1:0] rd_ready;
+  logic [NUM_LANES-1:0][LANE_W-1:0] rd_word;
+  logic [NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_fan
+    assign uop_ready[l] = lane_uop[l].ready;
+    assign wr_ready[l] = lane_wr[l].ready;
+    assign rd_ready[l] = lane_rd[l].req_ready;
+
+    assign lane_uop[l].valid = uop_valid_i & (&uop_ready);
+    assign lane_uop[l].uop = uop_i;
+
+    assign lane_wr[l].valid = wr_valid_i & (&wr_ready);
+    assign lane_wr[l].id = wr_id_i;
+    assign lane_wr[l].row = wr_row_i;
+    assign lane_wr[l].data = wr_data_i;
+    assign lane_wr[l].be = wr_be_i;
+
+    assign lane_rd[l].req_valid = rd_req_valid_i & (&rd_ready);
+    assign lane_rd[l].req_id = rd_req_id_i;
+    assign lane_rd[l].req_row = rd_req_row_i;
+    assign rd_word[l] = lane_rd[l].resp_data[l*LANE_W+:LANE_W];
+
+    assign prog_rd_valid_o[l] = lane_prog[l].rd_valid;
+    assign prog_rd_id_o[l] = lane_prog[l].rd_id;
+    assign prog_rd_count_o[l] = lane_prog[l].rd_count;
+    assign prog_wr_valid_o[l] = lane_prog[l].wr_valid;
+    assign prog_wr_id_o[l] = lane_prog[l].wr_id;
+    assign prog_wr_count_o[l] = lane_prog[l].wr_count;
+    assign done_valid_o[l] = lane_done[l].valid;
+    assign done_id_o[l] = lane_done[l].id;
+    assign done_last_o[l] = lane_done[l].last;
+    assign done_fflags_o[l] = lane_done[l].fflags;
+    assign done_vxsat_o[l] = lane_done[l].vxsat;
+
+    ev_lane #(
+        .LANE(l)
+    ) u_lane (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .uop         (lane_uop[l]),
+        .lsu_wr      (lane_wr[l]),
+        .lsu_rd      (lane_rd[l]),
+        .v0_wr       (lane_v0[l]),
+        .v0_bcast    (v0_bcast),
+        .xchg_word_o (xchg_words[l]),
+        .xchg_words_i(xchg_words),
+        .prog        (lane_prog[l]),
+        .done        (lane_done[l])
+    );
+  end
+
+  assign uop_ready_o = &uop_ready;
+  assign wr_ready_o = &wr_ready;
+  assign rd_req_ready_o = &rd_ready;
+  assign rd_resp_valid_o = lane_rd[0].resp_valid;
+  assign rd_resp_data_o = rd_word;
+  assign uop_lane_ready_o = uop_ready;
+  assign wr_lane_ready_o = wr_ready;
+  assign rd_lane_ready_o = rd_ready;
+
+  ev_v0_bcast u_v0_bcast (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .lane_wr(lane_v0),
+      .bcast  (v0_bcast)
+  );
+
+  assign v0_valid_o = v0_bcast.valid;
+  assign v0_row_o = v0_bcast.row;
+  assign v0_data_o = v0_bcast.data;
+  assign v0_be_o = v0_bcast.be;
+
+endmodule

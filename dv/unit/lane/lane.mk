@@ -1,0 +1,39 @@
+# Lane unit testbench: four lanes with the operand exchange under several seeds.
+# test-lane uses the testbench's behavioral FMA, test-lane-fma the real ev_fma.
+
+BUILD ?= build
+VERILATOR ?= verilator
+LANE_DIR := $(BUILD)/lane
+LANE_SIM := $(LANE_DIR)/obj/tb_ev_lane
+LANE_FMA_SIM := $(LANE_DIR)/obj_fma/tb_ev_lane
+LANE_SEEDS := 1 2 3 4
+LANE_VFLAGS := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+  --top-module tb_ev_lane
+
+.PHONY: test-lane test-lane-fma
+
+$(LANE_SIM): dv/unit/lane/tb.f $(wildcard dv/unit/lane/*.sv) $(wildcard rtl/lane/*) rtl/ev_pkg.sv
+	mkdir -p $(LANE_DIR)
+	$(VERILATOR) $(LANE_VFLAGS) -Mdir $(LANE_DIR)/obj -o tb_ev_lane -f dv/unit/lane/tb.f \
+	  > $(LANE_DIR)/build.log 2>&1 || { tail -40 $(LANE_DIR)/build.log; exit 1; }
+
+# the real FMA replaces the behavioral one
+$(LANE_FMA_SIM): dv/unit/lane/tb.f $(wildcard dv/unit/lane/*.sv) $(wildcard rtl/lane/*) \
+    $(wildcard rtl/fma/*) rtl/ev_pkg.sv
+	mkdir -p $(LANE_DIR)
+	sed 's|^dv/unit/lane/ev_fma_beh.sv|-f rtl/fma/ev_fma.f|' dv/unit/lane/tb.f > $(LANE_DIR)/tb_fma.f
+	$(VERILATOR) $(LANE_VFLAGS) -Mdir $(LANE_DIR)/obj_fma -o tb_ev_lane -f $(LANE_DIR)/tb_fma.f \
+	  > $(LANE_DIR)/build_fma.log 2>&1 || { tail -40 $(LANE_DIR)/build_fma.log; exit 1; }
+
+test-lane: $(LANE_SIM)
+	@status=0; for seed in $(LANE_SEEDS); do \
+	  $(LANE_SIM) +seed=$$seed +batches=60 > $(LANE_DIR)/run-$$seed.log 2>&1 \
+	    && grep -q '^PASS' $(LANE_DIR)/run-$$seed.log \
+	    || { echo "ev_lane seed $$seed failed"; tail -5 $(LANE_DIR)/run-$$seed.log; status=1; }; \
+	done; [ $$status = 0 ] && echo "ev_lane: all seeds PASS"; exit $$status
+
+test-lane-fma: $(LANE_FMA_SIM)
+	@$(LANE_FMA_SIM) +seed=1 +batches=30 > $(LANE_DIR)/run-fma.log 2>&1 \
+	  && grep -q '^PASS' $(LANE_DIR)/run-fma.log \
+	  && echo "ev_lane with ev_fma: PASS" \
+	  || { echo "ev_lane with ev_fma failed"; tail -5 $(LANE_DIR)/run-fma.log; exit 1; }

@@ -1,0 +1,69 @@
+// Lanes run in lockstep: every lane reports the same progress, completion and
+// readiness in every cycle, so lane 0 can speak for all four
+module ev_lane_lockstep_chk
+  import ev_pkg::*;
+(
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic [NUM_LANES-1:0]                 uop_ready,
+    input logic [NUM_LANES-1:0]                 wr_ready,
+    input logic [NUM_LANES-1:0]                 rd_ready,
+    input logic [NUM_LANES-1:0]                 rd_resp_valid,
+    input logic [NUM_LANES-1:0]                 prog_rd_valid,
+    input logic [NUM_LANES-1:0][      ID_W-1:0] prog_rd_id,
+    input logic [NUM_LANES-1:0][STEP_CNT_W-1:0] prog_rd_count,
+    input logic [NUM_LANES-1:0]                 prog_wr_valid,
+    input logic [NUM_LANES-1:0][      ID_W-1:0] prog_wr_id,
+    input logic [NUM_LANES-1:0][STEP_CNT_W-1:0] prog_wr_count,
+    input logic [NUM_LANES-1:0]                 done_valid,
+    input logic [NUM_LANES-1:0][      ID_W-1:0] done_id,
+    input logic [NUM_LANES-1:0]                 done_last
+);
+
+  function automatic logic all_same(logic [NUM_LANES-1:0] bits);
+    return (bits == '0) || (bits == '1);
+  endfunction
+
+  logic ids_agree;
+
+  always_comb begin
+    ids_agree = 1'b1;
+    for (int unsigned l = 1; l < NUM_LANES; l++) begin
+      if (prog_rd_valid[0] && (prog_rd_id[l] != prog_rd_id[0] ||
+                               prog_rd_count[l] != prog_rd_count[0])) begin
+        ids_agree = 1'b0;
+      end
+      if (prog_wr_valid[0] && (prog_wr_id[l] != prog_wr_id[0] ||
+                               prog_wr_count[l] != prog_wr_count[0])) begin
+        ids_agree = 1'b0;
+      end
+      if (done_valid[0] && (done_id[l] != done_id[0] || done_last[l] != done_last[0])) begin
+        ids_agree = 1'b0;
+      end
+    end
+  end
+
+  a_ready_lockstep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) all_same(
+      uop_ready
+  ) && all_same(
+      wr_ready
+  ) && all_same(
+      rd_ready
+  ));
+
+  a_valid_lockstep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) all_same(
+      rd_resp_valid
+  ) && all_same(
+      prog_rd_valid
+  ) && all_same(
+      prog_wr_valid
+  ) && all_same(
+      done_valid
+  ));
+
+  a_event_lockstep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ids_agree);
+
+endmodule

@@ -1,0 +1,180 @@
+// Register file slice of one lane: two banks of 32 x 64 bits with three reads
+// and one write each, the operand collector, the operand exchange select, the
+// write arbiter and the v0 copy. A micro-op reads its rows in the collector,
+// its words cross the exchange in the next cycle, and it leaves for its unit
+// with the byte enables of its active elements. Results come back into their
+// reserved write slot, and the write is reported as progress and completion.
+module ev_vrf
+  import ev_pkg::*;
+  import ev_lane_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+           ev_uop_if.lane                                                 uop,
+    input  fma_ctl_t                                                      uop_ctl_i,
+    input  logic             [XCHG_OPNDS-1:0]                             uop_rd_en_i,
+           ev_vrf_wr_if.lane                                              lsu_wr,
+           ev_vrf_rd_if.lane                                              lsu_rd,
+           ev_v0_if.src                                                   v0_wr,
+           ev_v0_if.dst                                                   v0_bcast,
+    output logic             [XCHG_OPNDS-1:0][    LANE_W-1:0]             xchg_word_o,
+    input  logic             [ NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words_i,
+    output logic                                                          iss_valid_o,
+    output opq_entry_t                                                    iss_entry_o,
+    output logic             [XCHG_OPNDS-1:0][    LANE_W-1:0]             iss_opnd_o,
+    output logic             [WORD_SLOTS-1:0]                             iss_active_o,
+    output logic             [LANE_BYTES-1:0]                             iss_be_o,
+    input  logic                                                          unit_wr_valid_i,
+    input  unit_wr_t                                                      unit_wr_i,
+           ev_prog_if.unit                                                prog,
+           ev_done_if.unit                                                done
+);
+
+  // Banks
+  logic [NUM_BANKS-1:0][BANK_RD_PORTS-1:0][BANK_ADDR_W-1:0] rd_addr;
+  logic [NUM_BANKS-1:0][BANK_RD_PORTS-1:0][LANE_W-1:0] rd_data;
+  logic [NUM_BANKS-1:0] wr_en;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] wr_addr;
+  logic [NUM_BANKS-1:0][LANE_W-1:0] wr_data;
+  logic [NUM_BANKS-1:0][LANE_BYTES-1:0] wr_be;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    ev_vrf_bank u_bank (
+        .clk_i    (clk_i),
+        .rd_addr_i(rd_addr[b]),
+        .rd_data_o(rd_data[b]),
+        .wr_en_i  (wr_en[b]),
+        .wr_addr_i(wr_addr[b]),
+        .wr_data_i(wr_data[b]),
+        .wr_be_i  (wr_be[b])
+    );
+  end
+
+  // Operand collector and read stage
+  logic x_valid;
+  opq_entry_t x_entry;
+
+  ev_opc #(
+      .LANE(LANE)
+  ) u_opc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .uop            (uop),
+      .uop_ctl_i      (uop_ctl_i),
+      .uop_rd_en_i    (uop_rd_en_i),
+      .lsu_rd         (lsu_rd),
+      .rd_addr_o      (rd_addr),
+      .rd_data_i      (rd_data),
+      .xchg_word_o    (xchg_word_o),
+      .x_valid_o      (x_valid),
+      .x_entry_o      (x_entry),
+      .prog_rd_valid_o(prog.rd_valid),
+      .prog_rd_id_o   (prog.rd_id),
+      .prog_rd_count_o(prog.rd_count)
+  );
+
+  // Exchange stage
+  ev_xchg_sel #(
+      .LANE(LANE)
+  ) u_xchg_sel (
+      .words_i     (xchg_words_i),
+      .own_i       (xchg_word_o),
+      .sew_i       (x_entry.uop.sew),
+      .widen_i     (x_entry.uop.widen),
+      .vs2_wide_i  (x_entry.uop.vs2_wide),
+      .src_half_i  (x_entry.uop.src_half),
+      .use_scalar_i(x_entry.uop.use_scalar),
+      .scalar_i    (x_entry.uop.scalar),
+      .opnd_o      (iss_opnd_o)
+  );
+
+  // Mask bits and active elements of the destination word
+  logic [WORD_IDX_W-1:0] x_word;
+  logic [1:0] x_dest_sew;
+  logic [WORD_SLOTS-1:0] x_mask;
+  logic wr_v0_valid;
+  logic wr_v0_row;
+  logic [LANE_W-1:0] wr_v0_word;
+  logic [LANE_BYTES-1:0] wr_v0_be;
+
+  assign x_word = {x_entry.uop.step, 2'(LANE)};
+  assign x_dest_sew = dest_sew(x_entry.uop.sew, x_entry.uop.widen);
+
+  ev_v0_copy #(
+      .LANE(LANE)
+  ) u_v0_copy (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .v0_bcast  (v0_bcast),
+      .v0_wr     (v0_wr),
+      .wr_valid_i(wr_v0_valid),
+      .wr_row_i  (wr_v0_row),
+      .wr_word_i (wr_v0_word),
+      .wr_be_i   (wr_v0_be),
+      .word_i    (x_word),
+      .sew_i     (x_dest_sew),
+      .mask_o    (x_mask)
+  );
+
+  ev_elem_act u_elem_act (
+      .word_i  (x_word),
+      .sew_i   (x_dest_sew),
+      .vl_i    (x_entry.uop.vl),
+      .vstart_i(x_entry.uop.vstart),
+      .vm_i    (x_entry.uop.vm),
+      .mask_i  (x_mask),
+      .active_o(iss_active_o),
+      .be_o    (iss_be_o)
+  );
+
+  assign iss_valid_o = x_valid;
+  assign iss_entry_o = x_entry;
+
+  // Write arbitration
+  ev_wr_arb #(
+      .LANE      (LANE),
+      .UNIT_DELAY(FMA_WR_DELAY)
+  ) u_wr_arb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .res_valid_i    (x_valid),
+      .res_row_i      (x_entry.uop.vd_row),
+      .unit_wr_valid_i(unit_wr_valid_i),
+      .unit_wr_i      (unit_wr_i),
+      .lsu_wr         (lsu_wr),
+      .wr_en_o        (wr_en),
+      .wr_addr_o      (wr_addr),
+      .wr_data_o      (wr_data),
+      .wr_be_o        (wr_be),
+      .v0_valid_o     (wr_v0_valid),
+      .v0_row_o       (wr_v0_row),
+      .v0_word_o      (wr_v0_word),
+      .v0_be_o        (wr_v0_be)
+  );
+
+  // Write progress and completion, one event per written row
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prog.wr_valid <= 1'b0;
+      done.valid <= 1'b0;
+    end else begin
+      prog.wr_valid <= unit_wr_valid_i;
+      done.valid <= unit_wr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (unit_wr_valid_i) begin
+      prog.wr_id <= unit_wr_i.id;
+      prog.wr_count <= STEP_CNT_W'(unit_wr_i.step) + 1'b1;
+      done.id <= unit_wr_i.id;
+      done.last <= unit_wr_i.last;
+      done.fflags <= unit_wr_i.fflags;
+    end
+  end
+
+  assign done.vxsat = 1'b0;
+
+endmodule
