@@ -1,0 +1,1 @@
+rtl/fma/ev_fma_chk.sv
