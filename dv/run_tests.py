@@ -33,7 +33,7 @@ def read_known(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("list")
+    parser.add_argument("lists", nargs="+")
     parser.add_argument("--known", default="dv/known_failures.list")
     parser.add_argument("--logdir", default="build/logs")
     args = parser.parse_args()
@@ -43,7 +43,8 @@ def main():
     known = read_known(args.known)
     passed, failed, known_failed, fixed = [], [], [], []
 
-    for name, command in read_list(args.list):
+    entries = [entry for path in args.lists for entry in read_list(path)]
+    for name, command in entries:
         start = time.time()
         log = logdir / f"{name}.log"
         with log.open("w") as out:
