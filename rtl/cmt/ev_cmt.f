@@ -1,0 +1,1 @@
+rtl/cmt/ev_cmt.sv

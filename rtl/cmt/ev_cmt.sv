@@ -1,0 +1,239 @@
+// Completion and response port. Response records arrive from entry in program
+// order and leave on the response port as soon as they are known; a memory
+// record waits for its page check answer, which can pass straight through to
+// the port when the record is at the head. In parallel, done reports mark IDs
+// finished and collect their flags, and the oldest finished ID is retired,
+// freed in the scoreboard and its flags sent to the core.
+module ev_cmt
+  import ev_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+           ev_resp_if.cmt                   resp_in,
+           ev_ans_if.dst                    ans,
+           ev_sb_if.cmt                     sb,
+           ev_done_if.cmt                   lane_done,
+           ev_done_if.cmt                   ld_done,
+           ev_done_if.cmt                   st_done,
+    input  logic                            seq_idle_i,
+    output logic                            resp_valid_o,
+    input  logic                            resp_ready_i,
+    output logic          [RESP_KIND_W-1:0] resp_kind_o,
+    output logic          [       XLEN-1:0] resp_value_o,
+    output logic          [    CAUSE_W-1:0] resp_cause_o,
+    output logic          [   VSTART_W-1:0] resp_elem_o,
+    output logic          [    VADDR_W-1:0] resp_tval_o,
+    output logic                            fflags_valid_o,
+    output logic          [   FFLAGS_W-1:0] fflags_o,
+    output logic                            vxsat_valid_o,
+    output logic                            drained_o,
+    output logic                            mem_busy_o
+);
+
+  localparam int unsigned RQ_PTR_W = $clog2(RESPQ_DEPTH);
+  localparam int unsigned RQ_CNT_W = $clog2(RESPQ_DEPTH + 1);
+  // Memory instructions between entry and their last done: the instruction
+  // queue, the unit queues and every in-flight ID
+  localparam int unsigned MEM_CNT_W = $clog2(IQ_DEPTH + NUM_IDS + 1) + 1;
+  localparam int unsigned NUM_DONE = 3;
+
+  // The page check answer fills in a pending memory record
+  function automatic resp_entry_t with_answer(resp_entry_t entry, mem_ans_t answer);
+    resp_entry_t result;
+    result = entry;
+    result.kind = answer.kind;
+    result.cause = answer.cause;
+    result.elem = answer.elem;
+    result.tval = answer.vaddr;
+    if (answer.kind == RESP_TRIM) result.value = XLEN'(answer.elem);
+    result.mem = 1'b0;
+    return result;
+  endfunction
+
+  // Response queue
+  resp_entry_t rq_data[RESPQ_DEPTH];
+  logic [RQ_PTR_W-1:0] rq_head_q;
+  logic [RQ_PTR_W-1:0] rq_tail_q;
+  logic [RQ_CNT_W-1:0] rq_count_q;
+  logic pend_q;
+  logic [RQ_PTR_W-1:0] pend_idx_q;
+
+  logic push;
+  logic pop;
+  logic push_mem;
+  logic head_pending;
+  // The mem flag of the head record is not sent to the core
+  // verilator lint_off UNUSEDSIGNAL
+  resp_entry_t head_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  resp_entry_t push_entry;
+
+  function automatic logic [RQ_PTR_W-1:0] rq_next(logic [RQ_PTR_W-1:0] ptr);
+    return (ptr == RQ_PTR_W'(RESPQ_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign resp_in.ready = rst_ni && (rq_count_q != RQ_CNT_W'(RESPQ_DEPTH));
+  assign push = resp_in.valid && resp_in.ready;
+  assign push_mem = push && resp_in.entry.mem;
+
+  // An answer with no record pending belongs to the record entering now
+  assign push_entry = (ans.valid && !pend_q && resp_in.entry.mem) ? with_answer(
+      resp_in.entry, ans.ans
+  ) : resp_in.entry;
+
+  assign head_pending = pend_q && (pend_idx_q == rq_head_q);
+  assign head_entry = (head_pending && ans.valid) ? with_answer(
+      rq_data[rq_head_q], ans.ans
+  ) : rq_data[rq_head_q];
+
+  assign resp_valid_o = rst_ni && (rq_count_q != '0) && (!head_pending || ans.valid);
+  assign pop = resp_valid_o && resp_ready_i;
+
+  assign resp_kind_o = head_entry.kind;
+  assign resp_value_o = head_entry.value;
+  assign resp_cause_o = head_entry.cause;
+  assign resp_elem_o = head_entry.elem;
+  assign resp_tval_o = head_entry.tval;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rq_head_q  <= '0;
+      rq_tail_q  <= '0;
+      rq_count_q <= '0;
+      pend_q     <= 1'b0;
+      pend_idx_q <= '0;
+    end else begin
+      if (push) rq_tail_q <= rq_next(rq_tail_q);
+      if (pop) rq_head_q <= rq_next(rq_head_q);
+      rq_count_q <= rq_count_q + RQ_CNT_W'(push) - RQ_CNT_W'(pop);
+      // entry may reopen in the cycle of the answer, so a new memory record
+      // can enter while the older one takes its answer
+      if (push_mem && (pend_q || !ans.valid)) begin
+        pend_q <= 1'b1;
+        pend_idx_q <= rq_tail_q;
+      end else if (ans.valid) begin
+        pend_q <= 1'b0;
+      end
+    end
+  end
+
+  // Record storage needs no reset; pend_q guards the answer fields
+  always_ff @(posedge clk_i) begin
+    if (push) rq_data[rq_tail_q] <= push_entry;
+    if (ans.valid && pend_q) rq_data[pend_idx_q] <= with_answer(rq_data[pend_idx_q], ans.ans);
+  end
+
+  // Done tracking per ID
+  logic [NUM_IDS-1:0] live_q;
+  logic [NUM_IDS-1:0] done_q;
+  logic [NUM_IDS-1:0][FFLAGS_W-1:0] fflags_acc_q;
+  logic [NUM_IDS-1:0] vxsat_acc_q;
+  logic [ID_W-1:0] oldest_q;
+
+  logic [NUM_DONE-1:0] done_valid;
+  logic [NUM_DONE-1:0][ID_W-1:0] done_id;
+  logic [NUM_DONE-1:0] done_last;
+  logic [NUM_DONE-1:0][FFLAGS_W-1:0] done_fflags;
+  logic [NUM_DONE-1:0] done_vxsat;
+
+  assign done_valid = {st_done.valid, ld_done.valid, lane_done.valid};
+  assign done_id = {st_done.id, ld_done.id, lane_done.id};
+  assign done_last = {st_done.last, ld_done.last, lane_done.last};
+  assign done_fflags = {st_done.fflags, ld_done.fflags, lane_done.fflags};
+  assign done_vxsat = {st_done.vxsat, ld_done.vxsat, lane_done.vxsat};
+
+  // Done reports per ID; units own disjoint IDs, but OR them all the same
+  logic [NUM_IDS-1:0][FFLAGS_W-1:0] id_fflags;
+  logic [NUM_IDS-1:0] id_vxsat;
+  logic [NUM_IDS-1:0] id_last;
+
+  always_comb begin
+    id_fflags = '0;
+    id_vxsat  = '0;
+    id_last   = '0;
+    for (int j = 0; j < NUM_IDS; j++) begin
+      for (int u = 0; u < NUM_DONE; u++) begin
+        if (done_valid[u] && done_id[u] == ID_W'(j)) begin
+          id_fflags[j] = id_fflags[j] | done_fflags[u];
+          id_vxsat[j]  = id_vxsat[j] | done_vxsat[u];
+          id_last[j]   = id_last[j] | done_last[u];
+        end
+      end
+    end
+  end
+
+  logic retire;
+  logic live_after_retire;
+
+  assign retire = live_q[oldest_q] && done_q[oldest_q];
+  assign live_after_retire = |(live_q & ~(NUM_IDS'(retire) << oldest_q));
+
+  assign sb.free_valid = rst_ni && retire;
+  assign sb.free_id = oldest_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      done_q <= '0;
+      fflags_acc_q <= '0;
+      vxsat_acc_q <= '0;
+      oldest_q <= '0;
+    end else begin
+      fflags_acc_q <= fflags_acc_q | id_fflags;
+      vxsat_acc_q <= vxsat_acc_q | id_vxsat;
+      done_q <= done_q | id_last;
+
+      if (retire) begin
+        live_q[oldest_q] <= 1'b0;
+        oldest_q <= oldest_q + 1'b1;
+      end
+
+      if (sb.alloc_valid) begin
+        live_q[sb.alloc_id] <= 1'b1;
+        done_q[sb.alloc_id] <= 1'b0;
+        fflags_acc_q[sb.alloc_id] <= '0;
+        vxsat_acc_q[sb.alloc_id] <= 1'b0;
+        if (!live_after_retire) oldest_q <= sb.alloc_id;
+      end
+    end
+  end
+
+  // Flag updates at retirement
+  logic fflags_valid_q;
+  logic [FFLAGS_W-1:0] fflags_q;
+  logic vxsat_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fflags_valid_q <= 1'b0;
+      fflags_q <= '0;
+      vxsat_valid_q <= 1'b0;
+    end else begin
+      fflags_valid_q <= retire && (fflags_acc_q[oldest_q] != '0);
+      vxsat_valid_q  <= retire && vxsat_acc_q[oldest_q];
+      if (retire) fflags_q <= fflags_acc_q[oldest_q];
+    end
+  end
+
+  assign fflags_valid_o = rst_ni && fflags_valid_q;
+  assign fflags_o = fflags_q;
+  assign vxsat_valid_o = rst_ni && vxsat_valid_q;
+
+  // Memory instructions from entry to their last done
+  logic [MEM_CNT_W-1:0] mem_count_q;
+  logic [1:0] mem_finish;
+
+  assign mem_finish = 2'(ld_done.valid && ld_done.last) + 2'(st_done.valid && st_done.last);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mem_count_q <= '0;
+    end else begin
+      mem_count_q <= mem_count_q + MEM_CNT_W'(push_mem) - MEM_CNT_W'(mem_finish);
+    end
+  end
+
+  assign mem_busy_o = rst_ni && ((mem_count_q != '0) || push_mem);
+  assign drained_o  = rst_ni && seq_idle_i && (live_q == '0) && (rq_count_q == '0) && !mem_busy_o;
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/sb/ev_sb_core.sv
+rtl/sb/ev_sb.sv

@@ -1,0 +1,65 @@
+// Chaining scoreboard: ev_sb_core at the package sizes behind the unit interfaces
+module ev_sb
+  import ev_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    ev_sb_if.sb sb,
+    ev_prog_if.sb lane_prog,
+    ev_prog_if.sb ld_prog,
+    ev_prog_if.sb st_prog
+);
+
+  localparam int unsigned NUM_PROG = 3;
+
+  logic [NUM_SRC-1:0] src_valid;
+  logic [NUM_SRC-1:0][ROW_IDX_W-1:0] src_base;
+  logic [NUM_SRC-1:0][ROW_LIM_W-1:0] src_rows;
+  logic [NUM_SRC-1:0][1:0] src_rate;
+  logic [NUM_IDS-1:0][NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim;
+  logic [NUM_IDS-1:0][ROW_LIM_W-1:0] dst_lim;
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+    assign src_valid[s] = sb.alloc_entry.src[s].valid;
+    assign src_base[s]  = sb.alloc_entry.src[s].base;
+    assign src_rows[s]  = sb.alloc_entry.src[s].rows;
+    assign src_rate[s]  = sb.alloc_entry.src[s].rate;
+  end
+
+  ev_sb_core #(
+      .NUM_IDS  (NUM_IDS),
+      .NUM_SRC  (NUM_SRC),
+      .NUM_ROWS (NUM_ROWS),
+      .MAX_STEPS(MAX_STEPS),
+      .NUM_PROG (NUM_PROG)
+  ) u_core (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (sb.alloc_valid),
+      .alloc_id_i       (sb.alloc_id),
+      .alloc_dst_valid_i(sb.alloc_entry.dst.valid),
+      .alloc_dst_base_i (sb.alloc_entry.dst.base),
+      .alloc_dst_rows_i (sb.alloc_entry.dst.rows),
+      .alloc_src_valid_i(src_valid),
+      .alloc_src_base_i (src_base),
+      .alloc_src_rows_i (src_rows),
+      .alloc_src_rate_i (src_rate),
+      .alloc_steps_i    (sb.alloc_entry.steps),
+      .free_valid_i     (sb.free_valid),
+      .free_id_i        (sb.free_id),
+      .rd_valid_i       ({st_prog.rd_valid, ld_prog.rd_valid, lane_prog.rd_valid}),
+      .rd_id_i          ({st_prog.rd_id, ld_prog.rd_id, lane_prog.rd_id}),
+      .rd_count_i       ({st_prog.rd_count, ld_prog.rd_count, lane_prog.rd_count}),
+      .wr_valid_i       ({st_prog.wr_valid, ld_prog.wr_valid, lane_prog.wr_valid}),
+      .wr_id_i          ({st_prog.wr_id, ld_prog.wr_id, lane_prog.wr_id}),
+      .wr_count_i       ({st_prog.wr_count, ld_prog.wr_count, lane_prog.wr_count}),
+      .src_lim_o        (src_lim),
+      .dst_lim_o        (dst_lim)
+  );
+
+  for (genvar i = 0; i < NUM_IDS; i++) begin : g_lim
+    assign sb.src_lim[i] = src_lim[i];
+    assign sb.dst_lim[i] = dst_lim[i];
+  end
+
+endmodule
