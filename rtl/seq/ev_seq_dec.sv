@@ -394,7 +394,7 @@ module ev_seq_dec
             mem_regs = 4'(nf) + 4'd1;
             mem_evl = VL_W'(mem_regs) << (3'd6 - {1'b0, mem_eew[1:0]});
             mem_sew = mem_eew;
-            mem_vlmul = vlmul_e'({1'b0, nf[2], nf[1], nf[0] & !nf[1]});
+            mem_vlmul = nf[2] ? LMUL_8 : nf[1] ? LMUL_4 : nf[0] ? LMUL_2 : LMUL_1;
             mem_legal = mem_width_ok && !mew && vm && (nf == 3'd0 || nf == 3'd1 ||
                 nf == 3'd3 || nf == 3'd7) && (!mem_store || funct3 == WIDTH_E8);
           end

@@ -1,0 +1,31 @@
+# ev_lsu unit testbench: real page checker, AXI memory, MMU, register file and scoreboard models
+
+BUILD ?= build
+VERILATOR ?= verilator
+LSU_DIR := $(BUILD)/lsu
+LSU_SIM := $(LSU_DIR)/obj/Vtb_ev_lsu
+LSU_SEEDS ?= 1 2 3 4 5 6 7 8
+
+.PHONY: test-lsu lsu-sim lsu-perf
+
+lsu-sim: $(LSU_SIM)
+
+$(LSU_SIM): dv/unit/lsu/tb.f dv/unit/lsu/*.sv rtl/lsu/*.sv rtl/lsu/*.f
+	mkdir -p $(LSU_DIR)
+	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_ev_lsu -Mdir $(LSU_DIR)/obj -f dv/unit/lsu/tb.f > $(LSU_DIR)/build.log 2>&1 \
+	  || { tail -40 $(LSU_DIR)/build.log; exit 1; }
+
+# every seed runs once with reads sampled at AR (catches a read passing an older
+# write) and once with writes landing at W (catches a write passing an older read)
+test-lsu: $(LSU_SIM)
+	@set -e; for s in $(LSU_SEEDS); do for m in 1 0; do \
+	  $(LSU_SIM) +seed=$$s +strict_raw=$$m > $(LSU_DIR)/seed$$s-raw$$m.log 2>&1 || true; \
+	  grep -q "^PASS tb_ev_lsu" $(LSU_DIR)/seed$$s-raw$$m.log \
+	    || { grep -m5 "ERROR\|FAIL\|Assertion" $(LSU_DIR)/seed$$s-raw$$m.log; \
+	         echo "FAIL tb_ev_lsu seed $$s strict_raw $$m"; exit 1; }; \
+	done; done; echo "PASS test-lsu"
+
+# streaming vle64/vse64 at LMUL 8, 40-cycle memory, no backpressure
+lsu-perf: $(LSU_SIM)
+	$(LSU_SIM) +test=perf | grep "perf\|PASS\|FAIL"

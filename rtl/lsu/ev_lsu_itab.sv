@@ -1,0 +1,195 @@
+// Instruction table of one LSU pipe. An instruction is taken in program order
+// once its check result and its order tag are there, prepared in one stage
+// (group byte range, rows, virtual range) and held until the pipe retires it.
+// The table also holds the physical ranges that the other pipe checks against.
+module ev_lsu_itab
+  import ev_pkg::*;
+  import ev_lsu_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+           ev_mem_if.dst                mem,
+           ev_chkres_if.dst             res,
+    input  logic                        ord_valid_i,
+    input  logic            [ORD_W-1:0] ord_other_i,
+    output logic                        ord_pop_o,
+
+    // entries in order from head to tail
+    output lsu_instr_t                 entry_o[TAB_DEPTH],
+    output logic       [TAB_PTR_W-1:0] head_o,
+    output logic       [TAB_PTR_W-1:0] tail_o,
+    output logic       [    ORD_W-1:0] taken_o,
+    input  logic                       free_i,
+
+    // data movement of an entry has finished (all R beats or all B responses)
+    input logic                 complete_valid_i,
+    input logic [TAB_IDX_W-1:0] complete_tab_i,
+
+    // physical frame of a range segment, known once the address generator translates it
+    input  logic                       frame_valid_i,
+    input  logic       [TAB_IDX_W-1:0] frame_tab_i,
+    input  logic                       frame_seg_i,
+    input  logic                       frame_unused_i,
+    input  logic       [  FRAME_W-1:0] frame_i,
+    output lsu_range_t                 range_o       [TAB_DEPTH]
+);
+
+  // Take
+  logic prep_valid_q;
+  // Transfers and table entries are whole structs; each stage reads only its own fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_instr_t prep_instr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [VL_W-1:0] prep_limit_q;
+  logic [ORD_W-1:0] prep_other_q;
+  logic [TAB_PTR_W-1:0] head_q;
+  logic [TAB_PTR_W-1:0] tail_q;
+  logic [TAB_PTR_W-1:0] used;
+  logic take;
+
+  assign used = tail_q - head_q + TAB_PTR_W'(prep_valid_q);
+  assign take = mem.valid && res.valid && ord_valid_i && (used < TAB_PTR_W'(TAB_DEPTH)) && rst_ni;
+  assign mem.ready = take;
+  assign res.ready = take;
+  assign ord_pop_o = take;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prep_valid_q <= 1'b0;
+      prep_instr_q <= '0;
+      prep_limit_q <= '0;
+      prep_other_q <= '0;
+    end else begin
+      prep_valid_q <= take;
+      if (take) begin
+        prep_instr_q <= mem.instr;
+        prep_limit_q <= res.res.elem_limit;
+        prep_other_q <= ord_other_i;
+      end
+    end
+  end
+
+  // Prepare
+  lsu_instr_t prep;
+  lsu_range_t prep_range;
+
+  always_comb begin
+    logic signed [3:0] emul_log;
+    logic [GRP_BYTE_W-1:0] hi_last;
+
+    prep = '0;
+    prep.id = prep_instr_q.id;
+    prep.strided = prep_instr_q.mode == MEM_STRIDED;
+    prep.eew = prep_instr_q.eew;
+    prep.vm = prep_instr_q.vm;
+    prep.vstart = prep_instr_q.vstart;
+    prep.limit = prep_limit_q;
+    prep.vd = prep_instr_q.vd;
+    prep.base = prep_instr_q.base;
+    prep.stride = prep_instr_q.stride;
+    prep.other_before = prep_other_q;
+
+    // indexed accesses are not handled by the pipes, so they move no data
+    prep.empty = (VL_W'(prep_instr_q.vstart) >= prep_limit_q) ||
+        (prep_instr_q.mode == MEM_IDX_UNO) || (prep_instr_q.mode == MEM_IDX_ORD);
+
+    // group rows: 2 * EMUL registers, at least one register
+    emul_log = 4'(signed'({1'b0, prep_instr_q.vlmul})) + 4'(signed'({2'b00, prep_instr_q.eew[1:0]}))
+        - 4'(signed'({2'b00, prep_instr_q.sew[1:0]}));
+    if (prep_instr_q.vlmul[2]) begin
+      emul_log = emul_log - 4'sd8;
+    end
+    if (emul_log <= 4'sd0) begin
+      prep.rows = REL_ROW_W'(ROWS_PER_REG);
+    end else begin
+      prep.rows = REL_ROW_W'(ROWS_PER_REG << emul_log[1:0]);
+    end
+    // whole-register and mask accesses size their group from nf and one register
+    if (prep_instr_q.mode == MEM_WHOLE) begin
+      prep.rows = REL_ROW_W'(ROWS_PER_REG) * (REL_ROW_W'(prep_instr_q.nf) + 1'b1);
+    end else if (prep_instr_q.mode == MEM_MASK) begin
+      prep.rows = REL_ROW_W'(ROWS_PER_REG);
+    end
+
+    prep.lo_byte = GRP_BYTE_W'(prep_instr_q.vstart) << prep_instr_q.eew;
+    prep.hi_byte = GRP_BYTE_W'(prep_limit_q) << prep_instr_q.eew;
+    hi_last = prep.hi_byte - GRP_BYTE_W'(1);
+    prep.first_row = REL_ROW_W'(prep.lo_byte >> BEAT_OFF_W);
+    prep.last_row = REL_ROW_W'(hi_last >> BEAT_OFF_W);
+    prep.va_lo = prep_instr_q.base + VADDR_W'(prep.lo_byte);
+    prep.va_last = prep_instr_q.base + VADDR_W'(hi_last);
+
+    // ranges of a unit-stride access: at most two 4 KiB frames
+    prep_range = '0;
+    prep_range.active = !prep.empty;
+    prep_range.all_mem = prep.strided;
+    prep_range.order = taken_o;
+    prep_range.seg_used[0] = 1'b1;
+    prep_range.seg_lo[0] = prep.va_lo[PAGE_OFFSET_W-1:0];
+    prep_range.seg_hi[0] = prep.va_last[PAGE_OFFSET_W-1:0];
+    if (prep.va_lo[VADDR_W-1:PAGE_OFFSET_W] != prep.va_last[VADDR_W-1:PAGE_OFFSET_W]) begin
+      prep_range.seg_hi[0]   = '1;
+      prep_range.seg_used[1] = 1'b1;
+      prep_range.seg_lo[1]   = '0;
+      prep_range.seg_hi[1]   = prep.va_last[PAGE_OFFSET_W-1:0];
+    end
+  end
+
+  // Table
+  lsu_instr_t entry_q[TAB_DEPTH];
+  lsu_range_t range_q[TAB_DEPTH];
+  logic [TAB_DEPTH-1:0] complete_q;
+  logic [ORD_W-1:0] taken_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      taken_q <= '0;
+      complete_q <= '0;
+      for (int i = 0; i < TAB_DEPTH; i++) begin
+        entry_q[i] <= '0;
+        range_q[i] <= '0;
+      end
+    end else begin
+      if (prep_valid_q) begin
+        entry_q[tail_q[TAB_IDX_W-1:0]] <= prep;
+        range_q[tail_q[TAB_IDX_W-1:0]] <= prep_range;
+        complete_q[tail_q[TAB_IDX_W-1:0]] <= 1'b0;
+        tail_q <= tail_q + 1'b1;
+        taken_q <= taken_q + 1'b1;
+      end
+      if (free_i) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (complete_valid_i) begin
+        complete_q[complete_tab_i] <= 1'b1;
+      end
+      if (frame_valid_i) begin
+        range_q[frame_tab_i].seg_known[frame_seg_i] <= 1'b1;
+        range_q[frame_tab_i].seg_frame[frame_seg_i] <= frame_i;
+        if (frame_unused_i) range_q[frame_tab_i].seg_used[frame_seg_i] <= 1'b0;
+      end
+    end
+  end
+
+  // taken_o counts instructions whose range is visible to the other pipe
+  assign taken_o = taken_q;
+  assign head_o  = head_q;
+  assign tail_o  = tail_q;
+
+  for (genvar i = 0; i < TAB_DEPTH; i++) begin : g_out
+    logic live;
+    logic [TAB_IDX_W-1:0] age;
+    logic [TAB_PTR_W-1:0] count;
+    assign age = TAB_IDX_W'(i) - head_q[TAB_IDX_W-1:0];
+    assign count = tail_q - head_q;
+    assign live = TAB_PTR_W'(age) < count;
+    assign entry_o[i] = entry_q[i];
+    always_comb begin
+      range_o[i] = range_q[i];
+      range_o[i].active = range_q[i].active && live && !complete_q[i];
+    end
+  end
+
+endmodule

@@ -1,0 +1,11 @@
+rtl/lsu/ev_lsu_pkg.sv
+rtl/lsu/ev_lsu_v0.sv
+rtl/lsu/ev_lsu_rot.sv
+rtl/lsu/ev_lsu_rowmask.sv
+rtl/lsu/ev_lsu_itab.sv
+rtl/lsu/ev_lsu_ag.sv
+rtl/lsu/ev_lsu_ovl.sv
+rtl/lsu/ev_lsu_ord.sv
+rtl/lsu/ev_lsu_rd.sv
+rtl/lsu/ev_lsu_wr.sv
+rtl/lsu/ev_lsu.sv

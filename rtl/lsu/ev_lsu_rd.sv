@@ -1,0 +1,566 @@
+// Read pipe of ev_lsu. Loads are taken in order into the instruction table and
+// the address generator turns them into AR bursts, each recorded in the plan
+// queue. R beats pair with the plan in order, pass the 32-byte rotate and are
+// assembled into destination rows with a one-row carry, so row r of a
+// unit-stride access is complete when the beat after it arrives. Rows are
+// masked (vstart, element limit, v0) and written in increasing order once the
+// scoreboard allows them.
+module ev_lsu_rd
+  import ev_pkg::*;
+  import ev_lsu_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+           ev_mem_if.dst                  ld,
+           ev_chkres_if.dst               res,
+           ev_xlat_if.dst                 xlat,
+    input  logic                          ord_valid_i,
+    input  logic            [  ORD_W-1:0] ord_other_i,
+    output logic                          ord_pop_o,
+           ev_sb_if.unit                  sb,
+           ev_prog_if.unit                prog,
+           ev_done_if.unit                done,
+           ev_vrf_wr_if.src               vrf_wr,
+    input  logic            [   VLEN-1:0] v0_i,
+    input  logic            [NUM_IDS-1:0] v0_ok_i,
+           ev_axi_if.rd                   axi,
+
+    // ranges for the write pipe and the older stores to check against
+    output lsu_range_t             range_o      [TAB_DEPTH],
+    output logic       [ORD_W-1:0] taken_o,
+    input  lsu_range_t             other_range_i[TAB_DEPTH],
+    input  logic       [ORD_W-1:0] other_taken_i,
+
+    output logic               retire_o,
+    output logic               err_valid_o,
+    output logic [PADDR_W-1:0] err_addr_o
+);
+
+  // Instruction table
+  lsu_instr_t entry[TAB_DEPTH];
+  logic [TAB_PTR_W-1:0] head;
+  logic [TAB_PTR_W-1:0] tail;
+  logic free;
+  logic complete_valid;
+  logic [TAB_IDX_W-1:0] complete_tab;
+  logic frame_valid;
+  logic [TAB_IDX_W-1:0] frame_tab;
+  logic frame_seg;
+  logic frame_unused;
+  logic [FRAME_W-1:0] frame;
+
+  ev_lsu_itab u_itab (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .mem             (ld),
+      .res             (res),
+      .ord_valid_i     (ord_valid_i),
+      .ord_other_i     (ord_other_i),
+      .ord_pop_o       (ord_pop_o),
+      .entry_o         (entry),
+      .head_o          (head),
+      .tail_o          (tail),
+      .taken_o         (taken_o),
+      .free_i          (free),
+      .complete_valid_i(complete_valid),
+      .complete_tab_i  (complete_tab),
+      .frame_valid_i   (frame_valid),
+      .frame_tab_i     (frame_tab),
+      .frame_seg_i     (frame_seg),
+      .frame_unused_i  (frame_unused),
+      .frame_i         (frame),
+      .range_o         (range_o)
+  );
+
+  // Address generator
+  logic  cand_valid;
+  xfer_t cand;
+  logic  cand_ready;
+
+  ev_lsu_ag #(
+      .STORE(1'b0)
+  ) u_ag (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .entry_i       (entry),
+      .tail_i        (tail),
+      .v0_i          (v0_i),
+      .v0_ok_i       (v0_ok_i),
+      .xlat          (xlat),
+      .frame_valid_o (frame_valid),
+      .frame_tab_o   (frame_tab),
+      .frame_seg_o   (frame_seg),
+      .frame_unused_o(frame_unused),
+      .frame_o       (frame),
+      .out_valid_o   (cand_valid),
+      .out_o         (cand),
+      .out_ready_i   (cand_ready)
+  );
+
+  // Issue: older overlapping stores, read slots, AR register and plan space
+  logic blocked;
+  logic [OUT_CNT_W-1:0] outstanding_q;
+  logic slot_free;
+  logic ar_free;
+  logic plan_push_ready;
+  logic cand_data;
+  logic ar_load;
+  logic r_last_hs;
+  logic ar_valid_q;
+
+  ev_lsu_ovl u_ovl (
+      .addr_i       (cand.addr[PADDR_W-1:0]),
+      .two_beats_i  (cand.two_beats),
+      .before_i     (entry[cand.tab].other_before),
+      .other_taken_i(other_taken_i),
+      .range_i      (other_range_i),
+      .block_o      (blocked)
+  );
+
+  assign r_last_hs = axi.r_valid && axi.r_ready && axi.r_last;
+  assign slot_free = (outstanding_q < OUT_CNT_W'(MAX_READS)) || r_last_hs;
+  assign ar_free = !ar_valid_q || axi.ar_ready;
+  assign cand_data = cand.kind == XFER_DATA;
+  assign cand_ready = plan_push_ready && (!cand_data || (ar_free && slot_free && !blocked));
+  assign ar_load = cand_valid && cand_ready && cand_data;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + OUT_CNT_W'(ar_load) - OUT_CNT_W'(r_last_hs);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ar_valid_q  <= 1'b0;
+      axi.ar_addr <= '0;
+      axi.ar_len  <= '0;
+    end else begin
+      if (ar_load) begin
+        ar_valid_q  <= 1'b1;
+        axi.ar_addr <= cand.addr[AXI_ADDR_W-1:0];
+        axi.ar_len  <= cand.two_beats ? 8'd1 : 8'd0;
+      end else if (axi.ar_ready) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // handshake outputs are held low in every reset cycle, the first one included
+  assign axi.ar_valid = ar_valid_q && rst_ni;
+  assign axi.ar_id = AXI_RD_ID;
+  assign axi.ar_size = 3'(BEAT_OFF_W);
+  assign axi.ar_burst = AXI_BURST_INCR;
+
+  // Plan queue
+  logic plan_valid;
+  xfer_t plan;
+  logic plan_pop;
+
+  logic [$clog2(PLAN_DEPTH+1)-1:0] unused_plan_count;
+
+  ev_fifo #(
+      .DEPTH (PLAN_DEPTH),
+      .data_t(xfer_t)
+  ) u_plan (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(cand_valid && cand_ready),
+      .push_ready_o(plan_push_ready),
+      .push_data_i (cand),
+      .pop_valid_o (plan_valid),
+      .pop_ready_i (plan_pop),
+      .pop_data_o  (plan),
+      .count_o     (unused_plan_count)
+  );
+
+  // Beat stage: R beat or plan-only step
+  logic beat_idx_q;
+  logic s1_valid_q;
+  // Transfers and table entries are whole structs; each stage reads only its own fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  xfer_t s1_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic s1_second_q;
+  logic s1_last_q;
+  logic [ROW_W-1:0] s1_data_q;
+  logic s1_free;
+  logic s1_take;
+  logic plan_data;
+  logic plan_last_beat;
+
+  assign plan_data = plan.kind == XFER_DATA;
+  assign plan_last_beat = !plan.two_beats || beat_idx_q;
+  assign s1_take = s1_free && plan_valid && (!plan_data || axi.r_valid);
+  assign axi.r_ready = s1_free && plan_valid && plan_data && rst_ni;
+  assign plan_pop = s1_take && (plan_last_beat || (plan.kind == XFER_MARKER));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      beat_idx_q <= 1'b0;
+    end else if (s1_take && (plan.kind != XFER_MARKER)) begin
+      beat_idx_q <= !plan_last_beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_q <= '0;
+      s1_second_q <= 1'b0;
+      s1_last_q <= 1'b0;
+      s1_data_q <= '0;
+    end else if (s1_free) begin
+      s1_valid_q <= s1_take;
+      if (s1_take) begin
+        s1_q <= plan;
+        s1_second_q <= beat_idx_q;
+        s1_last_q <= plan.last && plan_last_beat;
+        s1_data_q <= plan_data ? axi.r_data : '0;
+      end
+    end
+  end
+
+  // bus errors and the end of R data of an instruction
+  assign err_valid_o = s1_take && plan_data && axi.r_resp[1];
+  assign err_addr_o = {
+    plan.addr[PADDR_W-1:BEAT_OFF_W] + (PADDR_W - BEAT_OFF_W)'(beat_idx_q), BEAT_OFF_W'(0)
+  };
+  assign complete_valid = s1_take && ((plan.kind == XFER_MARKER) || (plan.last && plan_last_beat));
+  assign complete_tab = plan.tab;
+
+  // Rotate stage
+  logic s2_valid_q;
+  logic s2_marker_q;
+  logic s2_last_q;
+  logic [TAB_IDX_W-1:0] s2_tab_q;
+  logic [REL_ROW_W-1:0] s2_row_q;
+  logic [ROW_W-1:0] s2_data_q;
+  logic [ROW_BYTES-1:0] s2_lo_q;
+  logic [ROW_BYTES-1:0] s2_hi_q;
+  logic s2_free;
+  logic s2_consume;
+  logic [ROW_W-1:0] rot_data;
+  logic [ROW_BYTES-1:0] rot_unused;
+  logic [ROW_BYTES-1:0] lo_mask;
+  logic [ROW_BYTES-1:0] hi_mask;
+  logic [REL_ROW_W-1:0] s1_row;
+
+  ev_lsu_rot u_rot (
+      .data_i  (s1_data_q),
+      .mask_i  ('0),
+      .amount_i(s1_q.rot),
+      .data_o  (rot_data),
+      .mask_o  (rot_unused)
+  );
+
+  always_comb begin
+    s1_row  = s1_q.row + REL_ROW_W'(s1_second_q);
+    lo_mask = '0;
+    hi_mask = '0;
+    for (int b = 0; b < ROW_BYTES; b++) begin
+      if (s1_q.strided) begin
+        lo_mask[b] = (BEAT_OFF_W'(b) >= s1_q.start) &&
+            (PIECE_LEN_W'(b) < PIECE_LEN_W'(s1_q.start) + s1_q.len);
+      end else begin
+        lo_mask[b] = PIECE_LEN_W'(b) < (PIECE_LEN_W'(ROW_BYTES) - PIECE_LEN_W'(s1_q.rot));
+        hi_mask[b] = !lo_mask[b] && (s1_row != '0);
+      end
+    end
+    if (s1_q.kind != XFER_DATA) begin
+      lo_mask = '0;
+      hi_mask = '0;
+    end
+  end
+
+  assign s1_free = !s1_valid_q || s2_free;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_marker_q <= 1'b0;
+      s2_last_q <= 1'b0;
+      s2_tab_q <= '0;
+      s2_row_q <= '0;
+      s2_data_q <= '0;
+      s2_lo_q <= '0;
+      s2_hi_q <= '0;
+    end else if (s2_free) begin
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_marker_q <= s1_q.kind == XFER_MARKER;
+        s2_last_q <= s1_last_q;
+        s2_tab_q <= s1_q.tab;
+        s2_row_q <= s1_row;
+        s2_data_q <= rot_data;
+        s2_lo_q <= lo_mask;
+        s2_hi_q <= hi_mask;
+      end
+    end
+  end
+
+  // Row assembly with a one-row carry. The last row of an instruction waits in
+  // the carry with its final flag and leaves together with the first beat of
+  // the next instruction, so back-to-back loads lose no cycle.
+  logic part_valid_q;
+  logic part_final_q;
+  logic [REL_ROW_W-1:0] part_row_q;
+  logic [ROW_W-1:0] part_data_q;
+  logic [ROW_BYTES-1:0] part_rcv_q;
+
+  logic e1_valid_q;
+  logic e1_has_row_q;
+  logic e1_final_q;
+  logic [TAB_IDX_W-1:0] e1_tab_q;
+  logic [REL_ROW_W-1:0] e1_row_q;
+  logic [ROW_W-1:0] e1_data_q;
+  logic [ROW_BYTES-1:0] e1_rcv_q;
+  logic e1_free;
+
+  logic [TAB_IDX_W-1:0] part_tab_q;
+
+  logic asm_emit;
+  logic asm_has_row;
+  logic asm_final;
+  logic asm_consume;
+  logic asm_merge;
+  logic asm_start;
+  logic asm_clear;
+  logic [TAB_IDX_W-1:0] emit_tab;
+  logic [REL_ROW_W-1:0] emit_row;
+  logic [ROW_W-1:0] emit_data;
+  logic [ROW_BYTES-1:0] emit_rcv;
+
+  function automatic logic [ROW_W-1:0] byte_sel(logic [ROW_BYTES-1:0] mask, logic [ROW_W-1:0] a,
+                                                logic [ROW_W-1:0] b);
+    logic [ROW_W-1:0] r;
+    for (int i = 0; i < ROW_BYTES; i++) r[i*8+:8] = mask[i] ? a[i*8+:8] : b[i*8+:8];
+    return r;
+  endfunction
+
+  always_comb begin
+    asm_emit = 1'b0;
+    asm_has_row = part_valid_q;
+    asm_final = 1'b0;
+    asm_consume = 1'b0;
+    asm_merge = 1'b0;
+    asm_start = 1'b0;
+    asm_clear = 1'b0;
+    emit_tab = part_tab_q;
+    emit_row = part_row_q;
+    emit_data = part_data_q;
+    emit_rcv = part_rcv_q;
+
+    if (part_valid_q && part_final_q) begin
+      // close the previous instruction, and start the next one if its beat needs no emission
+      asm_emit  = 1'b1;
+      asm_final = 1'b1;
+      if (s2_valid_q && !s2_marker_q && (s2_hi_q == '0)) begin
+        asm_consume = 1'b1;
+        asm_start   = 1'b1;
+      end else begin
+        asm_clear = 1'b1;
+      end
+    end else if (s2_valid_q && s2_marker_q) begin
+      asm_emit = 1'b1;
+      asm_final = 1'b1;
+      asm_consume = 1'b1;
+      asm_clear = 1'b1;
+      emit_tab = s2_tab_q;
+    end else if (s2_valid_q) begin
+      asm_consume = 1'b1;
+      if (part_valid_q && (part_row_q == s2_row_q)) begin
+        asm_merge = 1'b1;
+      end else if (part_valid_q && (part_row_q == s2_row_q - 1'b1)) begin
+        asm_emit  = 1'b1;
+        asm_start = 1'b1;
+        emit_data = byte_sel(s2_hi_q, s2_data_q, part_data_q);
+        emit_rcv  = part_rcv_q | s2_hi_q;
+      end else if (part_valid_q) begin
+        asm_emit  = 1'b1;
+        asm_start = 1'b1;
+      end else if (s2_hi_q != '0) begin
+        asm_emit = 1'b1;
+        asm_start = 1'b1;
+        asm_has_row = 1'b1;
+        emit_tab = s2_tab_q;
+        emit_row = s2_row_q - 1'b1;
+        emit_data = s2_data_q;
+        emit_rcv = s2_hi_q;
+      end else begin
+        asm_start = 1'b1;
+      end
+    end
+  end
+
+  logic asm_go;
+  assign asm_go = !asm_emit || e1_free;
+  assign s2_consume = asm_consume && asm_go;
+  assign s2_free = !s2_valid_q || s2_consume;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      part_valid_q <= 1'b0;
+      part_final_q <= 1'b0;
+      part_row_q   <= '0;
+      part_data_q  <= '0;
+      part_rcv_q   <= '0;
+      part_tab_q   <= '0;
+    end else if (asm_go) begin
+      if (asm_clear) begin
+        part_valid_q <= 1'b0;
+        part_final_q <= 1'b0;
+      end
+      if (asm_merge) begin
+        part_data_q  <= byte_sel(s2_lo_q, s2_data_q, part_data_q);
+        part_rcv_q   <= part_rcv_q | s2_lo_q;
+        part_final_q <= s2_last_q;
+      end
+      if (asm_start) begin
+        part_valid_q <= 1'b1;
+        part_final_q <= s2_last_q;
+        part_tab_q   <= s2_tab_q;
+        part_row_q   <= s2_row_q;
+        part_data_q  <= byte_sel(s2_lo_q, s2_data_q, '0);
+        part_rcv_q   <= s2_lo_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      e1_valid_q <= 1'b0;
+      e1_has_row_q <= 1'b0;
+      e1_final_q <= 1'b0;
+      e1_tab_q <= '0;
+      e1_row_q <= '0;
+      e1_data_q <= '0;
+      e1_rcv_q <= '0;
+    end else if (e1_free) begin
+      e1_valid_q <= asm_emit;
+      if (asm_emit) begin
+        e1_has_row_q <= asm_has_row;
+        e1_final_q <= asm_final;
+        e1_tab_q <= emit_tab;
+        e1_row_q <= emit_row;
+        e1_data_q <= emit_data;
+        e1_rcv_q <= emit_rcv;
+      end
+    end
+  end
+
+  // Row mask and write
+  lsu_instr_t e1_instr;
+  logic [ROW_BYTES-1:0] row_mask;
+
+  assign e1_instr = entry[e1_tab_q];
+
+  ev_lsu_rowmask u_rowmask (
+      .instr_i(e1_instr),
+      .v0_i   (v0_i),
+      .row_i  (e1_row_q),
+      .mask_o (row_mask)
+  );
+
+  logic e2_valid_q;
+  logic e2_has_row_q;
+  logic e2_final_q;
+  logic [ID_W-1:0] e2_id_q;
+  logic [REL_ROW_W-1:0] e2_row_q;
+  logic [REL_ROW_W-1:0] e2_rows_q;
+  logic [ROW_IDX_W-1:0] e2_abs_q;
+  logic [ROW_W-1:0] e2_data_q;
+  logic [ROW_BYTES-1:0] e2_be_q;
+  logic e2_write;
+  logic e2_done;
+  logic e2_free;
+  logic lim_ok;
+
+  assign e2_write = e2_valid_q && e2_has_row_q && (e2_be_q != '0);
+  assign lim_ok = ROW_LIM_W'(e2_abs_q) < sb.dst_lim[e2_id_q];
+  assign vrf_wr.valid = e2_write && lim_ok && rst_ni;
+  assign vrf_wr.id = e2_id_q;
+  assign vrf_wr.row = e2_abs_q;
+  assign vrf_wr.data = e2_data_q;
+  assign vrf_wr.be = e2_be_q;
+  assign e2_done = e2_valid_q && (!e2_write || (lim_ok && vrf_wr.ready));
+  assign e2_free = !e2_valid_q || e2_done;
+  assign e1_free = !e1_valid_q || e2_free;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      e2_valid_q <= 1'b0;
+      e2_has_row_q <= 1'b0;
+      e2_final_q <= 1'b0;
+      e2_id_q <= '0;
+      e2_row_q <= '0;
+      e2_rows_q <= '0;
+      e2_abs_q <= '0;
+      e2_data_q <= '0;
+      e2_be_q <= '0;
+    end else if (e2_free) begin
+      e2_valid_q <= e1_valid_q;
+      if (e1_valid_q) begin
+        e2_has_row_q <= e1_has_row_q;
+        e2_final_q <= e1_final_q;
+        e2_id_q <= e1_instr.id;
+        e2_row_q <= e1_row_q;
+        e2_rows_q <= e1_instr.rows;
+        e2_abs_q <= ROW_IDX_W'({e1_instr.vd, 1'b0}) + ROW_IDX_W'(e1_row_q);
+        e2_data_q <= e1_data_q;
+        e2_be_q <= (e1_row_q < e1_instr.rows) ? (e1_rcv_q & row_mask) : '0;
+      end
+    end
+  end
+
+  // Progress and completion
+  logic done_q;
+  logic [ID_W-1:0] done_id_q;
+  logic final_q;
+  logic [ID_W-1:0] final_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prog.wr_valid <= 1'b0;
+      prog.wr_id <= '0;
+      prog.wr_count <= '0;
+      prog.rd_valid <= 1'b0;
+      prog.rd_id <= '0;
+      prog.rd_count <= '0;
+      done_q <= 1'b0;
+      done_id_q <= '0;
+      final_q <= 1'b0;
+      final_id_q <= '0;
+    end else begin
+      prog.wr_valid <= e2_done && (e2_final_q || (e2_has_row_q && (e2_row_q < e2_rows_q)));
+      prog.rd_valid <= e2_done && e2_final_q;
+      if (e2_done) begin
+        prog.wr_id <= e2_id_q;
+        prog.rd_id <= e2_id_q;
+        prog.wr_count <= e2_final_q ? STEP_CNT_W'(e2_rows_q) : STEP_CNT_W'(e2_row_q + 1'b1);
+        prog.rd_count <= STEP_CNT_W'(e2_rows_q);
+      end
+      // done follows the final progress report by one cycle
+      final_q <= e2_done && e2_final_q;
+      done_q  <= final_q;
+      if (e2_done && e2_final_q) final_id_q <= e2_id_q;
+      if (final_q) done_id_q <= final_id_q;
+    end
+  end
+
+  assign done.valid = done_q;
+  assign done.id = done_id_q;
+  assign done.last = 1'b1;
+  assign done.fflags = '0;
+  assign done.vxsat = 1'b0;
+  assign free = done_q;
+  assign retire_o = done_q;
+
+  // completions come in table order, so the head pointer is not needed here
+  logic unused_head;
+  assign unused_head = ^head;
+
+endmodule
