@@ -30,8 +30,9 @@ elab:
 
 include dv/top.mk
 
-test: $(DVTOP_BIN)
-	BUILD=$(BUILD) python3 dv/run_tests.py dv/tests.list $(DVTOP_LIST) --logdir $(BUILD)/logs
+test:
+	BUILD=$(BUILD) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py dv/tests.list $(DVTOP_LIST) --jobs $(JOBS) \
+	  --logdir $(BUILD)/logs
 
 formal:
 	rm -rf $(BUILD)/formal

@@ -119,7 +119,7 @@ RESP_ILLEGAL 2     an illegal or reserved encoding, an instruction not legal for
                    current vtype, or an instruction the unit does not execute
 RESP_NOFAULT 3     a memory instruction whose every active element is accessible
 RESP_FAULT   4     a memory instruction with a faulting active element
-RESP_TRIM    5     a fault-only-first load faulting above its first active element
+RESP_TRIM    5     a fault-only-first load whose first faulting element is above 0
 ============ ===== ====================================================================
 
 A unit-stride access whose pages hit in the micro-TLB is answered at most three
@@ -255,10 +255,16 @@ its active elements touch and answers. If element ``i`` is the first active
 element in element order with a faulting byte, the answer is RESP_FAULT with
 ``resp_elem_o = i``, ``resp_tval_o`` the lowest faulting byte address of that
 element, and vstart becomes ``i``. Every active element below ``i`` completes,
-and no register byte or memory byte of element ``i`` or above changes. A
-fault-only-first load whose first active element is accessible and whose
-element ``i`` faults is answered RESP_TRIM with ``resp_value_o = i``, and vl
-becomes ``i``.
+and no register byte or memory byte of element ``i`` or above changes.
+
+A fault-only-first load traps only on element 0. When its first faulting active
+element ``i`` is above 0, it is answered RESP_TRIM with ``resp_value_o = i`` and
+vl becomes ``i``, also when ``i`` equals vstart or every element below ``i`` is
+inactive. The elements below ``i`` complete as for any load.
+
+The VPU may ask the MMU to translate a page that only inactive elements touch.
+A fault reported for such a page is ignored, and the page is never accessed on
+the AXI port.
 
 Where requests meet
 -------------------

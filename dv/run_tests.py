@@ -1,6 +1,12 @@
 #!/usr/bin/env python3
-"""Runs the tests named in a list file and prints one summary line."""
+"""Runs the tests named in list files and prints one summary line.
+
+A list line is `name | command`. A line `---` waits for everything above it.
+Names starting with `build:` are build steps: they must succeed but are not
+counted as tests.
+"""
 import argparse
+import concurrent.futures
 import pathlib
 import re
 import subprocess
@@ -8,17 +14,21 @@ import sys
 import time
 
 
-def read_list(path):
-    entries = []
-    for line in pathlib.Path(path).read_text().splitlines():
-        line = line.strip()
-        if not line or line.startswith("#"):
-            continue
-        name, _, command = line.partition("|")
-        if not command.strip():
-            sys.exit(f"unparsed line in {path}: {line}")
-        entries.append((name.strip(), command.strip()))
-    return entries
+def read_lists(paths):
+    stages = [[]]
+    for path in paths:
+        for line in pathlib.Path(path).read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            if line == "---":
+                stages.append([])
+                continue
+            name, _, command = line.partition("|")
+            if not command.strip():
+                sys.exit(f"unparsed line in {path}: {line}")
+            stages[-1].append((name.strip(), command.strip()))
+    return [stage for stage in stages if stage]
 
 
 def read_known(path):
@@ -31,48 +41,70 @@ def read_known(path):
     return known
 
 
+def run_one(name, command, logdir):
+    start = time.time()
+    log = logdir / f"{name.replace(':', '_')}.log"
+    with log.open("w") as out:
+        result = subprocess.run(command, shell=True, stdout=out, stderr=subprocess.STDOUT)
+    text = log.read_text(errors="replace")
+    # a test passes only when it exits 0 and says so itself
+    ok = result.returncode == 0
+    if not name.startswith("build:"):
+        ok = ok and re.search(r"\bpass", text, re.IGNORECASE) is not None
+    return name, ok, time.time() - start, log
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("lists", nargs="+")
     parser.add_argument("--known", default="dv/known_failures.list")
     parser.add_argument("--logdir", default="build/logs")
+    parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
 
     logdir = pathlib.Path(args.logdir)
     logdir.mkdir(parents=True, exist_ok=True)
     known = read_known(args.known)
-    passed, failed, known_failed, fixed = [], [], [], []
+    passed, failed, known_failed, fixed, broken_steps = [], [], [], [], []
+    logs = {}
 
-    entries = [entry for path in args.lists for entry in read_list(path)]
-    for name, command in entries:
-        start = time.time()
-        log = logdir / f"{name}.log"
-        with log.open("w") as out:
-            result = subprocess.run(command, shell=True, stdout=out, stderr=subprocess.STDOUT)
-        text = log.read_text(errors="replace")
-        # a test passes only when it exits 0 and says so itself
-        ok = result.returncode == 0 and re.search(r"\bpass", text, re.IGNORECASE) is not None
-        seconds = time.time() - start
-        if ok and name in known:
-            fixed.append(name)
-            state = "pass (listed as known failure)"
-        elif ok:
-            passed.append(name)
-            state = "pass"
-        elif name in known:
-            known_failed.append(name)
-            state = "known failure"
-        else:
-            failed.append(name)
-            state = "FAIL"
-        print(f"{name:40s} {state:30s} {seconds:7.1f} s  {log}", flush=True)
+    for stage in read_lists(args.lists):
+        if broken_steps:
+            for name, _ in stage:
+                failed.append(name)
+                print(f"{name:40s} {'FAIL (build step failed)':30s}", flush=True)
+            continue
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(run_one, name, command, logdir) for name, command in stage]
+            for future in concurrent.futures.as_completed(futures):
+                name, ok, seconds, log = future.result()
+                logs[name] = log
+                if name.startswith("build:"):
+                    state = "done" if ok else "FAIL"
+                    if not ok:
+                        broken_steps.append(name)
+                        failed.append(name)
+                elif ok and name in known:
+                    fixed.append(name)
+                    state = "pass (listed as known failure)"
+                elif ok:
+                    passed.append(name)
+                    state = "pass"
+                elif name in known:
+                    known_failed.append(name)
+                    state = "known failure"
+                else:
+                    failed.append(name)
+                    state = "FAIL"
+                print(f"{name:40s} {state:30s} {seconds:7.1f} s  {log}", flush=True)
 
     for name in failed:
-        print(f"--- tail of {name}")
-        print("\n".join((logdir / f"{name}.log").read_text(errors="replace").splitlines()[-15:]))
-    print(f"known failures: {len(known_failed)} ({' '.join(known_failed)})")
+        if name in logs:
+            print(f"--- tail of {name}")
+            print("\n".join(logs[name].read_text(errors="replace").splitlines()[-15:]))
+    print(f"known failures: {len(known_failed)} ({' '.join(sorted(known_failed))})")
     if fixed:
-        print(f"listed as known but passing: {' '.join(fixed)}")
+        print(f"listed as known but passing: {' '.join(sorted(fixed))}")
     print(f"{len(passed) + len(fixed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 

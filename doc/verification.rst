@@ -1,0 +1,239 @@
+Verification plan
+=================
+
+The unit is verified at its ports. A testbench written in plain SystemVerilog
+modules drives ``ev_top`` like the core, the MMU and the memory would, and a
+transaction-level reference model predicts every response, every flag, every
+memory byte and the final vector register state. The model and the tests are
+written from the interface specification and the RVV 1.0 specification only,
+never from the RTL. Where the two disagree, the interface specification
+decides.
+
+Testbench
+---------
+
+================================ ====================================================
+file                             contents
+================================ ====================================================
+``dv/tb/ev_tb_top.sv``           clock, reset, ``ev_top``, the bus models, reset and
+                                 ``mem_busy_o``/``drained_o`` checks, cycle watchdog,
+                                 test selection and the final ``PASS`` or ``FAIL``
+                                 line
+``dv/tb/ev_issue_bfm.sv``        the core side of the issue and response ports
+``dv/tb/ev_axi_slave_bfm.sv``    AXI4 slave with sparse memory
+``dv/tb/ev_mmu_bfm.sv``          Sv39 translations, faults and micro-TLB flush
+``dv/tb/ev_tb_pkg.sv``           encoders for every instruction used, weighted FP
+                                 operands, the error log and the random source
+``dv/model/``                    the reference model, its page table and memory
+                                 images (the exact FP arithmetic is a package of its
+                                 own)
+``dv/tb/ev_top_tests.svh``       the named tests
+``dv/tb/ev_trace_replay.svh``    the trace reader
+``dv/tb/run_top.sh``             runs one test and prints ``FAIL`` if the simulator
+                                 stops
+================================ ====================================================
+
+A test is selected with ``+TEST=<name>`` and ``+SEED=<n>``. Every random choice
+comes from one generator seeded by ``+SEED``, and Verilator's own random
+initialization (``+verilator+rand+reset+2``) starts the vector register file
+and all uninitialized state at random values, so a test that depends on the
+register contents before it writes them fails. The last line of a run is
+``PASS <test>`` or ``FAIL <test>: <first error>``, and a failing run exits with
+a nonzero code. An RTL assertion stops the simulator, and the run script then
+prints the ``FAIL`` line. Assertions are off for the first two clock edges,
+because the first edge samples the random power-up state before the synchronous
+reset has acted on it.
+
+Issue side
+~~~~~~~~~~
+
+The issue model offers instructions with their rs1, rs2, frm and vxrm in one of
+three modes: step (wait for every response, like a core that commits one vector
+instruction at a time), back-to-back (offer the next instruction at once and let
+``issue_ready_o`` hold it) and memory-wait (wait for the answer of every memory
+instruction only). It takes every response, checks it against the model's
+prediction in program order, and pulses ``issue_trap_taken_i`` a random 0 to 2
+cycles after a fault or illegal response. An instruction offered behind a trap is
+withdrawn at random and offered again after the trap. Any instruction accepted
+between a fault or illegal acceptance and the trap pulse is an error. The model
+executes an instruction in the cycle the port accepts it, so its state is
+always the architectural state behind the last accepted instruction.
+
+Bus models
+~~~~~~~~~~
+
+The AXI slave keeps a sparse byte memory whose untouched bytes read as a hash of
+their address. It answers in order after a random latency, drops ready and
+valid at random on every channel, and answers SLVERR or DECERR in configured
+physical address windows (the data is still returned and written, so the model
+stays exact). It checks that valid holds and the payload is stable until ready,
+that AxSIZE is 5, AxBURST INCR, the ID 0, addresses 32-byte aligned, bursts
+at most two beats and inside 4 KiB, WLAST on the last beat and at most 32 reads
+outstanding. Read bytes below an unaligned start address are randomized, and a
+write strobe below it is an error. Every written byte must be a value that an
+accepted vector store writes to that physical byte.
+
+The MMU model answers from one page table (4 KiB, 2 MiB and 1 GiB pages, read and
+write permission, page and access faults per page) after a configurable latency,
+in request order. It scrambles the low PPN bits of large pages, which the VPU
+must ignore. Every answer for a mapped page carries its real PPN and
+permissions, also when the requested access faults, because the micro-TLB may
+cache them. A page that faults for every access is answered with neither read
+nor write permission. A flush raises ``mmu_flush_req_i`` until the acknowledge and
+lowers it in the cycle after. A request that starts during a flush, an
+acknowledge without a request or with translations outstanding, and a request
+for a page that a test has marked as changed without a flush are errors.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model holds vtype, vl, vstart, the 32 registers (with a known bit per byte,
+so state left from reset is never compared), the accumulated fflags and the
+memory image. It executes vset*, the vector CSR instructions, the eight FMA
+instructions in ``.vv`` and ``.vf`` form, the four widening FMAs, and unit-stride,
+strided, whole-register, mask and fault-only-first loads and stores at every EEW,
+masked and unmasked, from vstart, with tail and inactive elements undisturbed.
+A memory instruction walks its active elements in order, finds the first
+faulting byte and answers fault, trim or no-fault as the interface
+specification states, and only the elements below the fault take effect. It
+predicts illegal for every encoding it does not execute, so the random streams
+use only the instructions above.
+
+The comparators check every response (kind, value, cause, element, tval),
+fflags as the OR of all ``fflags_valid_o`` updates against the model at every
+drained point, every written AXI byte, the final memory image and the register
+state. Registers are read through the ports only. The testbench saves vstart,
+stores all 32 registers with four ``vs8r.v`` into a dump area, restores
+vstart and compares the dump against the model, after every instruction in step
+mode and at the end of every test.
+
+Tests
+-----
+
+======================= ===========================================================
+test                    what it does
+======================= ===========================================================
+smoke                   register set-up, one FMA, one store, a dump
+csr                     every CSR read, vstart writes with all six CSR forms, every
+                        vset* form, illegal vtype, ``x0,x0`` keeping vl, writes to
+                        read-only CSRs and a non-vector opcode
+fma_fp16/32/64          chained FMA programs at one SEW, every operation in ``.vv``
+                        and ``.vf`` form, masked and unmasked, random vl and LMUL,
+                        all five rounding modes, weighted operands
+fma_widen               widening FMAs at SEW 16 and 32 with v0 masks that change
+rdn_cancel              ``a*b - c`` with ``c = a*b`` exactly in FP16, FP32 and FP64
+                        under every rounding mode; RDN must give -0
+random_step             random stream in step mode with a dump after every
+                        instruction
+random_b2b              random stream back-to-back with backpressure, AXI errors
+                        and MMU faults
+random_memwait          the same, waiting for every memory answer
+random_quiet            back-to-back without faults or backpressure
+chaining                vle64, vfmacc.vf, vse64 at 40-cycle latency; the cycles from
+                        the first R beat to the first W beat must not grow by more
+                        than 2 from LMUL 1 to LMUL 8 (consumer one row behind)
+hazards                 WAW and WAR on groups written at other SEW and LMUL, vset*
+                        between dependent instructions, random streams on v8-v15
+illegal_behind_long     an illegal instruction behind FMAs at LMUL 8 with a younger
+                        instruction offered; the younger one is held off and the
+                        registers are compared before it is sent again
+trap_holdoff            vset* and ``csrw vstart`` behind a faulting load and behind
+                        an illegal instruction are held off; the handler reads
+                        vtype, vl and vstart; an instruction kept offered from the
+                        cycle after a fault response is taken only after the trap
+resume_vstart           vstart 5 under mask undisturbed, a dependent vfmacc at once
+                        and ``csrr vstart``
+flags                   OF from a long FMA, a clear and a read after drained, an sNaN
+                        on an inactive element and below vstart
+mem_faults              page, access and permission faults at element 0 and later
+                        for unit-stride and strided loads and stores, every EEW
+ff                      fault-only-first at element 0 and later (trim), with vstart
+straddle                misaligned elements across a faulting page, load and store
+offsets                 unit-stride loads and stores at byte offsets 0 to 31, every
+                        EEW, with backpressure
+mem_overlap             loads and stores on the same bytes in both orders, also
+                        through two virtual pages on one physical page
+axi_errors              SLVERR on a read and DECERR on a write: ``bus_error_o``, its
+                        address and ``bus_error_clear_i``
+tlb_flush               a flush while a load waits for its translation, then a page
+                        moved after the acknowledge
+masked_unmapped         inactive elements on an unmapped page: no fault and no
+                        access; an MMU request for that page is only reported
+stale_translation       a 64-element strided store over 64 pages; its first page is
+                        unmapped right after the answer and must not be asked again
+strided_in_beat         8-byte strided elements at offset 4 and 12 inside one beat
+answer_latency          unit-stride answers at most 3 cycles after acceptance on
+                        micro-TLB hits
+mem_busy                ``mem_busy_o`` from a store's acceptance to its last B
+fma_loop_64/16          throughput of vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8, 40
+                        cycles latency, no backpressure, memory answers awaited, with
+                        64-byte and 16-byte aligned arrays; fails below 3.6 FMAs per
+                        cycle in steady state
+reset                   reset with reads, a half-sent write burst and an MMU miss
+                        outstanding (the run prints how many); an instruction offered
+                        in the first cycle after reset must be taken in that cycle, and
+                        the model takes over the memory image the bus holds at reset
+page_sizes              loads and stores on 2 MiB and 1 GiB pages
+trace                   replay of ``+TRACE=<file>``
+======================= ===========================================================
+
+Some checks run in every test: the response order and contents, the trap
+window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are
+outstanding, ``drained_o`` low while any AXI transfer is outstanding, and the
+cycle watchdog (2,000,000 cycles, plus 20,000 cycles for any single instruction
+or response). A hang therefore ends as a ``FAIL`` with the instruction it
+stopped on.
+
+Cover points
+~~~~~~~~~~~~
+
+The following are covered by construction in the named tests and counted in the
+random streams: every FMA operation in both forms at SEW 16, 32 and 64 and every
+LMUL, widening from SEW 16 and 32, masked and unmasked, vstart above 0, vl 0 and
+vl above VLMAX requests, all five rounding modes and an illegal frm, every load
+and store kind at every EEW, strides 0, negative, not a multiple of EEW and above
+a page, faults of each cause at element 0 and later, trims, misaligned elements
+across beats and pages, error responses, backpressure on every channel, traps in
+all three issue modes, a flush during translation and reset under traffic.
+Covergroups are not yet collected.
+
+CI and longer runs
+~~~~~~~~~~~~~~~~~~
+
+``make test-top`` builds the testbench in ``build/dvtop`` and runs the list
+``dv/tests/top.list`` on fixed seeds. ``make test-top-long`` runs
+``dv/tests/top_long.list`` with more seeds and a 5,000-instruction stream; it is
+not part of CI. Segment and indexed accesses, vfredosum, integer, fixed-point and
+permutation instructions are not generated yet, because the reference model does
+not execute them.
+
+Trace format
+------------
+
+A trace is a text file with one line per vector instruction, produced from an
+RVV program run on QEMU user mode. Fields are separated by spaces or tabs, numbers
+are hexadecimal with or without ``0x``, and ``#`` starts a comment. Blank lines
+and comments are skipped. Two kinds of set-up line may appear before the
+instructions:
+
+* ``map <va> <pa>`` maps the 4 KiB page of va to that of pa,
+* ``mem <va> <bytes>`` preloads memory, bytes as hex digits with the lowest
+  address first; the pages are mapped one to one if no ``map`` names them.
+
+An instruction line starts with the instruction word, rs1, rs2, frm and vxrm,
+followed by any number of expectations:
+
+* ``x=<value>`` the response value (the new vl of vset*, the old CSR value),
+* ``v<n>=<hex>`` the whole register vn after the instruction, VLEN/4 hex digits
+  with the most significant byte first,
+* ``m<va>=<bytes>`` bytes in memory after the instruction, lowest address first.
+
+For example::
+
+    # vsetvli x5, x10, e64, m1 with a0 = 4
+    0x0185f2d7 0x4 0x0 0 0 x=4
+    0x0205f407 0x80001000 0x0 0 0 v8=0000...3ff0000000000000
+
+An unknown field is an error, so a trace is never read in part. The replay runs
+in step mode. The reference model checks every response as well, so a trace
+only has to list the writes it wants checked.

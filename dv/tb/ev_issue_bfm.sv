@@ -1,0 +1,319 @@
+// Issue side of the core: sends instructions, takes responses and traps, collects flags
+module ev_issue_bfm
+  import ev_tb_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    output logic        issue_valid,
+    input  logic        issue_ready,
+    output logic [31:0] issue_insn,
+    output logic [63:0] issue_rs1,
+    output logic [63:0] issue_rs2,
+    output logic [ 2:0] issue_frm,
+    output logic [ 1:0] issue_vxrm,
+    output logic        issue_trap_taken,
+    input  logic        resp_valid,
+    output logic        resp_ready,
+    input  logic [ 2:0] resp_kind,
+    input  logic [63:0] resp_value,
+    input  logic [ 3:0] resp_cause,
+    input  logic [ 8:0] resp_elem,
+    input  logic [63:0] resp_tval,
+    input  logic        fflags_valid,
+    input  logic [ 4:0] fflags,
+    input  logic        vxsat_valid
+);
+
+  issue_mode_e mode = MODE_STEP;
+  logic [2:0] frm = FRM_RNE;
+  logic [1:0] vxrm = 0;
+  int resp_ready_pct = 100;
+  int withdraw_pct = 50;
+  int trap_delay_max = 2;
+  int issue_timeout = 20000;
+  bit offer_in_reset = 0;
+
+  typedef struct {
+    resp_t expected;
+    logic [31:0] insn;
+    longint accept_cycle;
+    int number;
+    bit is_mem;
+  } pending_t;
+  pending_t pending_q[$];
+
+  // Counters and measurements
+  int accepted = 0;
+  int responses = 0;
+  int traps_seen = 0;
+  int traps_taken = 0;
+  bit trap_open = 0;
+  logic [4:0] fflags_seen = 0;
+  int vxsat_seen = 0;
+  longint last_accept_cycle = -1;
+  longint last_resp_cycle = -1;
+  longint last_answer_latency = -1;
+  resp_t last_resp;
+  int accept_cycles[$];
+  bit record_accepts = 0;
+
+  logic resp_pending;
+  resp_t resp_q;
+
+  initial begin
+    issue_valid = 0;
+    issue_insn = 0;
+    issue_rs1 = 0;
+    issue_rs2 = 0;
+    issue_frm = 0;
+    issue_vxrm = 0;
+    issue_trap_taken = 0;
+    resp_ready = 0;
+  end
+
+  function automatic void reset_state();
+    pending_q.delete();
+    request_q.delete();
+    requests_done = requests_posted;
+    responses = accepted;
+    trap_open = 0;
+    traps_seen = 0;
+    traps_taken = 0;
+  endfunction
+
+  // Handshakes at the rising edge
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      resp_pending <= 0;
+    end else begin
+      if (issue_valid && issue_ready) begin
+        pending_t p;
+        if (trap_open)
+          tb_error($sformatf("issue: 0x%08h accepted behind a trap before issue_trap_taken_i",
+                             issue_insn));
+        p.expected = ev_ref_model_pkg::execute(issue_insn, issue_rs1, issue_rs2, issue_frm,
+                                               issue_vxrm);
+        p.insn = issue_insn;
+        p.accept_cycle = longint'(cycle);
+        p.number = accepted;
+        p.is_mem = ev_ref_model_pkg::last_is_mem;
+        pending_q.push_back(p);
+        accepted++;
+        last_accept_cycle = longint'(cycle);
+        if (record_accepts) accept_cycles.push_back(int'(cycle));
+        if (verbose)
+          tb_info($sformatf("issue #%0d 0x%08h rs1=0x%0h rs2=0x%0h frm=%0d -> %s", p.number,
+                            issue_insn, issue_rs1, issue_rs2, issue_frm, resp_str(p.expected)));
+        if (p.expected.kind == RESP_FAULT || p.expected.kind == RESP_ILLEGAL) trap_open = 1;
+      end
+      if (issue_trap_taken) trap_open = 0;
+
+      // response stability
+      if (resp_pending && (!resp_valid || resp_kind != resp_q.kind || resp_value != resp_q.value ||
+                           resp_cause != resp_q.cause || resp_elem != resp_q.elem ||
+                           resp_tval != resp_q.tval))
+        tb_error("response: fields changed or valid dropped before ready");
+      resp_pending <= resp_valid && !resp_ready;
+      resp_q.kind <= resp_kind;
+      resp_q.value <= resp_value;
+      resp_q.cause <= resp_cause;
+      resp_q.elem <= resp_elem;
+      resp_q.tval <= resp_tval;
+
+      if (resp_valid && pending_q.size() > 0 && pending_q[0].is_mem && !resp_pending)
+        last_answer_latency = longint'(cycle) - pending_q[0].accept_cycle;
+
+      if (resp_valid && resp_ready) check_response();
+
+      if (fflags_valid) fflags_seen |= fflags;
+      if (vxsat_valid) vxsat_seen++;
+    end
+  end
+
+  function automatic void check_response();
+    pending_t p;
+    resp_t seen;
+    resp_t e;
+    bit bad = 0;
+    seen.kind = resp_kind;
+    seen.value = resp_value;
+    seen.cause = resp_cause;
+    seen.elem = resp_elem;
+    seen.tval = resp_tval;
+    last_resp = seen;
+    last_resp_cycle = longint'(cycle);
+    responses++;
+    if (pending_q.size() == 0) begin
+      tb_error($sformatf("response %s without an accepted instruction", resp_str(seen)));
+      return;
+    end
+    p = pending_q.pop_front();
+    e = p.expected;
+    if (seen.kind != e.kind) bad = 1;
+    else if ((e.kind == RESP_VALUE || e.kind == RESP_TRIM) && seen.value != e.value) bad = 1;
+    else if (e.kind == RESP_FAULT &&
+             (seen.cause != e.cause || seen.elem != e.elem || seen.tval != e.tval))
+      bad = 1;
+    else if (e.kind == RESP_ILLEGAL && (seen.cause != e.cause || seen.tval != e.tval)) bad = 1;
+    if (bad)
+      tb_error($sformatf("response of #%0d 0x%08h: expected %s, seen %s", p.number, p.insn,
+                         resp_str(e), resp_str(seen)));
+    if (seen.kind == RESP_FAULT || seen.kind == RESP_ILLEGAL) traps_seen++;
+  endfunction
+
+  // Core side: take the trap some cycles after a fault or illegal response
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      issue_trap_taken <= 0;
+      resp_ready <= 0;
+    end else begin
+      resp_ready <= rnd_pct(resp_ready_pct);
+      issue_trap_taken <= 0;
+      if (traps_taken < traps_seen && !issue_trap_taken && rnd_range(0, trap_delay_max) == 0) begin
+        issue_trap_taken <= 1;
+        traps_taken++;
+      end
+    end
+  end
+
+  function automatic bit trap_owed();
+    return traps_taken < traps_seen || issue_trap_taken;
+  endfunction
+
+  // Offer one instruction; returns when it is accepted (and answered, by mode). The driving
+  // runs in one process so that the simulator does not copy it into every caller.
+  typedef struct {
+    logic [31:0] insn;
+    logic [63:0] rs1;
+    logic [63:0] rs2;
+  } request_t;
+  request_t request_q[$];
+  int requests_posted = 0;
+  int requests_done = 0;
+
+  task automatic issue(input logic [31:0] insn, input logic [63:0] rs1 = 0,
+                       input logic [63:0] rs2 = 0);
+    int id = requests_posted;
+    request_t r;
+    r.insn = insn;
+    r.rs1 = rs1;
+    r.rs2 = rs2;
+    request_q.push_back(r);
+    requests_posted++;
+    wait (requests_done > id);
+  endtask
+
+  initial begin
+    forever begin
+      wait (request_q.size() > 0);
+      drive(request_q[0].insn, request_q[0].rs1, request_q[0].rs2);
+      void'(request_q.pop_front());
+      requests_done++;
+    end
+  end
+
+  task automatic drive(input logic [31:0] insn, input logic [63:0] rs1,
+                       input logic [63:0] rs2);
+    int waited = 0;
+    int traps_at_offer;
+    int number;
+    if (!offer_in_reset) begin
+      @(negedge clk_i);
+      while (!rst_ni) @(negedge clk_i);
+    end
+    issue_valid = 1;
+    issue_insn = insn;
+    issue_rs1 = rs1;
+    issue_rs2 = rs2;
+    issue_frm = frm;
+    issue_vxrm = vxrm;
+    traps_at_offer = traps_seen;
+    number = accepted;
+    forever begin
+      @(posedge clk_i);
+      if (issue_valid && issue_ready) break;
+      waited++;
+      if (waited > issue_timeout) begin
+        tb_error($sformatf("watchdog: 0x%08h held off the issue port for %0d cycles", insn,
+                           waited));
+        fatal_stop();
+      end
+      // a trap came back while this one waits: withdraw it for a while
+      if (traps_seen != traps_at_offer && rnd_pct(withdraw_pct)) begin
+        @(negedge clk_i);
+        issue_valid = 0;
+        issue_insn = rnd64()[31:0];
+        repeat (rnd_range(1, 3)) @(negedge clk_i);
+        while (trap_owed()) @(negedge clk_i);
+        issue_valid = 1;
+        issue_insn = insn;
+        traps_at_offer = traps_seen;
+        @(posedge clk_i);
+        if (issue_valid && issue_ready) break;
+      end
+      traps_at_offer = traps_seen;
+    end
+    @(negedge clk_i);
+    issue_valid = 0;
+    issue_insn = rnd64()[31:0];
+    issue_rs1 = rnd64();
+    issue_rs2 = rnd64();
+    if (mode == MODE_STEP || (mode == MODE_MEMWAIT && ev_ref_model_pkg::last_is_mem))
+      wait_response(number);
+  endtask
+
+  // Offer an instruction behind a trap: withdrawn in the cycle after the trap is taken
+  task automatic offer_until_trap(input logic [31:0] insn, input logic [63:0] rs1,
+                                  input logic [63:0] rs2, output bit was_accepted);
+    int taken_at_offer = traps_taken;
+    int waited = 0;
+    @(negedge clk_i);
+    issue_valid = 1;
+    issue_insn = insn;
+    issue_rs1 = rs1;
+    issue_rs2 = rs2;
+    issue_frm = frm;
+    issue_vxrm = vxrm;
+    was_accepted = 0;
+    forever begin
+      @(posedge clk_i);
+      if (issue_valid && issue_ready) begin
+        was_accepted = 1;
+        break;
+      end
+      if (issue_trap_taken || traps_taken != taken_at_offer) break;
+      waited++;
+      if (waited > issue_timeout) begin
+        tb_error("watchdog: no trap while an instruction waits behind it");
+        fatal_stop();
+      end
+    end
+    @(negedge clk_i);
+    issue_valid = 0;
+    issue_insn = rnd64()[31:0];
+    while (trap_owed()) @(negedge clk_i);
+  endtask
+
+  // Wait until instruction number has its response and any trap is taken
+  task automatic wait_response(input int number, input int timeout = 20000);
+    int waited = 0;
+    while ((responses <= number || trap_owed()) && waited < timeout) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    if (waited >= timeout) begin
+      tb_error($sformatf("watchdog: no response for instruction #%0d after %0d cycles", number,
+                         timeout));
+      fatal_stop();
+    end
+  endtask
+
+  task automatic wait_all_responses(input int timeout = 50000);
+    if (accepted > 0) wait_response(accepted - 1, timeout);
+  endtask
+
+  task automatic fatal_stop();
+    ev_tb_top.finish_test();
+  endtask
+
+endmodule
