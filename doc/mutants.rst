@@ -1,0 +1,172 @@
+Mutant testing
+==============
+
+We check the unit testbenches by planting one-line faults in the RTL and
+running the unit test that should catch each one. Every fault is a row of
+``dv/mutants/mutants.tsv``: the file and line, the old and the new text of
+that line, and the test command. The rows are deliberate test bugs. They are
+only ever applied to a copy of the tree, never to the design.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` reads each unit's RTL file list (package files are left
+out, and the bound checkers sit in lists of their own, so they are never
+drawn). A line is eligible when it holds a statement (an assignment, an ``if``
+condition, a case item or a ``return``) and at least one operator below
+applies to it. Comments, blank lines, declarations, port lists, port
+connections, loop headers, generate blocks and bare ``begin``/``end`` lines are
+skipped. An operator only changes the expression side of a statement, never
+its target and never an index or part-select.
+
+Each unit gets a share of the 30 rows in proportion to its eligible lines, with
+at least two. Half the rows are control and half data. A line counts as control
+when one of its signal names contains ``valid``, ``ready``, ``state``,
+``count``, ``cnt``, ``ptr``, ``full``, ``empty``, ``stall``, ``grant``,
+``busy``, ``last``, ``done``, ``flush``, ``enable``, ``fire``, ``pend`` or
+``wait``, or has ``en`` or ``we`` as a whole part of the name. ``shuf`` picks
+the lines of each unit and class, reading its random bytes from a SHA-256
+stream of the draw seed, so the same seed gives the same draw.
+
+The operators are tried in this fixed order, starting at a position picked
+from the seed, file and line. The first one that applies is taken.
+
+======================== ==================================================
+operator                 change
+======================== ==================================================
+``invert_condition``     ``if (c)`` becomes ``if (!(c))``, or a ternary
+                         condition is negated
+``swap_equality``        first ``==`` and ``!=`` swapped
+``swap_bitwise_and_or``  first ``&`` and ``|`` swapped
+``swap_logical_and_or``  first ``&&`` and ``||`` swapped
+``swap_add_sub``         first binary ``+`` and ``-`` swapped
+``constant_off_by_one``  first constant plus one (minus one if it would
+                         overflow its width)
+``swap_less_less_equal`` first ``<``, ``<=``, ``>`` or ``>=`` swapped with
+                         its strict or non-strict partner
+``force_zero``           first signal term replaced by ``'0``
+``force_one``            first signal term replaced by ``'1``
+``drop_inversion``       first ``!`` or ``~`` removed
+======================== ==================================================
+
+A draw only appends. A later draw needs a new seed, skips lines that are
+already in the table and numbers its rows after the last one. A row leaves the
+table only when it no longer builds or its line is gone, and that removal is a
+commit of its own.
+
+Running
+-------
+
+``dv/mutants/run.py`` copies the tracked and untracked source files into
+``build/mutants/<id>``, puts the new text on the row's line and runs the row's
+test there with ``BUILD`` pointed into the copy. Each unit is first run once
+unmutated, so a kill is never a failure of the tree itself. When the old text
+is no longer on the recorded line but occurs exactly once in the file, the row
+runs on that line and the report says so. Each run has a wall-clock limit of
+ten minutes or four times the unmutated run, whichever is longer.
+
+The models are compiled at ``-O0``, because the C++ build is most of a mutant
+run and takes up to five times longer optimized (``--optimized`` restores the
+test's own flags). The three survivors below gave the same outcome both ways.
+
+============ ================================================================
+outcome      meaning
+============ ================================================================
+killed       the test failed with a testbench check, an assertion or the
+             testbench's cycle watchdog
+survived     the test passed
+no build     the copy did not build, so the row leaves the table
+line gone    the old text is not in the file, so the row leaves the table
+timeout      the wall-clock limit was reached, which is not a kill
+error        the test failed with no check message, or the simulator crashed
+============ ================================================================
+
+The last line of a run is ``N passed, N failed``. Killed rows pass, and every
+other counted outcome fails. Rows that did not build or lost their line are
+listed above it.
+
+``make -f dv/mutants/mutants.mk mutants`` runs every row. ``mutants-ci`` runs
+the rows of the units listed in ``dv/mutants/ci_units.txt``, which names the
+units whose own tests pass. All seven units are listed now.
+
+Results
+-------
+
+The first draw (seed 1) gave 30 rows, 15 control and 15 data, all of which
+built and found their line. 27 were killed and 3 survived. Note that this
+table was committed only after both runs had started. It was written before
+them and not changed in between, but the order the rule asks for was not kept.
+
+====== ======= ======= ======================== ============================ ===================================
+row    unit    class   operator                 line                         outcome
+====== ======= ======= ======================== ============================ ===================================
+M001   seq     control constant_off_by_one      ``ev_seq_entry.sv:122``      killed, testbench watchdog
+M002   seq     control swap_bitwise_and_or      ``ev_seq_entry.sv:88``       killed, ``ev_seq_chk`` assertion
+M003   seq     data    force_zero               ``ev_seq_dec.sv:325``        killed, testbench checks
+M004   seq     data    invert_condition         ``ev_seq_dec.sv:425``        survived
+M005   seq     data    swap_equality            ``ev_seq_dec.sv:137``        killed, testbench watchdog
+M006   lsu_chk control force_zero               ``ev_lsu_chk.sv:166``        killed, ``ev_lsu_chk_chk`` assertion
+M007   lsu_chk control force_zero               ``ev_lsu_chk_buf.sv:54``     killed, flush watchdog
+M008   lsu_chk control force_one                ``ev_lsu_chk.sv:701``        survived
+M009   lsu_chk data    constant_off_by_one      ``ev_lsu_chk.sv:477``        killed, translation checks
+M010   lsu_chk data    invert_condition         ``ev_lsu_chk.sv:578``        killed, translation checks
+M011   sb      control swap_add_sub             ``ev_sb_core.sv:207``        killed, chaining distance check
+M012   sb      data    force_zero               ``ev_sb.sv:27``              killed, chaining distance check
+M013   cmt     control constant_off_by_one      ``ev_cmt.sv:193``            killed, retirement order check
+M014   cmt     data    constant_off_by_one      ``ev_cmt.sv:192``            killed, ``mem_busy`` check
+M015   fma     control force_zero               ``ev_fma_lead.sv:96``        killed, ``ev_fma_chk`` assertion
+M016   fma     control force_zero               ``ev_fma_norm.sv:31``        killed, ``ev_fma_chk`` assertion
+M017   fma     data    swap_bitwise_and_or      ``ev_lop3.sv:57``            killed, ``ev_fma_chk`` assertion
+M018   fma     data    force_zero               ``ev_fma_expo.sv:65``        killed, result mismatch
+M019   lane    control force_zero               ``ev_opc.sv:109``            killed, ``ev_lane_chk`` assertion
+M020   lane    control force_zero               ``ev_opq.sv:53``             killed, ``ev_opq_chk`` assertion
+M021   lane    data    force_zero               ``ev_opc.sv:137``            killed, flag check
+M022   lsu     control constant_off_by_one      ``ev_lsu_wr.sv:439``         survived
+M023   lsu     control force_zero               ``ev_lsu_wr.sv:434``         killed, testbench watchdog
+M024   lsu     control swap_equality            ``ev_lsu_rd.sv:377``         killed, register data check
+M025   lsu     control force_zero               ``ev_lsu_rd.sv:145``         killed, outstanding read check
+M026   lsu     data    force_zero               ``ev_lsu_wr.sv:114``         killed, register read id check
+M027   lsu     data    force_one                ``ev_lsu_ag.sv:184``         killed, testbench watchdog
+M028   lsu     data    force_zero               ``ev_lsu_ovl.sv:30``         killed, testbench watchdog
+M029   lsu     data    force_zero               ``ev_lsu_ag.sv:171``         killed, testbench watchdog
+M030   lsu     data    force_zero               ``ev_lsu_rd.sv:447``         killed, ``ev_lsu_rd_chk`` assertion
+====== ======= ======= ======================== ============================ ===================================
+
+All 30 rows were run twice, the second time after later changes to the
+scoreboard, commit and LSU files had moved the lines of M011 and M012. Both
+runs gave the same outcome for every row. With two runs at a time on a shared
+eight-core machine they took 22 and 16 minutes (40 and 30 minutes summed over
+runs). The lsu and fma rows take about two thirds of that time.
+
+Survivors
+~~~~~~~~~
+
+None of the three survivors is equivalent to the design, so none went to eqy
+and none is waived. For each one we wrote the missing check into a scratch copy
+of the unit testbench and saw it kill the mutant while the unmutated design
+passed. Those checks still have to be added to the unit testbenches, and until
+then the three rows stay failing.
+
+M004 (``ev_seq_dec.sv:425``)
+  The row count of the vs1 operand in the scoreboard entry of a widening
+  instruction is set for ``.vf`` forms instead of ``.vv`` forms. At LMUL 1 and
+  above both give the same count, so only fractional LMUL shows it. The test
+  needs to check the scoreboard entry of ``vfwadd.vv`` at e16 mf2 (vs1 is one
+  row at half rate) and of ``vfwmacc.vf`` (vs1 is left empty).
+
+M008 (``ev_lsu_chk.sv:701``)
+  The flush acknowledge is no longer held low in reset, so an acknowledge
+  registered at the clock edge where reset is asserted shows in the first
+  reset cycle. The
+  testbench checks the outputs only after two reset cycles. The test needs to
+  check every output in every reset cycle from the first, with a reset raised
+  right behind a flush acknowledge or from random initial state
+  (``+verilator+rand+reset+2``).
+
+M022 (``ev_lsu_wr.sv:439``)
+  The store carry register leaves reset marked valid for row 0. A unit-stride
+  store whose first active element sits in the upper part of row 0 but in the
+  second memory beat then hangs, because its first beat takes the stale carry
+  and never gets row 0. This needs the first store after a reset to be
+  misaligned with a nonzero ``vstart`` (for example e32, base 24 bytes into a
+  beat, ``vstart`` 3).

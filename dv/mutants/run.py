@@ -1,0 +1,254 @@
+#!/usr/bin/env python3
+"""Apply each mutant of mutants.tsv to its own copy of the tree and run the row's test there."""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+TABLE = "dv/mutants/mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+
+# A failing run is a kill only when the testbench itself said so: a check, an
+# assertion or its cycle watchdog. A simulator that crashes or never settles is not.
+CHECK_FAILED = re.compile(
+    r"^(ERROR|FAIL|MISMATCH)|%Fatal|%Error:.*Assertion|Assertion failed|mismatch|time-?out|"
+    r"[1-9]\d* errors", re.I | re.M)
+NOT_A_CHECK = re.compile(
+    r"didn't converge|Segmentation fault|core dumped|Aborted|terminate called|Internal Error",
+    re.I)
+RUNNING = set()
+MAKE_ERROR = re.compile(r"^make(\[\d+\])?: \*\*\* \[(?:[^\]:]*:\d+: )?([^\]]+)\] Error", re.M)
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for text in handle.read().splitlines():
+            if not text or text.startswith("#") or text.startswith("id\t"):
+                continue
+            fields = text.split("\t")
+            if len(fields) != len(COLUMNS):
+                sys.exit(f"unparsed table line: {text}")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def tree_files():
+    listed = subprocess.run(["git", "ls-files", "-co", "--exclude-standard", "-z"], cwd=ROOT,
+                            check=True, capture_output=True, text=True).stdout.split("\0")
+    return [f for f in listed if f and not f.startswith("build/") and
+            os.path.isfile(os.path.join(ROOT, f))]
+
+
+def copy_tree(files, dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    for name in files:
+        target = os.path.join(dest, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(os.path.join(ROOT, name), target)
+
+
+def apply(row, dest):
+    """Put the new text on the row's line. Returns the line used, or None if it is gone."""
+    path = os.path.join(dest, row["file"])
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    at = None
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        at = number
+    else:
+        # a line that only moved is still there; take it when it is unique
+        hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(hits) == 1:
+            at = hits[0]
+    if at is None:
+        return None
+    indent = lines[at - 1][:len(lines[at - 1]) - len(lines[at - 1].lstrip())]
+    lines[at - 1] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return at
+
+
+# The C++ of a mutant's model is compiled without optimization. The build is most of a
+# mutant's run time and -O0 cuts it by up to five times; what the model computes is the same.
+FAST_BUILD = "VERILATOR='verilator -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 " \
+    "-MAKEFLAGS OPT_GLOBAL=-O0'"
+
+
+def run_test(command, cwd, timeout, log_path, extra):
+    """Run a test command in a copy. Returns (status, seconds) with status pass, fail,
+    no build or timeout, and leaves the output in log_path."""
+    start = time.time()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(["bash", "-c", f"{command} BUILD=build {extra}"], cwd=cwd,
+                                   stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        RUNNING.add(process.pid)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", time.time() - start
+        finally:
+            RUNNING.discard(process.pid)
+    seconds = time.time() - start
+    if code == 0:
+        return "pass", seconds
+    with open(log_path) as log:
+        output = log.read()
+    failed = MAKE_ERROR.findall(output)
+    target = command.split()[-1]
+    if not failed or any(name != target for _, name in failed):
+        return "no build", seconds
+    return "fail", seconds
+
+
+def classify_failure(dest, log_path):
+    """killed when a testbench check, assertion or watchdog fired, else error."""
+    with open(log_path, errors="replace") as handle:
+        make_output = handle.read()
+    sim_output = ""
+    for folder, _, names in os.walk(os.path.join(dest, "build")):
+        for name in names:
+            if name.endswith(".log") and not name.startswith("build"):
+                with open(os.path.join(folder, name), errors="replace") as handle:
+                    sim_output += handle.read()
+    crash = NOT_A_CHECK.search(make_output + sim_output)
+    if crash:
+        return "error", crash.group(0)
+    check = CHECK_FAILED.search(sim_output)
+    if not check:
+        return "error", "no check message"
+    line_start = sim_output.rfind("\n", 0, check.start()) + 1
+    line_end = sim_output.find("\n", check.start())
+    return "killed", sim_output[line_start:line_end if line_end >= 0 else None].strip()
+
+
+def stop(signum, _frame):
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    sys.exit(128 + signum)
+
+
+def main():
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", help="comma-separated units, default all")
+    parser.add_argument("--units-file", help="file with one unit per line")
+    parser.add_argument("--ids", help="comma-separated row ids")
+    parser.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600,
+                        help="least wall-clock seconds per run; 4x the unmutated run if longer")
+    parser.add_argument("--table", default=os.path.join(ROOT, TABLE))
+    parser.add_argument("--keep", action="store_true", help="keep the copies")
+    parser.add_argument("--optimized", action="store_true",
+                        help="compile the models with the test's own C++ optimization")
+    args = parser.parse_args()
+    extra = "" if args.optimized else FAST_BUILD
+
+    rows = read_table(args.table)
+    units = None
+    if args.units:
+        units = set(args.units.split(","))
+    if args.units_file:
+        with open(args.units_file) as handle:
+            units = {line.split("#")[0].strip() for line in handle} - {""}
+    if units is not None:
+        rows = [r for r in rows if r["unit"] in units]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids.split(",")]
+    if not rows:
+        sys.exit("no rows selected")
+    ids = [r["id"] for r in rows]
+    if len(set(ids)) != len(ids):
+        sys.exit("duplicate row ids in the table")
+
+    os.makedirs(args.out, exist_ok=True)
+    files = tree_files()
+
+    # unmutated run of every unit first, so a kill means the mutant and not the tree
+    tests = sorted({(r["unit"], r["test"]) for r in rows})
+    baseline = {}
+
+    def run_baseline(item):
+        unit, command = item
+        dest = os.path.join(args.out, f"base-{unit}")
+        copy_tree(files, dest)
+        log_path = os.path.join(args.out, f"base-{unit}.log")
+        status, seconds = run_test(command, dest, max(3 * args.timeout, 1800), log_path, extra)
+        if status == "pass" and not args.keep:
+            shutil.rmtree(dest)
+        return unit, status, seconds
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        for unit, status, seconds in pool.map(run_baseline, tests):
+            baseline[unit] = (status, seconds)
+            print(f"unmutated {unit}: {status} in {seconds / 60:.1f} min", flush=True)
+
+    def run_row(row):
+        status, seconds = baseline[row["unit"]]
+        if status != "pass":
+            return row, "unit fails unmutated", "", 0.0
+        dest = os.path.join(args.out, row["id"])
+        copy_tree(files, dest)
+        at = apply(row, dest)
+        if at is None:
+            shutil.rmtree(dest)
+            return row, "line gone", "", 0.0
+        note = "" if at == int(row["line"]) else f"now line {at}"
+        log_path = os.path.join(args.out, f"{row['id']}.log")
+        result, spent = run_test(row["test"], dest, max(args.timeout, 4 * seconds), log_path,
+                                 extra)
+        outcome = {"pass": "survived", "no build": "no build", "timeout": "timeout"}.get(result)
+        if result == "fail":
+            outcome, note = classify_failure(dest, log_path)
+            moved = "" if at == int(row["line"]) else f"now line {at}:"
+            note = " ".join(filter(None, [moved, note]))
+        if not args.keep:
+            shutil.rmtree(dest)
+        return row, outcome, note, spent
+
+    results = []
+    with ThreadPoolExecutor(args.jobs) as pool:
+        for row, outcome, note, spent in pool.map(run_row, rows):
+            results.append((row, outcome, note, spent))
+            print(f"{row['id']} {row['unit']} {outcome} ({spent / 60:.1f} min)", flush=True)
+
+    print()
+    print(f"{'id':6} {'unit':8} {'class':8} {'operator':22} {'outcome':22} {'min':>5}  where")
+    for row, outcome, note, spent in results:
+        where = f"{row['file']}:{row['line']}" + (f" ({note[:70]})" if note else "")
+        print(f"{row['id']:6} {row['unit']:8} {row['class']:8} {row['operator']:22} "
+              f"{outcome:22} {spent / 60:5.1f}  {where}")
+    total = sum(s for *_, s in results) + sum(s for _, s in baseline.values())
+    print(f"run time {total / 60:.1f} min summed over runs")
+
+    killed = sum(o == "killed" for _, o, _, _ in results)
+    gone = sum(o in ("no build", "line gone") for _, o, _, _ in results)
+    failed = len(results) - killed - gone
+    if gone:
+        print(f"{gone} rows did not build or lost their line; they leave the table")
+    print(f"{killed} passed, {failed} failed")
+    sys.exit(0 if killed == len(results) else 1)
+
+
+if __name__ == "__main__":
+    main()
