@@ -68,10 +68,11 @@ def apply(row, dest):
     if number <= len(lines) and lines[number - 1].strip() == row["old"]:
         at = number
     else:
-        # a line that only moved is still there; take it when it is unique
+        # a line that only moved is still there; where its text now occurs more than
+        # once, take the occurrence nearest to where it was drawn
         hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(hits) == 1:
-            at = hits[0]
+        if hits:
+            at = min(hits, key=lambda hit: abs(hit - number))
     if at is None:
         return None
     indent = lines[at - 1][:len(lines[at - 1]) - len(lines[at - 1].lstrip())]

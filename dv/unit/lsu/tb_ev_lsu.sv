@@ -1062,6 +1062,7 @@ module tb_ev_lsu;
   // Reset in mid-traffic with every model reset alongside, then an access in the
   // first cycle after reset; the images at reset become the new reference
   task automatic test_reset();
+    longint unsigned store_base;
     fork
       test_overlap(30);
     join_none
@@ -1086,6 +1087,9 @@ module tb_ev_lsu;
     join_none
     issue(mk(0, MEM_UNIT, SEW_32, 2, 6, VBASE + 64'h1000 + 64'($urandom_range(0, 200)), 0, 0, 1'b1
           ));
+    // first store: element 3 sits in row 0 but in the second beat
+    store_base = VBASE + 64'h6000 + 64'(32 * $urandom_range(0, 20)) + 64'd24;
+    issue(mk(1, MEM_UNIT, SEW_32, 1, 10, store_base, 0, 3, 1'b1));
     issue(mk(1, MEM_UNIT, SEW_16, 2, 6, VBASE + 64'h8000 + 64'($urandom_range(0, 200)), 0, 0, 1'b1
           ));
     drain();

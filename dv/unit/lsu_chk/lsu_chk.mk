@@ -15,11 +15,11 @@ $(LSU_CHK_SIM): dv/unit/lsu_chk/tb.f dv/unit/lsu_chk/tb_ev_lsu_chk.sv $(wildcard
 	  --top-module tb_ev_lsu_chk -Mdir $(LSU_CHK_DIR)/obj -f dv/unit/lsu_chk/tb.f \
 	  > $(LSU_CHK_DIR)/build.log 2>&1 || { tail -40 $(LSU_CHK_DIR)/build.log; exit 1; }
 
-# each run is seed:maximum MMU latency:random checks
+# each run is seed:maximum MMU latency:random checks, from random initial state
 test-lsu-chk: $(LSU_CHK_SIM)
 	@status=0; for run in $(LSU_CHK_RUNS); do \
 	  set -- $$(echo $$run | tr : ' '); \
-	  $(LSU_CHK_SIM) +verilator+seed+$$1 +mmu_latency=$$2 +n=$$3 > $(LSU_CHK_DIR)/run-$$1.log 2>&1 \
+	  $(LSU_CHK_SIM) +verilator+seed+$$1 +verilator+rand+reset+2 +mmu_latency=$$2 +n=$$3 > $(LSU_CHK_DIR)/run-$$1.log 2>&1 \
 	    && grep -q '^PASS' $(LSU_CHK_DIR)/run-$$1.log \
 	    || { echo "ev_lsu_chk run $$run failed"; tail -5 $(LSU_CHK_DIR)/run-$$1.log; status=1; }; \
 	done; [ $$status = 0 ] && echo "ev_lsu_chk: all runs PASS"; exit $$status

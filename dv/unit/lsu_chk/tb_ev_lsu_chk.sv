@@ -271,7 +271,7 @@ module tb_ev_lsu_chk;
     a = '0;
     if (fe < 0) begin
       a.kind = RESP_NOFAULT;
-    end else if (in.mode == MEM_FOF && fe > int'(in.vstart)) begin
+    end else if (in.mode == MEM_FOF && fe > 0) begin
       a.kind = RESP_TRIM;
       a.elem = VSTART_W'(fe);
     end else begin
@@ -538,6 +538,31 @@ module tb_ev_lsu_chk;
     mmu.flush_req <= 1'b0;
   endtask
 
+  // Outputs in reset. Every valid, ready and acknowledge output is low in every
+  // cycle with rst_n low once the clock has ticked, also before the edge that
+  // samples it, because the unit gates them with rst_ni itself.
+  bit clock_seen = 1'b0;
+  always @(posedge clk) clock_seen <= 1'b1;
+  always @(negedge clk) begin
+    if (clock_seen && !rst_n && (chk.ready || ans.valid || mmu.req_valid || ld_xlat.valid ||
+        st_xlat.valid || ld_res.valid || st_res.valid || mmu.flush_ack)) begin
+      fail("an output is active in reset");
+    end
+  end
+
+  // Reset raised a given number of cycles behind a flush request, so one of the
+  // delays lands right behind the acknowledge
+  task automatic reset_behind_flush(int delay);
+    drain();
+    @(posedge clk);
+    mmu.flush_req <= 1'b1;
+    repeat (delay) @(posedge clk);
+    rst_n <= 1'b0;
+    mmu.flush_req <= 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Directed cases
 
@@ -619,10 +644,16 @@ module tb_ev_lsu_chk;
     check(make(1'b0, MEM_STRIDED, SEW_8, R1G + 64'h3FFF_FF00, 200, 0, 1'b1, 64'd3), ones, 0,
           "end of 1G page");
 
-    // fault-only-first: trim above vstart, fault at vstart
+    // fault-only-first: trim above element 0, also at vstart, fault at element 0
     check(make(1'b0, MEM_FOF, SEW_32, R4K + 64'h5000 - 64'd40, 64), ones, 0, "fof trim");
-    check(make(1'b0, MEM_FOF, SEW_32, R4K + 64'h5000 - 64'd40, 64, 10), ones, 0, "fof fault");
+    check(make(1'b0, MEM_FOF, SEW_32, R4K + 64'h5000 - 64'd40, 64, 10), ones, 0,
+          "fof trim at vstart");
     check(make(1'b0, MEM_FOF, SEW_32, R4K + 64'h5000 - 64'd40, 64, 9), ones, 0, "fof trim 2");
+    check(make(1'b0, MEM_FOF, SEW_32, R4K + 64'h5000, 64), ones, 0, "fof fault at 0");
+    m = '0;
+    m[12] = 1'b1;
+    check(make(1'b0, MEM_FOF, SEW_32, R4K + 64'h5000 - 64'd40, 64, 0, 1'b0), m, 0,
+          "fof trim, elements below inactive");
 
     // masked: faults only on inactive elements, then an active one
     m = '1;
@@ -644,6 +675,14 @@ module tb_ev_lsu_chk;
     m[4] = 1'b1;
     check(make(1'b0, MEM_UNIT, SEW_32, R4K + 64'h6000 - 64'd16, 8, 0, 1'b0), m, 0,
           "masked fault below an active element");
+    // a faulting page is asked for once per instruction, also element by element
+    m = '0;
+    m[4] = 1'b1;
+    requests_before = mmu_requests;
+    check(make(1'b1, MEM_STRIDED, SEW_32, R4K + 64'h5000, 8, 0, 1'b0, 64'd8), m, 0,
+          "masked strided on one faulting page");
+    if (mmu_requests - requests_before != 1)
+      fail($sformatf("one faulting page asked for %0d times", mmu_requests - requests_before));
     m = {VLEN / 2{2'b10}};
     check(make(1'b0, MEM_UNIT, SEW_64, R4K + 64'h6000 - 64'd4, 64, 0, 1'b0), m, 4,
           "masked straddle");
@@ -875,6 +914,7 @@ module tb_ev_lsu_chk;
     random_run(random_count);
     drain();
     for (int i = 0; i < 20; i++) reset_in_traffic();
+    for (int delay = 0; delay < 6; delay++) reset_behind_flush(delay);
     random_run(random_count / 10);
     drain();
     repeat (10) @(posedge clk);

@@ -568,6 +568,15 @@ module ev_seq_tb;
     expect_illegal("vfwadd.wv vs2 misaligned", opf(VFWADDW, 0, 1, 4, 2, 10));
     expect_accept("vfwmacc.vf", opf(VFWMACC, 1, 1, 8, 4, 1), 64'hffff_ffff_3f80_0000);
     expect_uops("vfwmacc.vf", 8, 8, 1, 4, 1, 0, 64'h0000_0000_3f80_0000, 1);
+    sbe = alloc_entry_log.pop_back();
+    if (sbe.dst !=
+        '{valid: 1, base: 16, rows: 8, rate: RATE_SAME}
+        || sbe.src[SRC_VS1] != '0 || sbe.src[SRC_VS2] !=
+        '{valid: 1, base: 8, rows: 4, rate: RATE_HALF}
+        || sbe.src[SRC_VD] !=
+        '{valid: 1, base: 16, rows: 8, rate: RATE_SAME}
+        || sbe.src[SRC_V0].valid || sbe.steps != 8)
+      fail("vfwmacc.vf registration");
     set_vtype(vt(3, 0), 8, 8);
     expect_illegal("vfwadd at e64", opf(VFWADD, 0, 1, 4, 8, 10));
     expect_accept("vfmadd.vv e64", opf(VFMADD, 0, 1, 1, 2, 3));
@@ -577,6 +586,16 @@ module ev_seq_tb;
     set_vtype(vt(1, 7), 1000, 16);
     expect_accept("vfwadd.vv e16 mf2", opf(VFWADD, 0, 1, 4, 5, 6));
     expect_uops("vfwadd.vv e16 mf2", 2, 4, 6, 5, 1, 0);
+    // one narrow row feeds both wide rows
+    sbe = alloc_entry_log.pop_back();
+    if (sbe.dst !=
+        '{valid: 1, base: 8, rows: 2, rate: RATE_SAME}
+        || sbe.src[SRC_VS1] !=
+        '{valid: 1, base: 12, rows: 1, rate: RATE_HALF}
+        || sbe.src[SRC_VS2] !=
+        '{valid: 1, base: 10, rows: 1, rate: RATE_HALF}
+        || sbe.src[SRC_VD].valid || sbe.src[SRC_V0].valid || sbe.steps != 2)
+      fail("vfwadd.vv e16 mf2 registration");
     expect_illegal("vfwadd.vv mf2 overlap", opf(VFWADD, 0, 1, 4, 4, 6));
     expect_accept("vfsub.vf e16", opf(VFSUB, 1, 1, 3, 5, 1), 64'hffff_ffff_ffff_3c00);
     expect_uops("vfsub.vf e16", 2, 3, 1, 5, 0, 0, 64'h3c00_3c00_3c00_3c00, 1);
