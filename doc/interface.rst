@@ -304,5 +304,6 @@ reset                                               ends every transfer together
 =================================================== ========================================
 
 ``drained_o`` is high when no instruction is queued or in flight, no response
-is waiting and every AXI write has its B response. It is the signal the core
-waits for at a fence.
+is waiting and every AXI write has its B response. Every fflags and vxsat
+update of the retired instructions has been delivered before ``drained_o``
+rises. It is the signal the core waits for at a fence.

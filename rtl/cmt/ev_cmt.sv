@@ -162,10 +162,24 @@ module ev_cmt
     end
   end
 
+  // The oldest ID retires in the cycle its last done arrives and takes the
+  // flags of that cycle along, which frees it one cycle earlier
+  logic oldest_last;
   logic retire;
   logic live_after_retire;
+  logic [FFLAGS_W-1:0] retire_fflags;
+  logic retire_vxsat;
 
-  assign retire = live_q[oldest_q] && done_q[oldest_q];
+  always_comb begin
+    oldest_last = 1'b0;
+    for (int u = 0; u < NUM_DONE; u++) begin
+      if (done_valid[u] && done_last[u] && done_id[u] == oldest_q) oldest_last = 1'b1;
+    end
+  end
+
+  assign retire = live_q[oldest_q] && (done_q[oldest_q] || oldest_last);
+  assign retire_fflags = fflags_acc_q[oldest_q] | id_fflags[oldest_q];
+  assign retire_vxsat = vxsat_acc_q[oldest_q] | id_vxsat[oldest_q];
   assign live_after_retire = |(live_q & ~(NUM_IDS'(retire) << oldest_q));
 
   assign sb.free_valid = rst_ni && retire;
@@ -209,9 +223,9 @@ module ev_cmt
       fflags_q <= '0;
       vxsat_valid_q <= 1'b0;
     end else begin
-      fflags_valid_q <= retire && (fflags_acc_q[oldest_q] != '0);
-      vxsat_valid_q  <= retire && vxsat_acc_q[oldest_q];
-      if (retire) fflags_q <= fflags_acc_q[oldest_q];
+      fflags_valid_q <= retire && (retire_fflags != '0);
+      vxsat_valid_q  <= retire && retire_vxsat;
+      if (retire) fflags_q <= retire_fflags;
     end
   end
 
@@ -234,6 +248,10 @@ module ev_cmt
   end
 
   assign mem_busy_o = rst_ni && ((mem_count_q != '0) || push_mem);
-  assign drained_o  = rst_ni && seq_idle_i && (live_q == '0) && (rq_count_q == '0) && !mem_busy_o;
+
+  // drained waits out the flag updates of the last retirement, so a core that
+  // reads fflags or vxsat in the first drained cycle already has them
+  assign drained_o = rst_ni && seq_idle_i && (live_q == '0) && (rq_count_q == '0) && !mem_busy_o &&
+      !fflags_valid_q && !vxsat_valid_q;
 
 endmodule

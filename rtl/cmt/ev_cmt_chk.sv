@@ -119,6 +119,15 @@ module ev_cmt_chk
     end
   end
 
+  // IDs whose last done arrives this cycle
+  logic [NUM_IDS-1:0] done_now;
+  always_comb begin
+    done_now = '0;
+    for (int u = 0; u < 3; u++) begin
+      if (done_valid_i[u] && done_last_i[u]) done_now[done_id_i[u*ID_W+:ID_W]] = 1'b1;
+    end
+  end
+
   logic done_of_live;
   always_comb begin
     done_of_live = 1'b1;
@@ -179,7 +188,7 @@ module ev_cmt_chk
 
   a_retire_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_i |->
-      live[free_id_i] && done[free_id_i] && free_id_i == oldest);
+      live[free_id_i] && (done[free_id_i] || done_now[free_id_i]) && free_id_i == oldest);
 
   a_fflags_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fflags_valid_i |-> fflags_i != '0);
@@ -188,6 +197,10 @@ module ev_cmt_chk
   a_drained_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drained_i |->
       live == '0 && sh_count == '0 && !mem_busy_i && !sh_pending);
+
+  // Flag updates are over before drained rises
+  a_drained_no_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drained_i |-> !fflags_valid_i && !vxsat_valid_i);
 
 endmodule
 
