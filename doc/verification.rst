@@ -29,6 +29,10 @@ file                             contents
                                  own)
 ``dv/tb/ev_top_tests.svh``       the named tests
 ``dv/tb/ev_trace_replay.svh``    the trace reader
+``dv/tb/ev_tb_cov.sv``           the covergroups
+``dv/tb/ev_tb_dpi.cpp``          writes the coverage data file before the testbench
+                                 exits with its own code
+``dv/tb/cov_report.py``          sums coverage data files and prints the bins hit
 ``dv/tb/run_top.sh``             runs one test and prints ``FAIL`` if the simulator
                                  stops
 ================================ ====================================================
@@ -89,15 +93,26 @@ Reference model
 
 The model holds vtype, vl, vstart, the 32 registers (with a known bit per byte,
 so state left from reset is never compared), the accumulated fflags and the
-memory image. It executes vset*, the vector CSR instructions, the eight FMA
-instructions in ``.vv`` and ``.vf`` form, the four widening FMAs, and unit-stride,
-strided, whole-register, mask and fault-only-first loads and stores at every EEW,
-masked and unmasked, from vstart, with tail and inactive elements undisturbed.
+memory image. It executes vset*, the vector CSR instructions, the FP
+instructions of the unit and unit-stride, strided, whole-register, mask and
+fault-only-first loads and stores at every EEW, masked and unmasked, from
+vstart, with tail and inactive elements undisturbed. The FP instructions are the
+eight multiply-adds and the four widening multiply-adds, ``vfadd``, ``vfsub``,
+``vfmul``, ``vfwadd``, ``vfwsub`` and ``vfwmul`` in ``.vv`` and ``.vf`` form,
+``vfrsub.vf``, and ``vfwadd.w`` and ``vfwsub.w`` in ``.wv`` and ``.wf`` form. A
+widening instruction reads its narrow operands at SEW and LMUL and writes (and,
+in the ``.w`` forms, reads ``vs2``) at 2*SEW and 2*LMUL, with the register group
+alignment and overlap rules of the RVV specification. All arithmetic comes from
+the FP reference package, and a widening result is rounded once from the exact
+value.
+
 A memory instruction walks its active elements in order, finds the first
-faulting byte and answers fault, trim or no-fault as the interface
-specification states, and only the elements below the fault take effect. It
-predicts illegal for every encoding it does not execute, so the random streams
-use only the instructions above.
+faulting byte and answers as the interface specification states, and only the
+elements below the fault take effect. A fault-only-first load answers RESP_FAULT
+only when element 0 faults. Any later first faulting active element gives
+RESP_TRIM with that index as the new vl, also when it equals vstart or when every
+element below it is inactive. The model predicts illegal for every encoding it
+does not execute, so the random streams use only the instructions above.
 
 The comparators check every response (kind, value, cause, element, tval),
 fflags as the OR of all ``fflags_valid_o`` updates against the model at every
@@ -117,10 +132,14 @@ smoke                   register set-up, one FMA, one store, a dump
 csr                     every CSR read, vstart writes with all six CSR forms, every
                         vset* form, illegal vtype, ``x0,x0`` keeping vl, writes to
                         read-only CSRs and a non-vector opcode
-fma_fp16/32/64          chained FMA programs at one SEW, every operation in ``.vv``
-                        and ``.vf`` form, masked and unmasked, random vl and LMUL,
-                        all five rounding modes, weighted operands
-fma_widen               widening FMAs at SEW 16 and 32 with v0 masks that change
+fma_fp16/32/64          chained FP programs at one SEW, every multiply-add, add,
+                        subtract and multiply in ``.vv`` and ``.vf`` form, masked
+                        and unmasked, random vl and LMUL, all five rounding modes,
+                        weighted operands
+fma_widen               every widening instruction at SEW 16 and 32 with v0 masks
+                        that change, ``.wv`` with ``vs2`` on the destination group,
+                        and a misaligned wide ``vs2`` and a narrow ``vs1`` in the
+                        bottom half of the destination (both illegal)
 rdn_cancel              ``a*b - c`` with ``c = a*b`` exactly in FP16, FP32 and FP64
                         under every rounding mode; RDN must give -0
 random_step             random stream in step mode with a dump after every
@@ -147,7 +166,9 @@ flags                   OF from a long FMA, a clear and a read after drained, an
                         on an inactive element and below vstart
 mem_faults              page, access and permission faults at element 0 and later
                         for unit-stride and strided loads and stores, every EEW
-ff                      fault-only-first at element 0 and later (trim), with vstart
+ff                      fault-only-first at element 0 (fault) and later (trim),
+                        with vstart, and directed trims with the faulting element at
+                        vstart and with every element below it inactive
 straddle                misaligned elements across a faulting page, load and store
 offsets                 unit-stride loads and stores at byte offsets 0 to 31, every
                         EEW, with backpressure
@@ -175,6 +196,8 @@ reset                   reset with reads, a half-sent write burst and an MMU mis
                         the model takes over the memory image the bus holds at reset
 page_sizes              loads and stores on 2 MiB and 1 GiB pages
 trace                   replay of ``+TRACE=<file>``
+trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
+                        committed trace
 ======================= ===========================================================
 
 Some checks run in every test: the response order and contents, the trap
@@ -187,25 +210,61 @@ stopped on.
 Cover points
 ~~~~~~~~~~~~
 
-The following are covered by construction in the named tests and counted in the
-random streams: every FMA operation in both forms at SEW 16, 32 and 64 and every
-LMUL, widening from SEW 16 and 32, masked and unmasked, vstart above 0, vl 0 and
-vl above VLMAX requests, all five rounding modes and an illegal frm, every load
-and store kind at every EEW, strides 0, negative, not a multiple of EEW and above
-a page, faults of each cause at element 0 and later, trims, misaligned elements
-across beats and pages, error responses, backpressure on every channel, traps in
-all three issue modes, a flush during translation and reset under traffic.
-Covergroups are not yet collected.
+The testbench collects these covergroups (``ev_tb_cov``):
+
+============ ===================================== ====================================
+covergroup   sampled                               points and crosses
+============ ===================================== ====================================
+``cg_insn``  every accepted instruction, with the   class (vset, CSR, multiply-add,
+             vtype and vstart in force before it    widening multiply-add, add/sub/mul,
+                                                    widening add/sub/mul, each load and
+                                                    store kind, other) x SEW x LMUL,
+                                                    class x masked, class x vstart
+                                                    above 0
+``cg_fp``    every accepted FP instruction          operation x ``.vv``/``.vf`` form,
+                                                    frm (five modes and reserved)
+``cg_resp``  every response taken                   kind x issue mode, fault cause x
+                                                    faulting element 0 or later
+``cg_axi``   every R beat and B response            direction x OKAY, SLVERR, DECERR
+``cg_mmu``   every MMU answer                       page size x no fault, page fault,
+                                                    access fault
+============ ===================================== ====================================
+
+The testbench is always built with ``--coverage-user``, and a run writes its
+counts only when given ``+COVERAGE_FILE=<file>``. ``make dvtop-coverage`` runs the
+CI list that way and prints, from the summed data files, the bins hit per cover
+point and cross with the ones not hit (the counts are read from the data files,
+because ``get_coverage()`` returns 0 in Verilator). Some bins cannot be hit: a
+SEW above LMUL times ELEN is a reserved vtype, so the instruction runs with vill
+set and is not counted at any SEW, and the classes without a mask bit (vset, CSR,
+whole-register and mask loads and stores) are never masked. No coverage figure is
+enforced, and CI does not run the coverage target.
+
+The rest of the plan is covered by construction in the named tests: vl 0 and vl
+above VLMAX requests, strides 0, negative, not a multiple of EEW and above a
+page, misaligned elements across beats and pages, backpressure on every channel,
+traps in all three issue modes, a flush during translation and reset under
+traffic.
 
 CI and longer runs
 ~~~~~~~~~~~~~~~~~~
 
 ``make test-top`` builds the testbench in ``build/dvtop`` and runs the list
-``dv/tests/top.list`` on fixed seeds. ``make test-top-long`` runs
-``dv/tests/top_long.list`` with more seeds and a 5,000-instruction stream; it is
-not part of CI. Segment and indexed accesses, vfredosum, integer, fixed-point and
-permutation instructions are not generated yet, because the reference model does
-not execute them.
+``dv/tests/top.list`` on fixed seeds: every named test above and a replay of each
+committed trace, in about a minute. ``make test-top-long`` runs
+``dv/tests/top_long.list`` with more seeds and a 5,000-instruction stream, and
+``make dvtop-coverage`` collects coverage. Neither is part of CI.
+
+Two traces cannot pass yet. ``mem_access`` holds segment (``vlseg3e16.v``,
+``vsseg3e16.v``) and indexed (``vluxei32.v``, ``vsoxei32.v``) accesses and
+``vset_seq`` holds ``vaadd.vv`` and ``vssrl.vi``. The unit answers these illegal,
+as the interface specification allows for instructions it does not execute, and
+the replay fails on them. They stay in the list as known failures.
+
+Segment and indexed accesses, reductions, integer, fixed-point and permutation
+instructions are not generated by the random streams, because the reference
+model does not execute them. The fflags values written in the trace comments are
+not checked (the model checks fflags in every test instead).
 
 Trace format
 ------------
@@ -236,4 +295,8 @@ For example::
 
 An unknown field is an error, so a trace is never read in part. The replay runs
 in step mode. The reference model checks every response as well, so a trace
-only has to list the writes it wants checked.
+only has to list the writes it wants checked. Every instruction of a trace is
+legal, so an illegal answer is an error, reported with its line and the
+mnemonic from the trace comment, and listed again at the end of the run. When
+the model predicts the illegal answer too, the unit does not execute the
+instruction, and the trace cannot pass until it does.

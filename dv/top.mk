@@ -23,13 +23,14 @@ endif
 
 DVTOP_TB := dv/tb/ev_tb_pkg.sv dv/model/ev_ref_mem_pkg.sv dv/model/ev_fp_ref_pkg.sv \
   dv/model/ev_ref_model_pkg.sv dv/tb/ev_axi_slave_bfm.sv dv/tb/ev_mmu_bfm.sv \
-  dv/tb/ev_issue_bfm.sv dv/tb/ev_tb_top.sv
+  dv/tb/ev_issue_bfm.sv dv/tb/ev_tb_cov.sv dv/tb/ev_tb_top.sv dv/tb/ev_tb_dpi.cpp
 
-DVTOP_FLAGS := --binary --timing --assert -j 2 --build-jobs 2 --top-module ev_tb_top \
+# Covergroups are always compiled; a run writes them only when given +COVERAGE_FILE
+DVTOP_FLAGS := --binary --timing --assert --coverage-user -j 2 --build-jobs 2 --top-module ev_tb_top \
   -Wno-fatal -Wno-lint -Wno-style -Idv/tb \
   --x-assign unique --x-initial unique
 
-.PHONY: test-top test-top-long dvtop-build
+.PHONY: test-top test-top-long dvtop-build dvtop-coverage
 
 dvtop-build: $(DVTOP_BIN)
 
@@ -40,7 +41,20 @@ $(DVTOP_BIN): $(DVTOP_TB) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.sv' 
 	  { tail -40 $(DVTOP_BUILD)/build.log; exit 1; }
 
 test-top: $(DVTOP_BIN)
-	python3 dv/run_tests.py $(DVTOP_LIST) --known /dev/null --logdir $(DVTOP_BUILD)/logs
+	DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py $(DVTOP_LIST) --known /dev/null \
+	  --logdir $(DVTOP_BUILD)/logs
 
 test-top-long: $(DVTOP_BIN)
-	python3 dv/run_tests.py $(DVTOP_LONG_LIST) --known /dev/null --logdir $(DVTOP_BUILD)/logs-long
+	DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py $(DVTOP_LONG_LIST) --known /dev/null \
+	  --logdir $(DVTOP_BUILD)/logs-long
+
+# The CI list with coverage written per run, then the summary; no figure is enforced
+dvtop-coverage: $(DVTOP_BIN)
+	rm -rf $(DVTOP_BUILD)/coverage
+	mkdir -p $(DVTOP_BUILD)/coverage
+	status=0; DVTOP_BIN=$(DVTOP_BIN) DVTOP_COVDIR=$(DVTOP_BUILD)/coverage \
+	  python3 dv/run_tests.py $(DVTOP_LIST) --known /dev/null --logdir $(DVTOP_BUILD)/logs-cov \
+	  || status=$$?; \
+	python3 dv/tb/cov_report.py $(DVTOP_BUILD)/coverage/*.dat > $(DVTOP_BUILD)/coverage/summary.txt \
+	  || exit 1; \
+	cat $(DVTOP_BUILD)/coverage/summary.txt; exit $$status

@@ -185,7 +185,7 @@ package ev_ref_model_pkg;
     return r;
   endfunction
 
-  // FMA class
+  // FP arithmetic: the multiply-add family, add, subtract, multiply and their widening forms
   function automatic resp_t exec_fma(logic [31:0] insn, logic [63:0] rs1_value,
                                      logic [2:0] frm);
     resp_t r;
@@ -199,13 +199,14 @@ package ev_ref_model_pkg;
     int s;
     int l8;
     bit wide;
+    bit wide_vs2;
     int dst_l8;
+    int vs2_l8;
     int nb;
     int db;
+    int vs2b;
     ev_pkg::fp_fmt_e fmt;
     logic [63:0] scalar_value;
-    logic [63:0] a;
-    logic [63:0] b;
     logic [63:0] c;
     logic [63:0] x;
     logic [63:0] y;
@@ -217,7 +218,7 @@ package ev_ref_model_pkg;
     fp_result_t res;
     r = '0;
     for (int k = 0; k < NUM_FMA_OPS; k++) begin
-      if (fma_funct6(fma_op_e'(k)) == insn[31:26]) begin
+      if (fma_funct6(fma_op_e'(k)) == insn[31:26] && (scalar || fma_has_vv(fma_op_e'(k)))) begin
         op = fma_op_e'(k);
         found = 1;
       end
@@ -227,16 +228,19 @@ package ev_ref_model_pkg;
     s = sew();
     l8 = lmul8();
     wide = fma_is_widening(op);
+    wide_vs2 = fma_wide_vs2(op);
     if (s == 8 || (wide && s == 64) || frm > 3'd4) return illegal(insn);
     dst_l8 = wide ? 2 * l8 : l8;
+    vs2_l8 = wide_vs2 ? dst_l8 : l8;
     if (dst_l8 > 64) return illegal(insn);
-    if (vd % regs_of(dst_l8) != 0 || vs2 % regs_of(l8) != 0) return illegal(insn);
+    if (vd % regs_of(dst_l8) != 0 || vs2 % regs_of(vs2_l8) != 0) return illegal(insn);
     if (!scalar && vs1 % regs_of(l8) != 0) return illegal(insn);
     if (!vm && vd == 0) return illegal(insn);
     if (wide) begin
+      // a narrow source may overlap only the top half of the wide destination, from LMUL 1
       int dn = regs_of(dst_l8);
       int sn = regs_of(l8);
-      if (groups_overlap(vd, dn, vs2, sn) && (l8 < 8 || vs2 != vd + dn - sn))
+      if (!wide_vs2 && groups_overlap(vd, dn, vs2, sn) && (l8 < 8 || vs2 != vd + dn - sn))
         return illegal(insn);
       if (!scalar && groups_overlap(vd, dn, vs1, sn) && (l8 < 8 || vs1 != vd + dn - sn))
         return illegal(insn);
@@ -244,6 +248,7 @@ package ev_ref_model_pkg;
 
     nb = s / 8;
     db = wide ? 2 * nb : nb;
+    vs2b = wide_vs2 ? db : nb;
     fmt = (db == 2) ? ev_pkg::FMT_FP16 : (db == 4) ? ev_pkg::FMT_FP32 : ev_pkg::FMT_FP64;
     scalar_value = rs1_value;
     if (s < 64 && (rs1_value >> s) != ((64'd1 << (64 - s)) - 1))
@@ -255,7 +260,7 @@ package ev_ref_model_pkg;
         neg_prod = 1;
         neg_add = 1;
       end
-      OP_FMSAC, OP_FMSUB, OP_FWMSAC: begin
+      OP_FMSAC, OP_FMSUB, OP_FWMSAC, OP_FWSUB, OP_FWSUBW: begin
         neg_prod = 0;
         neg_add = 1;
       end
@@ -283,15 +288,29 @@ package ev_ref_model_pkg;
         x = scalar_value;
         ka = 1;
       end else x = get_elem(vs1, i, nb, ka);
-      y = get_elem(vs2, i, nb, kb);
-      c = get_elem(vd, i, db, kc);
-      if (wide || op inside {OP_FMACC, OP_FNMACC, OP_FMSAC, OP_FNMSAC}) begin
+      y = get_elem(vs2, i, vs2b, kb);
+      kc = 1;
+      c = 0;
+      if (fma_reads_vd(op)) c = get_elem(vd, i, db, kc);
+      case (op)
+        // vd = vs2 + vs1, vs2 - vs1, f - vs2, vs2 * vs1
+        OP_FADD: res = fp_add(fmt, y, x, frm);
+        OP_FSUB: res = fp_sub(fmt, y, x, frm);
+        OP_FRSUB: res = fp_sub(fmt, x, y, frm);
+        OP_FMUL: res = fp_mul(fmt, y, x, frm);
+        // widening: vs2 * 1 +- vs1 with narrow operands widened exactly, rounded once
+        OP_FWADD, OP_FWSUB:
+        res = fp_slot(fmt, y, 0, x, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, neg_add, frm);
+        OP_FWADDW, OP_FWSUBW:
+        res = fp_slot(fmt, y, 0, x, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, neg_add, frm);
+        OP_FWMUL: res = fp_slot(fmt, y, x, 0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, frm);
+        OP_FMACC, OP_FNMACC, OP_FMSAC, OP_FNMSAC, OP_FWMACC, OP_FWNMACC, OP_FWMSAC, OP_FWNMSAC:
         // vd = +-(vs1 * vs2) +- vd
         res = fp_slot(fmt, x, y, c, wide, wide, 1'b0, 1'b0, 1'b0, neg_prod, neg_add, frm);
-      end else begin
+        default:
         // vd = +-(vs1 * vd) +- vs2
         res = fp_slot(fmt, x, c, y, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, neg_prod, neg_add, frm);
-      end
+      endcase
       known = ka && kb && kc;
       set_elem(vd, i, db, res.bits, known);
       if (known) fflags |= res.flags;
@@ -326,7 +345,6 @@ package ev_ref_model_pkg;
     int nreg;
     mem_kind_e kind;
     longint signed stride;
-    int first_active = -1;
     int fault_index = -1;
     logic [3:0] fault_cause = 0;
     longint unsigned fault_addr = 0;
@@ -373,7 +391,6 @@ package ev_ref_model_pkg;
       logic [3:0] cause;
       longint unsigned pa;
       if (!vm && !mask_bit(i)) continue;
-      if (first_active < 0) first_active = i;
       pa = translate(address, store, cause);
       if (cause != 0) begin
         fault_index = i;
@@ -411,7 +428,8 @@ package ev_ref_model_pkg;
     if (fault_index < 0) begin
       vstart = 0;
       r.kind = RESP_NOFAULT;
-    end else if (kind == MEM_FF && fault_index != first_active) begin
+    end else if (kind == MEM_FF && fault_index > 0) begin
+      // trimmed whenever the first faulting active element is above 0, whatever lies below it
       vstart = 0;
       vl = fault_index;
       r.kind = RESP_TRIM;

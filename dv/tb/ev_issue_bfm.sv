@@ -91,6 +91,7 @@ module ev_issue_bfm
         if (trap_open)
           tb_error($sformatf("issue: 0x%08h accepted behind a trap before issue_trap_taken_i",
                              issue_insn));
+        ev_tb_top.u_cov.sample_insn(issue_insn, issue_frm);
         p.expected = ev_ref_model_pkg::execute(issue_insn, issue_rs1, issue_rs2, issue_frm,
                                                issue_vxrm);
         p.insn = issue_insn;

@@ -56,7 +56,7 @@ package ev_tb_pkg;
   localparam int FLAG_DZ = 3;
   localparam int FLAG_NV_BIT = 4;
 
-  // FMA class operations
+  // FP operations the unit executes: the multiply-add family, then add, subtract and multiply
   typedef enum int {
     OP_FMACC,
     OP_FNMACC,
@@ -69,10 +69,19 @@ package ev_tb_pkg;
     OP_FWMACC,
     OP_FWNMACC,
     OP_FWMSAC,
-    OP_FWNMSAC
+    OP_FWNMSAC,
+    OP_FADD,
+    OP_FSUB,
+    OP_FRSUB,
+    OP_FMUL,
+    OP_FWADD,
+    OP_FWSUB,
+    OP_FWADDW,
+    OP_FWSUBW,
+    OP_FWMUL
   } fma_op_e;
 
-  localparam int NUM_FMA_OPS = 12;
+  localparam int NUM_FMA_OPS = 21;
 
   // Issue modes: wait for every response, back-to-back, or wait for memory answers only
   typedef enum int {
@@ -171,7 +180,16 @@ package ev_tb_pkg;
       OP_FWMACC: return 6'b111100;
       OP_FWNMACC: return 6'b111101;
       OP_FWMSAC: return 6'b111110;
-      default: return 6'b111111;
+      OP_FWNMSAC: return 6'b111111;
+      OP_FADD: return 6'b000000;
+      OP_FSUB: return 6'b000010;
+      OP_FRSUB: return 6'b100111;
+      OP_FMUL: return 6'b100100;
+      OP_FWADD: return 6'b110000;
+      OP_FWSUB: return 6'b110010;
+      OP_FWADDW: return 6'b110100;
+      OP_FWSUBW: return 6'b110110;
+      default: return 6'b111000;
     endcase
   endfunction
 
@@ -188,12 +206,37 @@ package ev_tb_pkg;
       OP_FWMACC: return "vfwmacc";
       OP_FWNMACC: return "vfwnmacc";
       OP_FWMSAC: return "vfwmsac";
-      default: return "vfwnmsac";
+      OP_FWNMSAC: return "vfwnmsac";
+      OP_FADD: return "vfadd";
+      OP_FSUB: return "vfsub";
+      OP_FRSUB: return "vfrsub";
+      OP_FMUL: return "vfmul";
+      OP_FWADD: return "vfwadd";
+      OP_FWSUB: return "vfwsub";
+      OP_FWADDW: return "vfwadd.w";
+      OP_FWSUBW: return "vfwsub.w";
+      default: return "vfwmul";
     endcase
   endfunction
 
+  // 2*SEW destination
   function automatic bit fma_is_widening(fma_op_e op); /*verilator no_inline_task*/
-    return op >= OP_FWMACC;
+    return op inside {[OP_FWMACC : OP_FWNMSAC], [OP_FWADD : OP_FWMUL]};
+  endfunction
+
+  // vs2 is a 2*SEW operand (.wv and .wf forms)
+  function automatic bit fma_wide_vs2(fma_op_e op); /*verilator no_inline_task*/
+    return op == OP_FWADDW || op == OP_FWSUBW;
+  endfunction
+
+  // vd is an addend (the multiply-add family)
+  function automatic bit fma_reads_vd(fma_op_e op); /*verilator no_inline_task*/
+    return op <= OP_FWNMSAC;
+  endfunction
+
+  // vfrsub has only the .vf form
+  function automatic bit fma_has_vv(fma_op_e op); /*verilator no_inline_task*/
+    return op != OP_FRSUB;
   endfunction
 
   // vm = 1 is unmasked
@@ -372,7 +415,6 @@ package ev_tb_pkg;
     endcase
   endfunction
 
-  // Weighted FP operand: cancellation partners, subnormals, overflow, NaN, ties
   // Weighted FP operand: cancellation partners, subnormals, overflow, NaN, ties
   function automatic logic [63:0] rnd_fp(int sew);
     return ev_rng::fp(sew);

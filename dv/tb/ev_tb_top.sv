@@ -6,6 +6,7 @@ module ev_tb_top;
   timeunit 1ns; timeprecision 100ps;
 
   import "DPI-C" function void exit(input int code);
+  import "DPI-C" function int ev_tb_coverage_write(input string filename);
 
   logic clk = 0;
   logic rst_n = 0;
@@ -230,6 +231,26 @@ module ev_tb_top;
       .rready (rready)
   );
 
+  ev_tb_cov u_cov (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .resp_valid           (resp_valid),
+      .resp_ready           (resp_ready),
+      .resp_kind            (resp_kind),
+      .resp_cause           (resp_cause),
+      .resp_elem            (resp_elem),
+      .rvalid               (rvalid),
+      .rready               (rready),
+      .rresp                (rresp),
+      .bvalid               (bvalid),
+      .bready               (bready),
+      .bresp                (bresp),
+      .mmu_resp_valid       (mmu_resp_valid),
+      .mmu_resp_size        (mmu_resp_size),
+      .mmu_resp_page_fault  (mmu_resp_page_fault),
+      .mmu_resp_access_fault(mmu_resp_access_fault)
+  );
+
   // Outputs in reset
   always @(posedge clk) begin
     if (!rst_n && cycle > 0) begin
@@ -274,7 +295,11 @@ module ev_tb_top;
   `include "ev_top_tests.svh"
 
   task automatic finish_test();
+    string coverage_file;
     finishing = 1;
+    if ($value$plusargs("COVERAGE_FILE=%s", coverage_file) &&
+        ev_tb_coverage_write(coverage_file) == 0)
+      tb_error("coverage: +COVERAGE_FILE given, but the testbench was built without coverage");
     if (error_count == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %s (%0d errors)", test_name, first_error, error_count);
     $fflush();

@@ -7,7 +7,8 @@
   localparam int DATA_PAGES = 64;
   localparam longint unsigned VA_ALIAS = 64'h5000_0000;
   localparam longint unsigned VA_2M = 64'h6000_0000;
-  localparam longint unsigned VA_1G = 64'h40_0000_0000;
+  // Sv39 addresses above bit 37 must be sign-extended from bit 38
+  localparam longint unsigned VA_1G = 64'h20_0000_0000;
   localparam longint unsigned PA_INIT = 64'h8_0000_0000;
   localparam longint unsigned PA_DUMP = 64'h8_0010_0000;
   localparam longint unsigned PA_DATA = 64'h20_0000_0000;

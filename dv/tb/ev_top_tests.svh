@@ -79,28 +79,37 @@
     return 3'(rnd_range(0, 4));
   endfunction
 
-  // One random FMA-class instruction for the current vtype
+  // One random FP instruction for the current vtype; arith_pct of them are add, subtract or
+  // multiply, the rest the multiply-add family
   task automatic random_fma(input int reg_lo = 0, input int reg_hi = 31, input int wide_pct = 25,
-                            input int mask_pct = 40);
+                            input int mask_pct = 40, input int arith_pct = 35);
     int l8 = ev_ref_model_pkg::lmul8();
     int s = ev_ref_model_pkg::sew();
     bit wide = rnd_pct(wide_pct) && l8 <= 32 && (s == 16 || s == 32);
-    fma_op_e op = wide ? fma_op_e'(rnd_range(8, 11)) : fma_op_e'(rnd_range(0, 7));
-    int dl8 = wide ? 2 * l8 : l8;
+    bit arith = rnd_pct(arith_pct);
+    fma_op_e op;
+    int dl8;
+    int vs2_l8;
     bit vm = !rnd_pct(mask_pct);
-    bit scalar = rnd_pct(35);
+    bit scalar;
     int vd;
     int vs1;
     int vs2;
     int tries = 0;
+    if (wide) op = arith ? fma_op_e'(rnd_range(OP_FWADD, OP_FWMUL)) : fma_op_e'(rnd_range(8, 11));
+    else op = arith ? fma_op_e'(rnd_range(OP_FADD, OP_FMUL)) : fma_op_e'(rnd_range(0, 7));
+    scalar = rnd_pct(35) || !fma_has_vv(op);
+    dl8 = wide ? 2 * l8 : l8;
+    vs2_l8 = fma_wide_vs2(op) ? dl8 : l8;
     do begin
       vd = rnd_group(dl8, reg_lo, reg_hi);
       vs1 = rnd_group(l8, reg_lo, reg_hi);
-      vs2 = rnd_group(l8, reg_lo, reg_hi);
+      vs2 = rnd_group(vs2_l8, reg_lo, reg_hi);
       tries++;
     end while (tries < 20 && ((!vm && vd == 0) || (wide && (
-        ev_ref_model_pkg::groups_overlap(vd, ev_ref_model_pkg::regs_of(dl8), vs2,
-                                         ev_ref_model_pkg::regs_of(l8)) ||
+        (!fma_wide_vs2(op) &&
+         ev_ref_model_pkg::groups_overlap(vd, ev_ref_model_pkg::regs_of(dl8), vs2,
+                                          ev_ref_model_pkg::regs_of(l8))) ||
         (!scalar && ev_ref_model_pkg::groups_overlap(vd, ev_ref_model_pkg::regs_of(dl8), vs1,
                                                      ev_ref_model_pkg::regs_of(l8)))))));
     u_issue.frm = rnd_frm();
@@ -177,7 +186,7 @@
   endtask
 
   task automatic random_misc();
-    case (rnd_range(0, 6))
+    case (rnd_range(0, 7))
       0: u_issue.issue(enc_csrr(X_RD, CSR_VL));
       1: u_issue.issue(enc_csrr(X_RD, CSR_VTYPE));
       2: u_issue.issue(enc_csrr(X_RD, CSR_VSTART));
@@ -193,6 +202,8 @@
         fma_vv(OP_FMADD, 8, 16, 24);
         u_issue.frm = FRM_RNE;
       end
+      // vfrsub has no .vv form
+      7: fma_vv(OP_FRSUB, 8, 16, 24);
       default: u_issue.issue(enc_csrr(X_RD, CSR_VLENB));
     endcase
   endtask
@@ -266,10 +277,22 @@
       int sew = rnd_pct(50) ? 16 : 32;
       int lcode = (rnd_range(0, 3) == 3) ? 7 : rnd_range(0, 2);
       vsetvli(sew, lcode, -1, 0, 0);
-      for (int k = 0; k < 4; k++) random_fma(0, 31, 100, 60);
+      for (int k = 0; k < 4; k++) random_fma(0, 31, 100, 60, 50);
       // v0 changes between rounds
       if (round % 5 == 2) u_issue.issue(enc_vlm(0, X_BASE), VA_DATA + 64'(rnd_range(0, 4000)));
     end
+    // LMUL 1: .wv with vs2 on the destination group, narrow sources in the top half of the
+    // destination, then a misaligned wide vs2 and a narrow vs1 in the bottom half (reserved)
+    vsetvli(16, 0, -1, 0, 0);
+    fma_vv(OP_FWADDW, 8, 2, 8);
+    fma_vv(OP_FWSUBW, 8, 2, 10);
+    fma_vf(OP_FWADDW, 16, rnd_scalar(16), 18);
+    fma_vv(OP_FWSUBW, 8, 2, 14, 0);
+    fma_vv(OP_FWADDW, 8, 9, 12);
+    fma_vv(OP_FWADD, 8, 2, 9);
+    fma_vv(OP_FWMUL, 8, 10, 2);
+    fma_vv(OP_FWADDW, 8, 2, 11);
+    fma_vv(OP_FWADDW, 8, 8, 12);
   endtask
 
   // a * b - c with c = a * b exactly, under every rounding mode
@@ -509,28 +532,64 @@
     end
   endtask
 
-  // Fault-only-first at element 0 and later
+  function automatic void expect_last(string where, logic [2:0] kind, logic [63:0] value);
+    resp_t r = u_issue.last_resp;
+    if (r.kind != kind || ((kind == RESP_TRIM || kind == RESP_FAULT) &&
+                           (kind == RESP_TRIM ? r.value : 64'(r.elem)) != value))
+      tb_error($sformatf("%s: expected %s %0d, seen %s", where, kind_name(kind), value,
+                         resp_str(r)));
+  endfunction
+
+  // Fault-only-first at element 0 and later: only element 0 traps, any later first faulting
+  // active element trims vl
   task automatic test_ff();
     logic [63:0] value;
+    longint unsigned page = VA_DATA + 64'(20 * 4096);
     init_registers();
     u_issue.mode = MODE_STEP;
-    unmap_4k(VA_DATA + 64'(20 * 4096));
+    unmap_4k(page);
     for (int eew = 8; eew <= 64; eew *= 2) begin
       for (int k = 0; k < 5; k++) begin
         vsetvli(eew, 1, -1, 0, 0);
-        vleff(eew, 8, VA_DATA + 64'(20 * 4096) - 64'(k * 3 * eew / 8), k[0]);
+        vleff(eew, 8, page - 64'(k * 3 * eew / 8), k[0]);
         csr_read(CSR_VL, value);
         u_issue.issue(enc_csrwi(0, CSR_VSTART));
       end
     end
     vsetvli(32, 0, -1);
     csr_write_vstart(4);
-    vleff(32, 8, VA_DATA + 64'(20 * 4096) - 64'(6 * 4));
+    vleff(32, 8, page - 64'(6 * 4));
     csr_read(CSR_VL, value);
     csr_write_vstart(4);
-    vleff(32, 8, VA_DATA + 64'(20 * 4096) - 64'(4 * 4));
+    vleff(32, 8, page - 64'(4 * 4));
     csr_read(CSR_VL, value);
     u_issue.issue(enc_csrwi(0, CSR_VSTART));
+
+    // directed, with v0 = 0xC0 in its first byte: elements 6 and 7 active
+    for (int b = 0; b < 8; b++) preload_va(VA_DATA + 64'h40 + 64'(b), (b == 0) ? 8'hC0 : 8'hFF);
+    vsetvli(8, 0, -1);
+    u_issue.issue(enc_vlm(0, X_BASE), VA_DATA + 64'h40);
+    vsetvli(32, 0, 16, 0, 0);
+    vleff(32, 8, page - 64'(6 * 4), 0);
+    expect_last("ff, elements below the fault all inactive", RESP_TRIM, 6);
+    vsetvli(32, 0, 16, 0, 0);
+    vleff(32, 9, page, 0);
+    expect_last("ff, element 0 inactive and faulting", RESP_TRIM, 6);
+    vsetvli(32, 0, 16, 0, 0);
+    csr_write_vstart(3);
+    vleff(32, 10, page - 64'(3 * 4));
+    expect_last("ff, first faulting element at vstart", RESP_TRIM, 3);
+    vsetvli(32, 0, 16, 0, 0);
+    csr_write_vstart(5);
+    vleff(32, 11, page - 64'(5 * 4), 0);
+    expect_last("ff, vstart 5 with elements 5 and below inactive", RESP_TRIM, 6);
+    vsetvli(32, 0, 16, 0, 0);
+    vleff(32, 12, page);
+    expect_last("ff, element 0 faulting", RESP_FAULT, 0);
+    u_issue.issue(enc_csrwi(0, CSR_VSTART));
+    vleff(32, 13, page - 64'(40 * 4));
+    expect_last("ff, no faulting element", RESP_NOFAULT, 0);
+    map_4k(page, data_pa(20));
   endtask
 
   // Misaligned element across a faulting page, load and store

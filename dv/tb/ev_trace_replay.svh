@@ -33,6 +33,17 @@
     end
   endfunction
 
+  // Mnemonic from the trace comment ("# <pc>: <mnemonic> <operands>"), empty if there is none
+  function automatic string trace_mnemonic(string line);
+    int hash = 0;
+    string rest;
+    while (hash < line.len() && line[hash] != "#") hash++;
+    if (hash + 1 >= line.len()) return "";
+    rest = line.substr(hash + 1, line.len() - 1);
+    void'(next_token(rest));
+    return next_token(rest);
+  endfunction
+
   function automatic void trace_map(longint unsigned va, longint unsigned pa);
     logic [3:0] cause;
     void'(translate(va, 0, cause));
@@ -46,6 +57,8 @@
     int number = 0;
     int line_number = 0;
     int unparsed = 0;
+    string refused = "";
+    int refused_count = 0;
     if (!$value$plusargs("TRACE=%s", path)) begin
       tb_error("trace: no +TRACE=<file> given");
       return;
@@ -87,6 +100,14 @@
         u_issue.vxrm = 2'(hex_value(vxrm_text));
         u_issue.issue(insn, rs1, rs2);
         number++;
+        // the model agrees with an illegal answer only for an instruction the unit does not execute
+        if (u_issue.last_resp.kind == RESP_ILLEGAL) begin
+          string name = trace_mnemonic(line);
+          tb_error($sformatf("trace line %0d: 0x%08h %s answered illegal, not executed by the unit",
+                             line_number, insn, name));
+          refused = {refused, $sformatf(" %0d:%s", line_number, name)};
+          refused_count++;
+        end
         forever begin
           token = next_token(rest);
           if (token == "") break;
@@ -135,5 +156,7 @@
     end
     $fclose(fd);
     tb_info($sformatf("trace: %0d instructions replayed from %s", number, path));
+    if (refused_count > 0)
+      tb_info($sformatf("trace: %0d answered illegal (line:instruction):%s", refused_count, refused));
     if (number == 0) tb_error("trace: no instruction in the trace");
   endtask

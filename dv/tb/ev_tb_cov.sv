@@ -1,0 +1,205 @@
+// Functional coverage of the test plan, written out with +COVERAGE_FILE=<file>
+module ev_tb_cov
+  import ev_tb_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       resp_valid,
+    input logic       resp_ready,
+    input logic [2:0] resp_kind,
+    input logic [3:0] resp_cause,
+    input logic [8:0] resp_elem,
+    input logic       rvalid,
+    input logic       rready,
+    input logic [1:0] rresp,
+    input logic       bvalid,
+    input logic       bready,
+    input logic [1:0] bresp,
+    input logic       mmu_resp_valid,
+    input logic [1:0] mmu_resp_size,
+    input logic       mmu_resp_page_fault,
+    input logic       mmu_resp_access_fault
+);
+
+  // Instruction classes
+  localparam int CL_VSET = 0;
+  localparam int CL_CSR = 1;
+  localparam int CL_FMA = 2;
+  localparam int CL_WFMA = 3;
+  localparam int CL_FARITH = 4;
+  localparam int CL_WFARITH = 5;
+  localparam int CL_LOAD_UNIT = 6;
+  localparam int CL_LOAD_STRIDED = 7;
+  localparam int CL_LOAD_WHOLE = 8;
+  localparam int CL_LOAD_MASK = 9;
+  localparam int CL_LOAD_FF = 10;
+  localparam int CL_STORE_UNIT = 11;
+  localparam int CL_STORE_STRIDED = 12;
+  localparam int CL_STORE_WHOLE = 13;
+  localparam int CL_STORE_MASK = 14;
+  localparam int CL_OTHER = 15;
+
+  function automatic int fp_op_of(logic [31:0] insn);
+    for (int k = 0; k < NUM_FMA_OPS; k++) if (fma_funct6(fma_op_e'(k)) == insn[31:26]) return k;
+    return -1;
+  endfunction
+
+  function automatic int class_of(logic [31:0] insn);
+    bit store = insn[6:0] == OPC_STOREFP;
+    int mop = int'(insn[27:26]);
+    int umop = int'(insn[24:20]);
+    int op;
+    if (insn[6:0] == OPC_OPV && insn[14:12] == F3_OPCFG) return CL_VSET;
+    if (insn[6:0] == OPC_SYSTEM) return CL_CSR;
+    if (insn[6:0] == OPC_OPV && (insn[14:12] == F3_OPFVV || insn[14:12] == F3_OPFVF)) begin
+      op = fp_op_of(insn);
+      if (op < 0) return CL_OTHER;
+      if (fma_reads_vd(fma_op_e'(op))) return fma_is_widening(fma_op_e'(op)) ? CL_WFMA : CL_FMA;
+      return fma_is_widening(fma_op_e'(op)) ? CL_WFARITH : CL_FARITH;
+    end
+    if ((insn[6:0] == OPC_LOADFP || store) && insn[14:12] inside {3'b000, 3'b101, 3'b110, 3'b111}
+        && !insn[28]) begin
+      if (mop == 2) return store ? CL_STORE_STRIDED : CL_LOAD_STRIDED;
+      if (mop != 0) return CL_OTHER;
+      if (umop == 5'b01000) return store ? CL_STORE_WHOLE : CL_LOAD_WHOLE;
+      if (umop == 5'b01011) return store ? CL_STORE_MASK : CL_LOAD_MASK;
+      if (umop == 5'b10000 && !store) return CL_LOAD_FF;
+      if (umop == 0) return store ? CL_STORE_UNIT : CL_LOAD_UNIT;
+    end
+    return CL_OTHER;
+  endfunction
+
+  // Instruction class x SEW x LMUL, mask and vstart; SEW 0 stands for vill and hits no bin
+  covergroup cg_insn with function sample (
+      int cls, int sew, int lmul_code, bit masked, bit vstart_nonzero
+  );
+    cp_class: coverpoint cls {
+      bins vset = {CL_VSET};
+      bins csr = {CL_CSR};
+      bins fma = {CL_FMA};
+      bins wfma = {CL_WFMA};
+      bins farith = {CL_FARITH};
+      bins wfarith = {CL_WFARITH};
+      bins load_unit = {CL_LOAD_UNIT};
+      bins load_strided = {CL_LOAD_STRIDED};
+      bins load_whole = {CL_LOAD_WHOLE};
+      bins load_mask = {CL_LOAD_MASK};
+      bins load_ff = {CL_LOAD_FF};
+      bins store_unit = {CL_STORE_UNIT};
+      bins store_strided = {CL_STORE_STRIDED};
+      bins store_whole = {CL_STORE_WHOLE};
+      bins store_mask = {CL_STORE_MASK};
+      bins other = {CL_OTHER};
+    }
+    cp_sew: coverpoint sew {bins e8 = {8}; bins e16 = {16}; bins e32 = {32}; bins e64 = {64};}
+    cp_lmul: coverpoint lmul_code {
+      bins mf8 = {5};
+      bins mf4 = {6};
+      bins mf2 = {7};
+      bins m1 = {0};
+      bins m2 = {1};
+      bins m4 = {2};
+      bins m8 = {3};
+    }
+    cp_masked: coverpoint masked {bins unmasked = {0}; bins masked = {1};}
+    cp_vstart: coverpoint vstart_nonzero {bins zero = {0}; bins nonzero = {1};}
+    x_class_sew_lmul: cross cp_class, cp_sew, cp_lmul;
+    x_class_masked: cross cp_class, cp_masked;
+    x_class_vstart: cross cp_class, cp_vstart;
+  endgroup
+
+  // FP operation x form, and the rounding mode
+  covergroup cg_fp with function sample (int op, bit scalar, int frm);
+    cp_op: coverpoint op {bins op[] = {[0 : NUM_FMA_OPS - 1]};}
+    cp_form: coverpoint scalar {bins vv = {0}; bins vf = {1};}
+    cp_frm: coverpoint frm {
+      bins rne = {0};
+      bins rtz = {1};
+      bins rdn = {2};
+      bins rup = {3};
+      bins rmm = {4};
+      bins reserved = {[5 : 7]};
+    }
+    x_op_form: cross cp_op, cp_form;
+  endgroup
+
+  // Response kinds by issue mode, fault causes by element position
+  covergroup cg_resp with function sample (int kind, int mode, int cause, int fault_elem);
+    cp_kind: coverpoint kind {
+      bins accept = {0};
+      bins value = {1};
+      bins illegal = {2};
+      bins nofault = {3};
+      bins fault = {4};
+      bins trim = {5};
+    }
+    cp_mode: coverpoint mode {
+      bins step = {MODE_STEP}; bins b2b = {MODE_B2B}; bins memwait = {MODE_MEMWAIT};
+    }
+    cp_cause: coverpoint cause {
+      bins illegal = {2};
+      bins load_access = {5};
+      bins store_access = {7};
+      bins load_page = {13};
+      bins store_page = {15};
+    }
+    cp_fault_cause: coverpoint cause {
+      bins load_access = {5};
+      bins store_access = {7};
+      bins load_page = {13};
+      bins store_page = {15};
+    }
+    cp_fault_elem: coverpoint fault_elem {bins first = {0}; bins later = {[1 : 511]};}
+    x_kind_mode: cross cp_kind, cp_mode;
+    x_cause_elem: cross cp_fault_cause, cp_fault_elem;
+  endgroup
+
+  // AXI response kinds per direction
+  covergroup cg_axi with function sample (bit write, int resp);
+    cp_dir: coverpoint write {bins read = {0}; bins write = {1};}
+    cp_resp: coverpoint resp {bins okay = {0}; bins slverr = {2}; bins decerr = {3};}
+    x_dir_resp: cross cp_dir, cp_resp;
+  endgroup
+
+  // MMU answers by page size and outcome
+  covergroup cg_mmu with function sample (int size, int outcome);
+    cp_size: coverpoint size {bins page_4k = {0}; bins page_2m = {1}; bins page_1g = {2};}
+    cp_outcome: coverpoint outcome {bins ok = {0}; bins page_fault = {1}; bins access_fault = {2};}
+    x_size_outcome: cross cp_size, cp_outcome;
+  endgroup
+
+  cg_insn insn_cov = new;
+  cg_fp   fp_cov = new;
+  cg_resp resp_cov = new;
+  cg_axi  axi_cov = new;
+  cg_mmu  mmu_cov = new;
+
+  // Called by the issue model for every accepted instruction, before the model executes it
+  function automatic void sample_insn(logic [31:0] insn, logic [2:0] frm);
+    int cls = class_of(insn);
+    bit vill = ev_ref_model_pkg::vill();
+    bit has_vm = cls inside {[CL_FMA : CL_WFARITH], CL_LOAD_UNIT, CL_LOAD_STRIDED, CL_LOAD_FF,
+                             CL_STORE_UNIT, CL_STORE_STRIDED};
+    insn_cov.sample(cls, vill ? 0 : ev_ref_model_pkg::sew(),
+                    vill ? -1 : int'(ev_ref_model_pkg::vtype[2:0]), has_vm && !insn[25],
+                    ev_ref_model_pkg::vstart != 0);
+    if (cls inside {[CL_FMA : CL_WFARITH]})
+      fp_cov.sample(fp_op_of(insn), insn[14:12] == F3_OPFVF, int'(frm));
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (resp_valid && resp_ready)
+        resp_cov.sample(
+            int'(resp_kind), int'(ev_tb_top.u_issue.mode),
+            (resp_kind == RESP_FAULT || resp_kind == RESP_ILLEGAL) ? int'(resp_cause) : 0,
+            (resp_kind == RESP_FAULT) ? int'(resp_elem) : -1);
+      if (rvalid && rready) axi_cov.sample(1'b0, int'(rresp));
+      if (bvalid && bready) axi_cov.sample(1'b1, int'(bresp));
+      if (mmu_resp_valid)
+        mmu_cov.sample(int'(mmu_resp_size),
+                       mmu_resp_page_fault ? 1 : mmu_resp_access_fault ? 2 : 0);
+    end
+  end
+
+endmodule
