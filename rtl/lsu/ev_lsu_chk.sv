@@ -117,6 +117,11 @@ module ev_lsu_chk
 
   logic                    s2_valid_q;
   logic                    s2_done;
+
+  // Last faulting page of the instruction being checked
+  logic                    known_valid_q;
+  logic     [  PAGE_W-1:0] known_page_q;
+  logic                    known_access_q;
   logic                    kill;
 
   // Entry
@@ -246,6 +251,8 @@ module ev_lsu_chk
   logic [    ELEM_W-1:0]                 s1_ea_hi;
   logic [    ELEM_W-1:0]                 s1_eb_lo;
   logic [    ELEM_W-1:0]                 s1_eb_hi;
+  logic [           1:0]                 s1_known;
+  logic [           1:0]                 s1_ask;
 
   assign s1_page[PAGE_A] = s1_q.lo[VADDR_W-1:PAGE_OFFSET_W];
   assign s1_page[PAGE_B] = s1_q.hi[VADDR_W-1:PAGE_OFFSET_W];
@@ -265,8 +272,15 @@ module ev_lsu_chk
     end
     s1_all_ok = (!s1_need[PAGE_A] | s1_ok[PAGE_A]) & (!s1_need[PAGE_B] | s1_ok[PAGE_B]);
 
+    // A page that already faulted for this instruction is not asked for again
+    for (int p = 0; p < 2; p++) begin
+      s1_known[p] = s1_need[p] & s1_canon[p] & !s1_ok[p] & known_valid_q &
+          (s1_page[p] == known_page_q);
+      s1_ask[p] = s1_need[p] & s1_canon[p] & !s1_ok[p] & !s1_known[p];
+    end
+
     // Elements on each page. The page boundary lies at most 512 bytes above the base.
-    distance  = {s1_q.hi[PAGE_OFFSET_W+1:PAGE_OFFSET_W], PAGE_OFFSET_W'(0)} - s1_q.base_low;
+    distance = {s1_q.hi[PAGE_OFFSET_W+1:PAGE_OFFSET_W], PAGE_OFFSET_W'(0)} - s1_q.base_low;
     if (s1_q.one_element) begin
       s1_ea_lo = s1_q.elem;
       s1_ea_hi = s1_q.elem;
@@ -331,7 +345,10 @@ module ev_lsu_chk
 
   // Resolve stage
   phase_e                               phase_q;
+  // the step stage has used vstart up
+  /* verilator lint_off UNUSEDSIGNAL */
   ctx_t                                 s2_ctx_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                 s2_last_q;
   logic                                 s2_answered_q;
   logic   [VADDR_W-1:0]                 s2_lo_q;
@@ -386,8 +403,9 @@ module ev_lsu_chk
       s2_page_q[PAGE_A], s2_page_q[PAGE_B], mmu.resp_size
   );
 
-  // Only pages with a usable permission are kept
-  assign tlb_fill = resp_fire & !mmu.resp_access_fault & (mmu.resp_read | mmu.resp_write);
+  // Only pages with a usable permission are kept. The PPN and size of a fault
+  // response mean nothing, so a fault response is never kept.
+  assign tlb_fill = resp_fire & !resp_fault & (mmu.resp_read | mmu.resp_write);
   assign tlb_fill_replace = upgrade_q[req_page_q];
   assign tlb_fill_idx = hit_idx_q[req_page_q];
   assign tlb_fill_vpn = s2_page_q[req_page_q][VPN_W-1:0];
@@ -548,8 +566,9 @@ module ev_lsu_chk
     end else begin
       if (s1_advance) begin
         s2_valid_q <= 1'b1;
-        if (|(s1_need & s1_canon & ~s1_ok)) phase_q <= PH_RESOLVE;
-        else if ((|(s1_need & ~s1_canon)) || (!s1_q.ctx.vm && v0_known_q && !s1_q.first)) begin
+        if (|s1_ask) phase_q <= PH_RESOLVE;
+        else if ((|(s1_need & ~s1_canon)) || (|s1_known) ||
+                 (!s1_q.ctx.vm && v0_known_q && !s1_q.first)) begin
           phase_q <= PH_CHECK;
         end else phase_q <= PH_EMIT_A;
       end else if (s2_done) begin
@@ -587,11 +606,11 @@ module ev_lsu_chk
       s2_eb_lo_q <= s1_eb_lo;
       s2_eb_hi_q <= s1_eb_hi;
       for (int p = 0; p < 2; p++) begin
-        pend_q[p] <= s1_need[p] & s1_canon[p] & !s1_ok[p];
+        pend_q[p] <= s1_ask[p];
         upgrade_q[p] <= tlb_hit[p];
         hit_idx_q[p] <= tlb_hit_idx[p];
-        fault_q[p] <= s1_need[p] & !s1_canon[p];
-        access_q[p] <= 1'b0;
+        fault_q[p] <= (s1_need[p] & !s1_canon[p]) | s1_known[p];
+        access_q[p] <= s1_known[p] & known_access_q;
         ppn_q[p] <= s1_canon[p] ? tlb_ppn[p] : '0;
         size_q[p] <= s1_canon[p] ? tlb_size[p] : PGSIZE_4K;
         any_q[p] <= 1'b0;
@@ -626,6 +645,23 @@ module ev_lsu_chk
     if (req_fire) req_page_q <= !pend_q[PAGE_A];
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      known_valid_q <= 1'b0;
+    end else if (chk_fire) begin
+      known_valid_q <= 1'b0;
+    end else if (resp_fire && resp_fault) begin
+      known_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (resp_fire && resp_fault) begin
+      known_page_q   <= s2_page_q[req_page_q];
+      known_access_q <= mmu.resp_access_fault;
+    end
+  end
+
   // Answer
   logic [VADDR_W-1:0] fault_vaddr;
 
@@ -645,7 +681,7 @@ module ev_lsu_chk
 
   always_ff @(posedge clk_i) begin
     if (s2_fault_answer) begin
-      ans_q.kind  <= (s2_ctx_q.fof && fault_elem_q > s2_ctx_q.vstart) ? RESP_TRIM : RESP_FAULT;
+      ans_q.kind  <= (s2_ctx_q.fof && fault_elem_q != '0) ? RESP_TRIM : RESP_FAULT;
       ans_q.cause <= fault_cause(s2_ctx_q.store, access_q[fault_page_q]);
       ans_q.elem  <= fault_elem_q;
       ans_q.vaddr <= fault_vaddr;

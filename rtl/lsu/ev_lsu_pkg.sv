@@ -23,6 +23,8 @@ package ev_lsu_pkg;
   localparam int unsigned PLAN_DEPTH = MAX_READS + 8;
   localparam int unsigned MAX_WRITES = 32;
   localparam int unsigned OUT_CNT_W = $clog2(MAX_READS + 1);
+  localparam int unsigned AR_DEPTH = 2;
+  localparam int unsigned AW_DEPTH = 2;
   localparam int unsigned ROWBUF_DEPTH = 8;
   localparam int unsigned ROWBUF_CNT_W = $clog2(ROWBUF_DEPTH + 1);
 

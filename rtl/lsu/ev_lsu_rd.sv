@@ -106,7 +106,6 @@ module ev_lsu_rd
   logic cand_data;
   logic ar_load;
   logic r_last_hs;
-  logic ar_valid_q;
 
   ev_lsu_ovl u_ovl (
       .addr_i       (cand.addr[PADDR_W-1:0]),
@@ -118,8 +117,7 @@ module ev_lsu_rd
   );
 
   assign r_last_hs = axi.r_valid && axi.r_ready && axi.r_last;
-  assign slot_free = (outstanding_q < OUT_CNT_W'(MAX_READS)) || r_last_hs;
-  assign ar_free = !ar_valid_q || axi.ar_ready;
+  assign slot_free = outstanding_q < OUT_CNT_W'(MAX_READS);
   assign cand_data = cand.kind == XFER_DATA;
   assign cand_ready = plan_push_ready && (!cand_data || (ar_free && slot_free && !blocked));
   assign ar_load = cand_valid && cand_ready && cand_data;
@@ -132,24 +130,37 @@ module ev_lsu_rd
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ar_valid_q  <= 1'b0;
-      axi.ar_addr <= '0;
-      axi.ar_len  <= '0;
-    end else begin
-      if (ar_load) begin
-        ar_valid_q  <= 1'b1;
-        axi.ar_addr <= cand.addr[AXI_ADDR_W-1:0];
-        axi.ar_len  <= cand.two_beats ? 8'd1 : 8'd0;
-      end else if (axi.ar_ready) begin
-        ar_valid_q <= 1'b0;
-      end
-    end
-  end
+  // AR queue. Its space comes from its own count, so neither ar_ready nor the R
+  // channel reaches the address generator in the same cycle.
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+  } ar_req_t;
+
+  logic                             arq_valid;
+  ar_req_t                          arq_head;
+  logic    [$clog2(AR_DEPTH+1)-1:0] unused_arq_count;
+
+  ev_fifo #(
+      .DEPTH (AR_DEPTH),
+      .data_t(ar_req_t)
+  ) u_arq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(ar_load),
+      .push_ready_o(ar_free),
+      .push_data_i ('{addr: cand.addr[AXI_ADDR_W-1:0], len: cand.two_beats ? 8'd1 : 8'd0}),
+      .pop_valid_o (arq_valid),
+      .pop_ready_i (axi.ar_ready),
+      .pop_data_o  (arq_head),
+      .count_o     (unused_arq_count)
+  );
 
   // handshake outputs are held low in every reset cycle, the first one included
-  assign axi.ar_valid = ar_valid_q && rst_ni;
+  assign axi.ar_valid = arq_valid && rst_ni;
+  assign axi.ar_addr = arq_head.addr;
+  assign axi.ar_len = arq_head.len;
   assign axi.ar_id = AXI_RD_ID;
   assign axi.ar_size = 3'(BEAT_OFF_W);
   assign axi.ar_burst = AXI_BURST_INCR;

@@ -228,7 +228,6 @@ module ev_lsu_wr
   logic bplan_push_ready;
   logic cand_data;
   logic aw_load;
-  logic aw_valid_q;
   logic cand_take;
 
   ev_lsu_ovl u_ovl (
@@ -241,8 +240,7 @@ module ev_lsu_wr
   );
 
   assign b_hs = axi.b_valid && axi.b_ready;
-  assign slot_free = (outstanding_q < WR_CNT_W'(MAX_WRITES)) || b_hs;
-  assign aw_free = !aw_valid_q || axi.aw_ready;
+  assign slot_free = outstanding_q < WR_CNT_W'(MAX_WRITES);
   assign cand_data = cand.kind == XFER_DATA;
   assign cand_ready = wplan_push_ready && bplan_push_ready &&
       (!cand_data || (aw_free && slot_free && !blocked));
@@ -257,24 +255,37 @@ module ev_lsu_wr
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      aw_valid_q  <= 1'b0;
-      axi.aw_addr <= '0;
-      axi.aw_len  <= '0;
-    end else begin
-      if (aw_load) begin
-        aw_valid_q  <= 1'b1;
-        axi.aw_addr <= cand.addr[AXI_ADDR_W-1:0];
-        axi.aw_len  <= cand.two_beats ? 8'd1 : 8'd0;
-      end else if (axi.aw_ready) begin
-        aw_valid_q <= 1'b0;
-      end
-    end
-  end
+  // AW queue. Its space comes from its own count, so neither aw_ready nor the B
+  // channel reaches the address generator in the same cycle.
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+  } aw_req_t;
+
+  logic                             awq_valid;
+  aw_req_t                          awq_head;
+  logic    [$clog2(AW_DEPTH+1)-1:0] unused_awq_count;
+
+  ev_fifo #(
+      .DEPTH (AW_DEPTH),
+      .data_t(aw_req_t)
+  ) u_awq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(aw_load),
+      .push_ready_o(aw_free),
+      .push_data_i ('{addr: cand.addr[AXI_ADDR_W-1:0], len: cand.two_beats ? 8'd1 : 8'd0}),
+      .pop_valid_o (awq_valid),
+      .pop_ready_i (axi.aw_ready),
+      .pop_data_o  (awq_head),
+      .count_o     (unused_awq_count)
+  );
 
   // handshake outputs are held low in every reset cycle, the first one included
-  assign axi.aw_valid = aw_valid_q && rst_ni;
+  assign axi.aw_valid = awq_valid && rst_ni;
+  assign axi.aw_addr = awq_head.addr;
+  assign axi.aw_len = awq_head.len;
   assign axi.aw_id = AXI_WR_ID;
   assign axi.aw_size = 3'(BEAT_OFF_W);
   assign axi.aw_burst = AXI_BURST_INCR;
@@ -332,7 +343,7 @@ module ev_lsu_wr
   logic [BURST_CNT_W-1:0] w_started_q;
   logic aw_hs;
 
-  assign aw_hs = aw_valid_q && axi.aw_ready;
+  assign aw_hs = axi.aw_valid && axi.aw_ready;
 
   // Beat stage: select the row and the carried row for the next beat
   logic beat_idx_q;
