@@ -206,8 +206,13 @@ A pipe takes the instruction from its dispatch queue, waits for its check
 result and processes the elements from vstart below the limit. It pops one
 translation whenever its access moves to a page other than that of the
 previous translation of the instruction. It gates each row on ``ev_sb``,
-reports progress and reports the instruction done once all its data has moved
-(all R beats of a load, all B responses of a store).
+reports progress and reports the instruction done. A load is done once all its
+R beats are in and its rows written. A store is done once all its data rows are
+read and its last beat has been formed, so its ID does not wait for the B
+responses, which take a full memory round trip. The store stays in the write
+pipe's table until its last B response, where it keeps ordering against younger
+loads and holds ``wr_busy_o``, which ``ev_cmt`` adds to ``mem_busy_o`` and so to
+``drained_o``.
 
 Completion
 ----------

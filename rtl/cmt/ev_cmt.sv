@@ -16,6 +16,7 @@ module ev_cmt
            ev_done_if.cmt                   ld_done,
            ev_done_if.cmt                   st_done,
     input  logic                            seq_idle_i,
+    input  logic                            lsu_wr_busy_i,
     output logic                            resp_valid_o,
     input  logic                            resp_ready_i,
     output logic          [RESP_KIND_W-1:0] resp_kind_o,
@@ -247,7 +248,8 @@ module ev_cmt
     end
   end
 
-  assign mem_busy_o = rst_ni && ((mem_count_q != '0) || push_mem);
+  // a store is done once its data has left, its B responses may still be due
+  assign mem_busy_o = rst_ni && ((mem_count_q != '0) || push_mem || lsu_wr_busy_i);
 
   // drained waits out the flag updates of the last retirement, so a core that
   // reads fflags or vxsat in the first drained cycle already has them

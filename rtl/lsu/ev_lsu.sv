@@ -24,7 +24,8 @@ module ev_lsu
            ev_axi_if.wr                   axi_wr,
     output logic                          bus_error_o,
     output logic            [PADDR_W-1:0] bus_error_addr_o,
-    input  logic                          bus_error_clear_i
+    input  logic                          bus_error_clear_i,
+    output logic                          wr_busy_o
 );
 
   ev_xlat_if ld_xlat ();
@@ -140,6 +141,7 @@ module ev_lsu
       .other_range_i(ld_range),
       .other_taken_i(ld_taken),
       .retire_o     (st_retire),
+      .busy_o       (wr_busy_o),
       .err_valid_o  (wr_err_valid),
       .err_addr_o   (wr_err_addr)
   );

@@ -4,8 +4,10 @@
 // them (vstart, element limit, v0). The address generator builds AW bursts like
 // the read pipe and records each in the W and B plans. The W stage mixes the
 // current row with the carried previous row and rotates the result into place,
-// so an unaligned base spreads two rows over three beats. An instruction is done
-// once its last B response is in.
+// so an unaligned base spreads two rows over three beats. An instruction is
+// reported done once its last beat has left the beat stage, which frees its ID
+// early; its table entry stays, for ordering and busy_o, until its last B
+// response is in.
 module ev_lsu_wr
   import ev_pkg::*;
   import ev_lsu_pkg::*;
@@ -33,6 +35,7 @@ module ev_lsu_wr
     input  logic       [ORD_W-1:0] other_taken_i,
 
     output logic               retire_o,
+    output logic               busy_o,
     output logic               err_valid_o,
     output logic [PADDR_W-1:0] err_addr_o
 );
@@ -550,17 +553,21 @@ module ev_lsu_wr
   logic [STEP_CNT_W-1:0] rd_pend_count_q;
   // Transfers and table entries are whole structs; each stage reads only its own fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  lsu_instr_t bp_instr;
   lsu_instr_t resp_instr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic done_q;
   logic [ID_W-1:0] done_id_q;
   logic final_q;
   logic [ID_W-1:0] final_id_q;
+  logic bfin_q;
+  logic bfree_q;
 
-  assign bp_instr   = entry[bp.tab];
   assign resp_instr = entry[pend_tag.tab];
 
+  // Every data row of an instruction has been read when its last beat leaves
+  // the beat stage, so its ID is released then and not at its B responses.
+  // Ordering against younger loads still waits for the B responses through the
+  // table entry, and busy_o keeps drained low meanwhile.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rd_pend_q <= 1'b0;
@@ -576,14 +583,16 @@ module ev_lsu_wr
       done_id_q <= '0;
       final_q <= 1'b0;
       final_id_q <= '0;
+      bfin_q <= 1'b0;
+      bfree_q <= 1'b0;
     end else begin
-      prog.rd_valid <= final_go || rd_pend_q;
-      prog.wr_valid <= final_go;
-      if (final_go) begin
-        prog.rd_id <= bp_instr.id;
-        prog.rd_count <= STEP_CNT_W'(bp_instr.rows);
-        prog.wr_id <= bp_instr.id;
-        prog.wr_count <= STEP_CNT_W'(bp_instr.rows);
+      prog.rd_valid <= close || rd_pend_q;
+      prog.wr_valid <= close;
+      if (close) begin
+        prog.rd_id <= wp_instr.id;
+        prog.rd_count <= STEP_CNT_W'(wp_instr.rows);
+        prog.wr_id <= wp_instr.id;
+        prog.wr_count <= STEP_CNT_W'(wp_instr.rows);
       end else if (rd_pend_q) begin
         prog.rd_id <= rd_pend_id_q;
         prog.rd_count <= rd_pend_count_q;
@@ -592,14 +601,17 @@ module ev_lsu_wr
         rd_pend_q <= 1'b1;
         rd_pend_id_q <= resp_instr.id;
         rd_pend_count_q <= STEP_CNT_W'(pend_tag.row + 1'b1);
-      end else if (!final_go || (rd_pend_id_q == bp_instr.id)) begin
+      end else if (!close || (rd_pend_id_q == wp_instr.id)) begin
         rd_pend_q <= 1'b0;
       end
       // done follows the final progress report by one cycle
-      final_q <= final_go;
+      final_q <= close;
       done_q  <= final_q;
-      if (final_go) final_id_q <= bp_instr.id;
+      if (close) final_id_q <= wp_instr.id;
       if (final_q) done_id_q <= final_id_q;
+      // the table entry leaves two cycles after its last B response
+      bfin_q  <= final_go;
+      bfree_q <= bfin_q;
     end
   end
 
@@ -608,11 +620,12 @@ module ev_lsu_wr
   assign done.last = 1'b1;
   assign done.fflags = '0;
   assign done.vxsat = 1'b0;
-  assign free = done_q;
-  assign retire_o = done_q;
+  assign free = bfree_q;
+  assign retire_o = bfree_q;
+  assign busy_o = (head != tail);
 
   // head pointer and queue readies are only read by the bound checker
   logic unused_head;
-  assign unused_head = ^{head, pend_push_ready, rb_push_ready, pend_valid};
+  assign unused_head = ^{pend_push_ready, rb_push_ready, pend_valid};
 
 endmodule

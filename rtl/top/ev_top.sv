@@ -111,6 +111,7 @@ module ev_top
   ev_axi_if axi ();
 
   logic seq_idle;
+  logic lsu_wr_busy;
 
   // Sequencer
   ev_seq u_seq (
@@ -155,6 +156,7 @@ module ev_top
       .ld_done       (ld_done),
       .st_done       (st_done),
       .seq_idle_i    (seq_idle),
+      .lsu_wr_busy_i (lsu_wr_busy),
       .resp_valid_o  (resp_valid_o),
       .resp_ready_i  (resp_ready_i),
       .resp_kind_o   (resp_kind_o),
@@ -278,7 +280,8 @@ module ev_top
       .axi_wr           (axi),
       .bus_error_o      (bus_error_o),
       .bus_error_addr_o (bus_error_addr_o),
-      .bus_error_clear_i(bus_error_clear_i)
+      .bus_error_clear_i(bus_error_clear_i),
+      .wr_busy_o        (lsu_wr_busy)
   );
 
   // MMU port

@@ -38,6 +38,7 @@ module ev_cmt_tb;
       .ld_done       (ld_done),
       .st_done       (st_done),
       .seq_idle_i    (seq_idle),
+      .lsu_wr_busy_i (1'b0),
       .resp_valid_o  (resp_valid),
       .resp_ready_i  (resp_ready),
       .resp_kind_o   (resp_kind),

@@ -25,6 +25,7 @@ module tb_ev_lsu;
   logic bus_error;
   logic [PADDR_W-1:0] bus_error_addr;
   logic bus_error_clear;
+  logic wr_busy;
 
   ev_lsu dut (
       .clk_i            (clk),
@@ -46,7 +47,8 @@ module tb_ev_lsu;
       .axi_wr           (axi),
       .bus_error_o      (bus_error),
       .bus_error_addr_o (bus_error_addr),
-      .bus_error_clear_i(bus_error_clear)
+      .bus_error_clear_i(bus_error_clear),
+      .wr_busy_o        (wr_busy)
   );
 
   // Settings
@@ -613,7 +615,9 @@ module tb_ev_lsu;
 
   task automatic drain();
     automatic int t = 0;
-    while ((live.size() > 0 || ldq.size() > 0 || stq.size() > 0 || ld_push.size() > 0 || st_push.size() > 0) && t < 200000) begin
+    // a store is done before its B responses, which wr_busy covers
+    while ((live.size() > 0 || ldq.size() > 0 || stq.size() > 0 || ld_push.size() > 0 ||
+            st_push.size() > 0 || wr_busy) && t < 200000) begin
       @(posedge clk);
       t++;
     end

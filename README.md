@@ -74,8 +74,10 @@ It runs `make lint` (Verilator `-Wall` and slang on the shipped file list, with
 the waivers and their reasons in `rtl/lint.vlt`), `make elab` (Yosys reads the
 whole design and finds no latch, combinational loop, undriven or multiply
 driven net) and `make test` (unit and top-level tests listed in
-`dv/tests.list`). Other targets are `make formal`, `make accuracy`,
-`make synth` and `make traces`.
+`dv/tests.list`). The test list also runs the 30 mutants of
+`dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies only, see
+`doc/mutants.rst`). Other targets are `make formal`, `make accuracy`,
+`make synth-fma`, `make traces` and `make dvtop-coverage`.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, OpenSTA
 and Python 3 with softfloatpy. The traces of the RVV test programs were made
@@ -84,8 +86,62 @@ available to the project serves.
 
 ## Measured results
 
+Each figure was measured by the make target named beside it, on the design
+as committed here. Synthesis figures are before placement, with ideal clocks
+and wires.
+
 | figure | target | measured | make target |
 |---|---|---|---|
+| FMA accuracy, 39 format and operation combinations | 0 mismatches in 1,000,000 triples each | 0 mismatches in 39,000,000 triples | `make accuracy` |
+| FMA-loop throughput, 64-byte aligned arrays | 3.6 FMAs per cycle | 3.58 over the whole run of 64 iterations (the test's steady-state figure reads 4.31, see known issues) | `make test` (`fma_loop_64`) |
+| FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 2.96 in steady state, 2.55 over the whole run (missed) | `make test` (`fma_loop_16`) |
+| Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
+| Gather throughput (vluxei64) | 0.75 elements per cycle | not measured, indexed accesses are not built | none |
+| ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
+| Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
+| Scoreboard hazard freedom at 4 IDs and 8 rows | proved | bounded proof to depth 9 only | `make formal` (`sb_hazard`) |
 
 ## Known issues
 
+Tests listed in `dv/known_failures.list` fail on this design and do not fail
+CI.
+
+- The integer ALU, fixed-point, conversion, divide and square root,
+  reduction and permutation instructions, FP compare, min/max, sign injection,
+  classify, merge and move, and segment and indexed loads and stores are not
+  built yet. ev_seq answers them illegal. The trace tests `trace_mem_access`
+  and `trace_vset_seq` fail for that reason (they hold indexed, segment and
+  fixed-point instructions).
+- The FMA-loop throughput with 16-byte aligned arrays misses the 90% target
+  (`fma_loop_16`, best figure 2.96 FMAs per cycle in steady state). Each
+  misaligned access moves 17 beats on R and on W, and the read pipe drops
+  `r_ready` for about two cycles between consecutive misaligned loads.
+- `fma_loop_64` passes on its steady-state figure, but that figure (4.31) is
+  taken from the times the issue port accepts instructions and exceeds the 4
+  FMAs per cycle the lanes can do, so the test overstates. Over the whole run,
+  pipeline fill included, it measures 3.58. The test should count executed
+  FMAs instead.
+- The gather target is not measured, because indexed accesses are not built.
+- The scoreboard proof is bounded (depth 9); the unbounded run with abc pdr
+  left three of four properties undecided after 37 minutes.
+- ev_sb synthesizes to about 145,000 cells, which is large for what it does.
+  The LSU was only synthesized as a rough estimate (about 337,000 cells before
+  buffering) and its timing at 2.5 ns is not measured. The path from
+  `vrf_wr.ready` back to the AXI `r_ready` is combinational.
+- The full design is not yet synthesized and timed (`make synth`), and
+  `make pnr` does not exist yet. Only ev_fma has a timing run.
+- The page checker may ask the MMU again for a page it already checked when
+  one strided instruction touches more than 16 pages and the micro-TLB evicts
+  the page in between.
+- The top-level test `masked_unmapped` does not reach its case: the mask it
+  loads covers only eight elements, so an element on the unmapped page is
+  active and both the model and the design answer a fault. The page checker's
+  unit test covers a masked access whose faults all lie on inactive elements.
+- The testbench checks `mem_busy_o` but does not model the core's scalar
+  accesses that it holds back.
+- The reset test resets the unit with 26 reads outstanding, not the 32 the
+  plan asks for.
+- Coverage is collected (`make dvtop-coverage`) but no figure is enforced and
+  CI does not run it. `make formal` is not in CI yet.
+- The mutant table was committed after its first run had started. The table
+  the runs used is byte for byte the committed one.
