@@ -138,14 +138,19 @@ runs gave the same outcome for every row. With two runs at a time on a shared
 eight-core machine they took 22 and 16 minutes (40 and 30 minutes summed over
 runs). The lsu and fma rows take about two thirds of that time.
 
-Survivors
-~~~~~~~~~
+Later changes
+~~~~~~~~~~~~~
 
-None of the three survivors is equivalent to the design, so none went to eqy
-and none is waived. For each one we wrote the missing check into a scratch copy
-of the unit testbench and saw it kill the mutant while the unmutated design
-passed. Those checks still have to be added to the unit testbenches, and until
-then the three rows stay failing.
+The three survivors (M004, M008 and M022) are killed now. Their checks were
+added to the seq, page checker and LSU unit testbenches, and each mutant was
+run again against them. M025 left the table when the AXI read address moved
+into a queue and its line in ``ev_lsu_rd.sv`` went away, so 29 rows remain. A
+later draw adds rows to bring the count back to 30. ``run.py`` follows a line
+that only moved, taking the occurrence nearest to the drawn line where its
+text occurs more than once.
+
+Survivors as first found
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 M004 (``ev_seq_dec.sv:425``)
   The row count of the vs1 operand in the scoreboard entry of a widening

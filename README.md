@@ -74,7 +74,7 @@ It runs `make lint` (Verilator `-Wall` and slang on the shipped file list, with
 the waivers and their reasons in `rtl/lint.vlt`), `make elab` (Yosys reads the
 whole design and finds no latch, combinational loop, undriven or multiply
 driven net) and `make test` (unit and top-level tests listed in
-`dv/tests.list`). The test list also runs the 30 mutants of
+`dv/tests.list`). The test list also runs the mutants of
 `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies only, see
 `doc/mutants.rst`). Other targets are `make formal`, `make accuracy`,
 `make synth-fma`, `make traces` and `make dvtop-coverage`.
