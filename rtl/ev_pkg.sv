@@ -170,6 +170,17 @@ package ev_pkg;
     UNIT_RED   = 3'd7
   } unit_e;
 
+  // Progress and done ports of the units at ev_sb and ev_cmt
+  localparam int unsigned PORT_FMA = 0;
+  localparam int unsigned PORT_IALU = 1;
+  localparam int unsigned PORT_CVT = 2;
+  localparam int unsigned PORT_FDIV = 3;
+  localparam int unsigned PORT_LD = 4;
+  localparam int unsigned PORT_ST = 5;
+  localparam int unsigned PORT_PERM = 6;
+  localparam int unsigned PORT_RED = 7;
+  localparam int unsigned NUM_UNIT_PORTS = 8;
+
   // FMA operations; the lane maps vs1, vs2, vd and the scalar onto a, b and c
   localparam int unsigned UOP_OP_W = 6;
   typedef enum logic [UOP_OP_W-1:0] {
@@ -186,6 +197,162 @@ package ev_pkg;
     FMA_MSUB  = 6'd10,
     FMA_NMSUB = 6'd11
   } fma_op_e;
+
+  // Integer, multiply and fixed-point operations of ev_ialu
+  typedef enum logic [UOP_OP_W-1:0] {
+    IALU_ADD     = 6'd0,
+    IALU_SUB     = 6'd1,
+    IALU_RSUB    = 6'd2,
+    IALU_AND     = 6'd3,
+    IALU_OR      = 6'd4,
+    IALU_XOR     = 6'd5,
+    IALU_SLL     = 6'd6,
+    IALU_SRL     = 6'd7,
+    IALU_SRA     = 6'd8,
+    IALU_MINU    = 6'd9,
+    IALU_MIN     = 6'd10,
+    IALU_MAXU    = 6'd11,
+    IALU_MAX     = 6'd12,
+    IALU_MERGE   = 6'd13,
+    IALU_MV      = 6'd14,
+    IALU_ADC     = 6'd15,
+    IALU_SBC     = 6'd16,
+    IALU_MADC    = 6'd17,
+    IALU_MSBC    = 6'd18,
+    IALU_MSEQ    = 6'd19,
+    IALU_MSNE    = 6'd20,
+    IALU_MSLTU   = 6'd21,
+    IALU_MSLT    = 6'd22,
+    IALU_MSLEU   = 6'd23,
+    IALU_MSLE    = 6'd24,
+    IALU_MSGTU   = 6'd25,
+    IALU_MSGT    = 6'd26,
+    IALU_ZEXT    = 6'd27,
+    IALU_SEXT    = 6'd28,
+    IALU_WADDU   = 6'd29,
+    IALU_WADD    = 6'd30,
+    IALU_WSUBU   = 6'd31,
+    IALU_WSUB    = 6'd32,
+    IALU_NSRL    = 6'd33,
+    IALU_NSRA    = 6'd34,
+    IALU_MUL     = 6'd35,
+    IALU_MULH    = 6'd36,
+    IALU_MULHU   = 6'd37,
+    IALU_MULHSU  = 6'd38,
+    IALU_WMUL    = 6'd39,
+    IALU_WMULU   = 6'd40,
+    IALU_WMULSU  = 6'd41,
+    IALU_MACC    = 6'd42,
+    IALU_NMSAC   = 6'd43,
+    IALU_MADD    = 6'd44,
+    IALU_NMSUB   = 6'd45,
+    IALU_WMACC   = 6'd46,
+    IALU_WMACCU  = 6'd47,
+    IALU_WMACCSU = 6'd48,
+    IALU_WMACCUS = 6'd49,
+    IALU_SADDU   = 6'd50,
+    IALU_SADD    = 6'd51,
+    IALU_SSUBU   = 6'd52,
+    IALU_SSUB    = 6'd53,
+    IALU_AADDU   = 6'd54,
+    IALU_AADD    = 6'd55,
+    IALU_ASUBU   = 6'd56,
+    IALU_ASUB    = 6'd57,
+    IALU_SMUL    = 6'd58,
+    IALU_SSRL    = 6'd59,
+    IALU_SSRA    = 6'd60,
+    IALU_NCLIPU  = 6'd61,
+    IALU_NCLIP   = 6'd62
+  } ialu_op_e;
+
+  // Conversions, sign injection, min/max, classify, merge and compares of ev_cvt;
+  // the widening and narrowing forms use the same codes with widen or narrow set
+  typedef enum logic [UOP_OP_W-1:0] {
+    CVT_XU_F     = 6'd0,
+    CVT_X_F      = 6'd1,
+    CVT_RTZ_XU_F = 6'd2,
+    CVT_RTZ_X_F  = 6'd3,
+    CVT_F_XU     = 6'd4,
+    CVT_F_X      = 6'd5,
+    CVT_F_F      = 6'd6,
+    CVT_ROD_F_F  = 6'd7,
+    CVT_SGNJ     = 6'd8,
+    CVT_SGNJN    = 6'd9,
+    CVT_SGNJX    = 6'd10,
+    CVT_MIN      = 6'd11,
+    CVT_MAX      = 6'd12,
+    CVT_CLASS    = 6'd13,
+    CVT_MERGE    = 6'd14,
+    CVT_MV       = 6'd15,
+    CVT_MFEQ     = 6'd16,
+    CVT_MFNE     = 6'd17,
+    CVT_MFLT     = 6'd18,
+    CVT_MFLE     = 6'd19,
+    CVT_MFGT     = 6'd20,
+    CVT_MFGE     = 6'd21
+  } cvt_op_e;
+
+  // Divide, square root, estimates and integer divide of ev_fdiv
+  typedef enum logic [UOP_OP_W-1:0] {
+    FDIV_DIV    = 6'd0,
+    FDIV_RDIV   = 6'd1,
+    FDIV_SQRT   = 6'd2,
+    FDIV_REC7   = 6'd3,
+    FDIV_RSQRT7 = 6'd4,
+    FDIV_DIVU   = 6'd5,
+    FDIV_DIVS   = 6'd6,
+    FDIV_REMU   = 6'd7,
+    FDIV_REMS   = 6'd8
+  } fdiv_op_e;
+
+  // Permutations, mask logic and scalar moves of ev_perm
+  typedef enum logic [UOP_OP_W-1:0] {
+    PERM_SLIDEUP     = 6'd0,
+    PERM_SLIDEDOWN   = 6'd1,
+    PERM_SLIDE1UP    = 6'd2,
+    PERM_SLIDE1DOWN  = 6'd3,
+    PERM_RGATHER     = 6'd4,
+    PERM_RGATHER_X   = 6'd5,
+    PERM_RGATHEREI16 = 6'd6,
+    PERM_COMPRESS    = 6'd7,
+    PERM_MAND        = 6'd8,
+    PERM_MNAND       = 6'd9,
+    PERM_MANDN       = 6'd10,
+    PERM_MXOR        = 6'd11,
+    PERM_MOR         = 6'd12,
+    PERM_MNOR        = 6'd13,
+    PERM_MORN        = 6'd14,
+    PERM_MXNOR       = 6'd15,
+    PERM_CPOP        = 6'd16,
+    PERM_FIRST       = 6'd17,
+    PERM_MSBF        = 6'd18,
+    PERM_MSIF        = 6'd19,
+    PERM_MSOF        = 6'd20,
+    PERM_IOTA        = 6'd21,
+    PERM_ID          = 6'd22,
+    PERM_MV_X_S      = 6'd23,
+    PERM_MV_S_X      = 6'd24,
+    PERM_FMV_F_S     = 6'd25,
+    PERM_FMV_S_F     = 6'd26,
+    PERM_MV_NR       = 6'd27
+  } perm_op_e;
+
+  // Reductions of ev_red; the widening sums set widen
+  typedef enum logic [UOP_OP_W-1:0] {
+    RED_SUM     = 6'd0,
+    RED_MAXU    = 6'd1,
+    RED_MAX     = 6'd2,
+    RED_MINU    = 6'd3,
+    RED_MIN     = 6'd4,
+    RED_AND     = 6'd5,
+    RED_OR      = 6'd6,
+    RED_XOR     = 6'd7,
+    RED_SUMU    = 6'd8,
+    RED_FUSUM   = 6'd9,
+    RED_FOSUM   = 6'd10,
+    RED_FMAX    = 6'd11,
+    RED_FMIN    = 6'd12
+  } red_op_e;
 
   // FP formats at the FMA ports
   typedef enum logic [1:0] {
@@ -210,6 +377,9 @@ package ev_pkg;
     vsew_e                sew;
     logic                 widen;
     logic                 vs2_wide;
+    // vs2 holds 2*SEW elements (narrowing); ext is log2 of the vzext/vsext factor
+    logic                 narrow;
+    logic [1:0]           ext;
     logic [STEP_W-1:0]    step;
     logic [ROW_IDX_W-1:0] vd_row;
     logic [ROW_IDX_W-1:0] vs1_row;

@@ -13,6 +13,8 @@ rtl/if/ev_xlat_if.sv
 rtl/if/ev_chkres_if.sv
 rtl/if/ev_mmu_if.sv
 rtl/if/ev_axi_if.sv
+rtl/if/ev_mask_if.sv
+rtl/if/ev_val_if.sv
 rtl/common/ev_fifo.sv
 rtl/common/ev_ram_1r1w.sv
 -f rtl/seq/ev_seq.f

@@ -12,9 +12,14 @@ module ev_cmt
            ev_resp_if.cmt                   resp_in,
            ev_ans_if.dst                    ans,
            ev_sb_if.cmt                     sb,
-           ev_done_if.cmt                   lane_done,
+           ev_done_if.cmt                   fma_done,
+           ev_done_if.cmt                   ialu_done,
+           ev_done_if.cmt                   cvt_done,
+           ev_done_if.cmt                   fdiv_done,
            ev_done_if.cmt                   ld_done,
            ev_done_if.cmt                   st_done,
+           ev_done_if.cmt                   perm_done,
+           ev_done_if.cmt                   red_done,
     input  logic                            seq_idle_i,
     input  logic                            lsu_wr_busy_i,
     output logic                            resp_valid_o,
@@ -36,7 +41,7 @@ module ev_cmt
   // Memory instructions between entry and their last done: the instruction
   // queue, the unit queues and every in-flight ID
   localparam int unsigned MEM_CNT_W = $clog2(IQ_DEPTH + NUM_IDS + 1) + 1;
-  localparam int unsigned NUM_DONE = 3;
+  localparam int unsigned NUM_DONE = NUM_UNIT_PORTS;
 
   // The page check answer fills in a pending memory record
   function automatic resp_entry_t with_answer(resp_entry_t entry, mem_ans_t answer);
@@ -137,11 +142,11 @@ module ev_cmt
   logic [NUM_DONE-1:0][FFLAGS_W-1:0] done_fflags;
   logic [NUM_DONE-1:0] done_vxsat;
 
-  assign done_valid = {st_done.valid, ld_done.valid, lane_done.valid};
-  assign done_id = {st_done.id, ld_done.id, lane_done.id};
-  assign done_last = {st_done.last, ld_done.last, lane_done.last};
-  assign done_fflags = {st_done.fflags, ld_done.fflags, lane_done.fflags};
-  assign done_vxsat = {st_done.vxsat, ld_done.vxsat, lane_done.vxsat};
+  assign done_valid = {red_done.valid, perm_done.valid, st_done.valid, ld_done.valid, fdiv_done.valid, cvt_done.valid, ialu_done.valid, fma_done.valid};
+  assign done_id = {red_done.id, perm_done.id, st_done.id, ld_done.id, fdiv_done.id, cvt_done.id, ialu_done.id, fma_done.id};
+  assign done_last = {red_done.last, perm_done.last, st_done.last, ld_done.last, fdiv_done.last, cvt_done.last, ialu_done.last, fma_done.last};
+  assign done_fflags = {red_done.fflags, perm_done.fflags, st_done.fflags, ld_done.fflags, fdiv_done.fflags, cvt_done.fflags, ialu_done.fflags, fma_done.fflags};
+  assign done_vxsat = {red_done.vxsat, perm_done.vxsat, st_done.vxsat, ld_done.vxsat, fdiv_done.vxsat, cvt_done.vxsat, ialu_done.vxsat, fma_done.vxsat};
 
   // Done reports per ID; units own disjoint IDs, but OR them all the same
   logic [NUM_IDS-1:0][FFLAGS_W-1:0] id_fflags;

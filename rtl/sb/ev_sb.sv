@@ -5,12 +5,15 @@ module ev_sb
     input logic clk_i,
     input logic rst_ni,
     ev_sb_if.sb sb,
-    ev_prog_if.sb lane_prog,
+    ev_prog_if.sb fma_prog,
+    ev_prog_if.sb ialu_prog,
+    ev_prog_if.sb cvt_prog,
+    ev_prog_if.sb fdiv_prog,
     ev_prog_if.sb ld_prog,
-    ev_prog_if.sb st_prog
+    ev_prog_if.sb st_prog,
+    ev_prog_if.sb perm_prog,
+    ev_prog_if.sb red_prog
 );
-
-  localparam int unsigned NUM_PROG = 3;
 
   logic [NUM_SRC-1:0] src_valid;
   logic [NUM_SRC-1:0][ROW_IDX_W-1:0] src_base;
@@ -31,7 +34,7 @@ module ev_sb
       .NUM_SRC  (NUM_SRC),
       .NUM_ROWS (NUM_ROWS),
       .MAX_STEPS(MAX_STEPS),
-      .NUM_PROG (NUM_PROG)
+      .NUM_PROG (NUM_UNIT_PORTS)
   ) u_core (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -47,12 +50,12 @@ module ev_sb
       .alloc_steps_i    (sb.alloc_entry.steps),
       .free_valid_i     (sb.free_valid),
       .free_id_i        (sb.free_id),
-      .rd_valid_i       ({st_prog.rd_valid, ld_prog.rd_valid, lane_prog.rd_valid}),
-      .rd_id_i          ({st_prog.rd_id, ld_prog.rd_id, lane_prog.rd_id}),
-      .rd_count_i       ({st_prog.rd_count, ld_prog.rd_count, lane_prog.rd_count}),
-      .wr_valid_i       ({st_prog.wr_valid, ld_prog.wr_valid, lane_prog.wr_valid}),
-      .wr_id_i          ({st_prog.wr_id, ld_prog.wr_id, lane_prog.wr_id}),
-      .wr_count_i       ({st_prog.wr_count, ld_prog.wr_count, lane_prog.wr_count}),
+      .rd_valid_i       ({red_prog.rd_valid, perm_prog.rd_valid, st_prog.rd_valid, ld_prog.rd_valid, fdiv_prog.rd_valid, cvt_prog.rd_valid, ialu_prog.rd_valid, fma_prog.rd_valid}),
+      .rd_id_i          ({red_prog.rd_id, perm_prog.rd_id, st_prog.rd_id, ld_prog.rd_id, fdiv_prog.rd_id, cvt_prog.rd_id, ialu_prog.rd_id, fma_prog.rd_id}),
+      .rd_count_i       ({red_prog.rd_count, perm_prog.rd_count, st_prog.rd_count, ld_prog.rd_count, fdiv_prog.rd_count, cvt_prog.rd_count, ialu_prog.rd_count, fma_prog.rd_count}),
+      .wr_valid_i       ({red_prog.wr_valid, perm_prog.wr_valid, st_prog.wr_valid, ld_prog.wr_valid, fdiv_prog.wr_valid, cvt_prog.wr_valid, ialu_prog.wr_valid, fma_prog.wr_valid}),
+      .wr_id_i          ({red_prog.wr_id, perm_prog.wr_id, st_prog.wr_id, ld_prog.wr_id, fdiv_prog.wr_id, cvt_prog.wr_id, ialu_prog.wr_id, fma_prog.wr_id}),
+      .wr_count_i       ({red_prog.wr_count, perm_prog.wr_count, st_prog.wr_count, ld_prog.wr_count, fdiv_prog.wr_count, cvt_prog.wr_count, ialu_prog.wr_count, fma_prog.wr_count}),
       .src_lim_o        (src_lim),
       .dst_lim_o        (dst_lim)
   );

@@ -113,6 +113,31 @@ module ev_top
   logic seq_idle;
   logic lsu_wr_busy;
 
+  // Ports of units not built yet stay quiet
+  localparam int unsigned NUM_SPARE = 5;
+  localparam int unsigned SPARE_IALU = 0;
+  localparam int unsigned SPARE_CVT = 1;
+  localparam int unsigned SPARE_FDIV = 2;
+  localparam int unsigned SPARE_PERM = 3;
+  localparam int unsigned SPARE_RED = 4;
+
+  ev_prog_if spare_prog[NUM_SPARE] ();
+  ev_done_if spare_done[NUM_SPARE] ();
+
+  for (genvar u = 0; u < NUM_SPARE; u++) begin : g_spare
+    assign spare_prog[u].rd_valid = 1'b0;
+    assign spare_prog[u].rd_id = '0;
+    assign spare_prog[u].rd_count = '0;
+    assign spare_prog[u].wr_valid = 1'b0;
+    assign spare_prog[u].wr_id = '0;
+    assign spare_prog[u].wr_count = '0;
+    assign spare_done[u].valid = 1'b0;
+    assign spare_done[u].id = '0;
+    assign spare_done[u].last = 1'b0;
+    assign spare_done[u].fflags = '0;
+    assign spare_done[u].vxsat = 1'b0;
+  end
+
   // Sequencer
   ev_seq u_seq (
       .clk_i             (clk_i),
@@ -140,9 +165,14 @@ module ev_top
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .sb       (sb),
-      .lane_prog(lane_prog[0]),
+      .fma_prog (lane_prog[0]),
+      .ialu_prog(spare_prog[SPARE_IALU]),
+      .cvt_prog (spare_prog[SPARE_CVT]),
+      .fdiv_prog(spare_prog[SPARE_FDIV]),
       .ld_prog  (ld_prog),
-      .st_prog  (st_prog)
+      .st_prog  (st_prog),
+      .perm_prog(spare_prog[SPARE_PERM]),
+      .red_prog (spare_prog[SPARE_RED])
   );
 
   // Completion
@@ -152,9 +182,14 @@ module ev_top
       .resp_in       (resp_push),
       .ans           (mem_ans),
       .sb            (sb),
-      .lane_done     (lanes_done),
+      .fma_done      (lanes_done),
+      .ialu_done     (spare_done[SPARE_IALU]),
+      .cvt_done      (spare_done[SPARE_CVT]),
+      .fdiv_done     (spare_done[SPARE_FDIV]),
       .ld_done       (ld_done),
       .st_done       (st_done),
+      .perm_done     (spare_done[SPARE_PERM]),
+      .red_done      (spare_done[SPARE_RED]),
       .seq_idle_i    (seq_idle),
       .lsu_wr_busy_i (lsu_wr_busy),
       .resp_valid_o  (resp_valid_o),

@@ -28,15 +28,31 @@ module ev_cmt_tb;
   ev_done_if ld_done ();
   ev_done_if st_done ();
 
+  // Ports this testbench does not drive
+  ev_done_if quiet_done[5] ();
+
+  for (genvar u = 0; u < 5; u++) begin : g_quiet
+    assign quiet_done[u].valid = 1'b0;
+    assign quiet_done[u].id = '0;
+    assign quiet_done[u].last = 1'b0;
+    assign quiet_done[u].fflags = '0;
+    assign quiet_done[u].vxsat = 1'b0;
+  end
+
   ev_cmt dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .resp_in       (resp_in),
       .ans           (ans),
       .sb            (sb),
-      .lane_done     (lane_done),
+      .fma_done      (lane_done),
+      .ialu_done     (quiet_done[0]),
+      .cvt_done      (quiet_done[1]),
+      .fdiv_done     (quiet_done[2]),
       .ld_done       (ld_done),
       .st_done       (st_done),
+      .perm_done     (quiet_done[3]),
+      .red_done      (quiet_done[4]),
       .seq_idle_i    (seq_idle),
       .lsu_wr_busy_i (1'b0),
       .resp_valid_o  (resp_valid),

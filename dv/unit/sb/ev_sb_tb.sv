@@ -21,10 +21,27 @@ module ev_sb_tb;
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .sb       (sb),
-      .lane_prog(lane_prog),
+      .fma_prog (lane_prog),
+      .ialu_prog(quiet_prog[0]),
+      .cvt_prog (quiet_prog[1]),
+      .fdiv_prog(quiet_prog[2]),
       .ld_prog  (ld_prog),
-      .st_prog  (st_prog)
+      .st_prog  (st_prog),
+      .perm_prog(quiet_prog[3]),
+      .red_prog (quiet_prog[4])
   );
+
+  // Ports this testbench does not drive
+  ev_prog_if quiet_prog[5] ();
+
+  for (genvar u = 0; u < 5; u++) begin : g_quiet
+    assign quiet_prog[u].rd_valid = 1'b0;
+    assign quiet_prog[u].rd_id = '0;
+    assign quiet_prog[u].rd_count = '0;
+    assign quiet_prog[u].wr_valid = 1'b0;
+    assign quiet_prog[u].wr_id = '0;
+    assign quiet_prog[u].wr_count = '0;
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
