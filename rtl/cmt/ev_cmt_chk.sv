@@ -13,9 +13,9 @@ module ev_cmt_chk
     input logic        [       ID_W-1:0] alloc_id_i,
     input logic                          free_valid_i,
     input logic        [       ID_W-1:0] free_id_i,
-    input logic        [            2:0] done_valid_i,
-    input logic        [            2:0] done_last_i,
-    input logic        [     3*ID_W-1:0] done_id_i,
+    input logic        [NUM_UNIT_PORTS-1:0] done_valid_i,
+    input logic        [NUM_UNIT_PORTS-1:0] done_last_i,
+    input logic        [NUM_UNIT_PORTS*ID_W-1:0] done_id_i,
     input logic                          resp_valid_i,
     input logic                          resp_ready_i,
     input logic        [RESP_KIND_W-1:0] resp_kind_i,
@@ -104,7 +104,7 @@ module ev_cmt_chk
       oldest <= '0;
       next_alloc <= '0;
     end else begin
-      for (int u = 0; u < 3; u++) begin
+      for (int u = 0; u < NUM_UNIT_PORTS; u++) begin
         if (done_valid_i[u] && done_last_i[u]) done[done_id_i[u*ID_W+:ID_W]] <= 1'b1;
       end
       if (free_valid_i) begin
@@ -123,7 +123,7 @@ module ev_cmt_chk
   logic [NUM_IDS-1:0] done_now;
   always_comb begin
     done_now = '0;
-    for (int u = 0; u < 3; u++) begin
+    for (int u = 0; u < NUM_UNIT_PORTS; u++) begin
       if (done_valid_i[u] && done_last_i[u]) done_now[done_id_i[u*ID_W+:ID_W]] = 1'b1;
     end
   end
@@ -131,7 +131,7 @@ module ev_cmt_chk
   logic done_of_live;
   always_comb begin
     done_of_live = 1'b1;
-    for (int u = 0; u < 3; u++) begin
+    for (int u = 0; u < NUM_UNIT_PORTS; u++) begin
       if (done_valid_i[u] && !live[done_id_i[u*ID_W+:ID_W]]) done_of_live = 1'b0;
     end
   end
@@ -216,9 +216,9 @@ bind ev_cmt ev_cmt_chk u_ev_cmt_chk (
     .alloc_id_i    (sb.alloc_id),
     .free_valid_i  (sb.free_valid),
     .free_id_i     (sb.free_id),
-    .done_valid_i  ({st_done.valid, ld_done.valid, lane_done.valid}),
-    .done_last_i   ({st_done.last, ld_done.last, lane_done.last}),
-    .done_id_i     ({st_done.id, ld_done.id, lane_done.id}),
+    .done_valid_i  (done_valid),
+    .done_last_i   (done_last),
+    .done_id_i     (done_id),
     .resp_valid_i  (resp_valid_o),
     .resp_ready_i  (resp_ready_i),
     .resp_kind_i   (resp_kind_o),
