@@ -15,9 +15,9 @@ module ev_fma_prefix
     output logic [FRAME_W-1:0] stop_o
 );
 
-  logic [LAST-FIRST:0][FRAME_W-1:0] gen;
-  logic [LAST-FIRST:0][FRAME_W-1:0] prop;
-  logic [LAST-FIRST:0][FRAME_W-1:0] stop;
+  logic [FRAME_W-1:0] gen[LAST-FIRST+1];
+  logic [FRAME_W-1:0] prop[LAST-FIRST+1];
+  logic [FRAME_W-1:0] stop[LAST-FIRST+1];
 
   assign gen[0]  = gen_i;
   assign prop[0] = prop_i;

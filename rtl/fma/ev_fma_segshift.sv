@@ -12,7 +12,7 @@ module ev_fma_segshift
     output logic    [   FRAME_W-1:0]            data_o
 );
 
-  logic [AMT_W:0][FRAME_W-1:0] level;
+  logic [FRAME_W-1:0] level[AMT_W+1];
 
   assign level[0] = data_i;
 

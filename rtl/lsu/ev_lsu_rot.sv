@@ -11,8 +11,8 @@ module ev_lsu_rot
 );
 
   // log shifter, one stage per amount bit
-  logic [BEAT_OFF_W:0][ROW_BYTES-1:0][7:0] data_stage;
-  logic [BEAT_OFF_W:0][ROW_BYTES-1:0] mask_stage;
+  logic [ROW_BYTES-1:0][7:0] data_stage[BEAT_OFF_W+1];
+  logic [ROW_BYTES-1:0] mask_stage[BEAT_OFF_W+1];
 
   assign data_stage[0] = data_i;
   assign mask_stage[0] = mask_i;
