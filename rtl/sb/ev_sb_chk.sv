@@ -8,7 +8,8 @@ module ev_sb_chk #(
     localparam int unsigned ID_W = $clog2(NUM_IDS),
     localparam int unsigned ROW_IDX_W = $clog2(NUM_ROWS),
     localparam int unsigned ROW_LIM_W = ROW_IDX_W + 1,
-    localparam int unsigned STEP_CNT_W = $clog2(MAX_STEPS) + 1
+    localparam int unsigned STEP_CNT_W = $clog2(MAX_STEPS) + 1,
+    localparam int unsigned EXT_W = ((ROW_LIM_W > STEP_CNT_W) ? ROW_LIM_W : STEP_CNT_W) + 2
 ) (
     input logic                                                 clk_i,
     input logic                                                 rst_ni,
@@ -31,10 +32,27 @@ module ev_sb_chk #(
     input logic [  NUM_PROG-1:0][      ID_W-1:0]                wr_id_i,
     input logic [  NUM_PROG-1:0][STEP_CNT_W-1:0]                wr_count_i,
     input logic [   NUM_IDS-1:0][   NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim_o,
-    input logic [   NUM_IDS-1:0][ ROW_LIM_W-1:0]                dst_lim_o
+    input logic [   NUM_IDS-1:0][ ROW_LIM_W-1:0]                dst_lim_o,
+
+    // core state named by the invariants
+    input logic [NUM_IDS-1:0]                                live_q,
+    input logic [NUM_IDS-1:0]                                dst_valid_q,
+    input logic [NUM_IDS-1:0][     EXT_W-1:0]                dst_base_q,
+    input logic [NUM_IDS-1:0][     EXT_W-1:0]                dst_end_q,
+    input logic [NUM_IDS-1:0][   NUM_SRC-1:0]                src_valid_q,
+    input logic [NUM_IDS-1:0][   NUM_SRC-1:0][    EXT_W-1:0] src_base_q,
+    input logic [NUM_IDS-1:0][   NUM_SRC-1:0][    EXT_W-1:0] src_end_q,
+    input logic [NUM_IDS-1:0][   NUM_SRC-1:0][          1:0] src_rate_q,
+    input logic [NUM_IDS-1:0][STEP_CNT_W-1:0]                steps_q,
+    input logic [NUM_IDS-1:0][ ROW_LIM_W-1:0]                wr_front_q,
+    input logic [NUM_IDS-1:0][   NUM_SRC-1:0][ROW_LIM_W-1:0] rd_front_q,
+    input logic [NUM_IDS-1:0][   NUM_SRC-1:0][  NUM_IDS-1:0] raw_mask_q,
+    input logic [NUM_IDS-1:0][   NUM_IDS-1:0]                waw_mask_q,
+    input logic [NUM_IDS-1:0][   NUM_SRC-1:0][  NUM_IDS-1:0] war_mask_q,
+    input logic [NUM_IDS-1:0][ ROW_LIM_W-1:0]                waw_min_q,
+    input logic [NUM_IDS-1:0][   NUM_SRC-1:0][ROW_LIM_W-1:0] war_min_q
 );
 
-  localparam int unsigned EXT_W = ((ROW_LIM_W > STEP_CNT_W) ? ROW_LIM_W : STEP_CNT_W) + 2;
   localparam logic [EXT_W-1:0] NONE = EXT_W'(NUM_ROWS);
   localparam int unsigned SETTLE = 2;
 
@@ -135,6 +153,136 @@ module ev_sb_chk #(
     return (rows_a != '0) && (rows_b != '0) && (base_a < base_b + rows_b) &&
         (base_b < base_a + rows_a);
   endfunction
+
+  // Invariants of the core state against the shadow model. They make the
+  // hazard properties inductive: every front equals the one the shadow counts
+  // give, every mask of a live pair equals its overlap and age, and every
+  // registered limit or partial minimum is at or below the masked minimum of
+  // the current fronts, which only grow while the masks hold.
+  localparam logic [ROW_LIM_W-1:0] NO_LIMIT = ROW_LIM_W'(NUM_ROWS);
+
+  typedef logic [ROW_LIM_W-1:0] lim_t;
+
+  function automatic lim_t clip(ext_t front, ext_t range_end);
+    return (front >= range_end) ? NO_LIMIT : ROW_LIM_W'(front);
+  endfunction
+
+  lim_t [NUM_IDS-1:0] exp_wr_front;
+  lim_t [NUM_IDS-1:0][NUM_SRC-1:0] exp_rd_front;
+  logic [NUM_IDS-1:0] front_ok;
+  logic [NUM_IDS-1:0] mask_ok;
+  logic [NUM_IDS-1:0] stage_ok;
+
+  always_comb begin
+    ext_t front;
+    logic [ID_W-1:0] age_i;
+    logic [ID_W-1:0] age_j;
+    logic pair;
+    lim_t raw_min;
+    lim_t waw_min;
+    lim_t war_min;
+    lim_t dst_min;
+
+    for (int j = 0; j < NUM_IDS; j++) begin
+      exp_wr_front[j] = (live[j] && dst_valid[j]) ?
+          clip(dst_base[j] + wr_cnt[j], dst_base[j] + dst_rows[j]) : NO_LIMIT;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        case (src_rate[j][s])
+          ev_pkg::RATE_HALF: front = src_base[j][s] + (rd_cnt[j] >> 1);
+          ev_pkg::RATE_DOUBLE: front = src_base[j][s] + (rd_cnt[j] << 1);
+          ev_pkg::RATE_WHOLE: front = src_base[j][s];
+          default: front = src_base[j][s] + rd_cnt[j];
+        endcase
+        if (!live[j] || !src_valid[j][s] ||
+            (src_rate[j][s] != ev_pkg::RATE_WHOLE && rd_cnt[j] >= steps[j])) begin
+          exp_rd_front[j][s] = NO_LIMIT;
+        end else begin
+          exp_rd_front[j][s] = clip(front, src_base[j][s] + src_rows[j][s]);
+        end
+      end
+      front_ok[j] = (live_q[j] == live[j]) && (wr_front_q[j] == exp_wr_front[j]) &&
+          (rd_front_q[j] == exp_rd_front[j]);
+
+      // a live entry holds the shadow's ranges, and its counts stay in them
+      if (live[j]) begin
+        front_ok[j] = front_ok[j] && (dst_valid_q[j] == dst_valid[j]) &&
+            (dst_base_q[j] == dst_base[j]) && (dst_end_q[j] == dst_base[j] + dst_rows[j]) &&
+            (src_valid_q[j] == src_valid[j]) && (src_rate_q[j] == src_rate[j]) &&
+            (EXT_W'(steps_q[j]) == steps[j]) && (steps[j] <= EXT_W'(MAX_STEPS)) &&
+            (rd_cnt[j] <= steps[j]) && (dst_base[j] < NONE) &&
+            (dst_rows[j] < EXT_W'(2 ** ROW_LIM_W)) &&
+            (!dst_valid[j] || (wr_cnt[j] <= dst_rows[j] && dst_base[j] + dst_rows[j] <= NONE));
+        for (int s = 0; s < NUM_SRC; s++) begin
+          front_ok[j] = front_ok[j] && (src_base_q[j][s] == src_base[j][s]) &&
+              (src_end_q[j][s] == src_base[j][s] + src_rows[j][s]) &&
+              (src_base[j][s] < NONE) && (src_rows[j][s] < EXT_W'(2 ** ROW_LIM_W)) &&
+              (!src_valid[j][s] || src_base[j][s] + src_rows[j][s] <= NONE);
+        end
+      end
+    end
+
+    for (int i = 0; i < NUM_IDS; i++) begin
+      mask_ok[i] = 1'b1;
+      age_i = ID_W'(i) - head;
+      dst_min = NO_LIMIT;
+      stage_ok[i] = 1'b1;
+      waw_min = NO_LIMIT;
+      for (int j = 0; j < NUM_IDS; j++) begin
+        age_j = ID_W'(j) - head;
+        pair  = live[i] && live[j] && (age_j < age_i);
+        if (live[i] && live[j]) begin
+          mask_ok[i] = mask_ok[i] && (waw_mask_q[i][j] == (pair && dst_valid[i] && dst_valid[j] &&
+              overlap(dst_base[i], dst_rows[i], dst_base[j], dst_rows[j])));
+        end
+        if (waw_mask_q[i][j] && wr_front_q[j] < waw_min) waw_min = wr_front_q[j];
+      end
+      stage_ok[i] = stage_ok[i] && (waw_min_q[i] <= waw_min);
+      dst_min = waw_min;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        raw_min = NO_LIMIT;
+        war_min = NO_LIMIT;
+        for (int j = 0; j < NUM_IDS; j++) begin
+          age_j = ID_W'(j) - head;
+          pair  = live[i] && live[j] && (age_j < age_i);
+          if (live[i] && live[j]) begin
+            mask_ok[i] = mask_ok[i] &&
+                (raw_mask_q[i][s][j] == (pair && src_valid[i][s] && dst_valid[j] &&
+                 overlap(src_base[i][s], src_rows[i][s], dst_base[j], dst_rows[j]))) && (
+                war_mask_q[i][s][j] == (pair && dst_valid[i] && src_valid[j][s] && overlap(
+                                        dst_base[i], dst_rows[i], src_base[j][s], src_rows[j][s])));
+          end
+          if (raw_mask_q[i][s][j] && wr_front_q[j] < raw_min) raw_min = wr_front_q[j];
+          if (war_mask_q[i][s][j] && rd_front_q[j][s] < war_min) war_min = rd_front_q[j][s];
+        end
+        stage_ok[i] = stage_ok[i] && (src_lim_o[i][s] <= raw_min) && (war_min_q[i][s] <= war_min);
+        if (war_min < dst_min) dst_min = war_min;
+      end
+      stage_ok[i] = stage_ok[i] && (dst_lim_o[i] <= dst_min);
+    end
+  end
+
+  for (genvar i = 0; i < NUM_IDS; i++) begin : g_inv
+    a_front_matches :
+    assert property (@(posedge clk_i) !rst_ni || front_ok[i]);
+    a_mask_matches :
+    assert property (@(posedge clk_i) !rst_ni || mask_ok[i]);
+    a_stage_below_fronts :
+    assert property (@(posedge clk_i) !rst_ni || stage_ok[i]);
+  end
+
+  // Live IDs run from head to tail in circular order
+  logic order_ok;
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int j = 0; j < NUM_IDS; j++) begin
+      order_ok = order_ok && (live[j] == ((ID_W'(j) - head) < (tail - head) ||
+                                          (tail == head && live[head])));
+    end
+  end
+
+  a_live_contiguous :
+  assert property (@(posedge clk_i) !rst_ni || order_ok);
 
 `ifndef FORMAL
   // Lowest row each producer has not yet written or read. The row search
@@ -390,5 +538,21 @@ bind ev_sb_core ev_sb_chk #(
     .wr_id_i          (wr_id_i),
     .wr_count_i       (wr_count_i),
     .src_lim_o        (src_lim_o),
-    .dst_lim_o        (dst_lim_o)
+    .dst_lim_o        (dst_lim_o),
+    .live_q           (live_q),
+    .dst_valid_q      (dst_valid_q),
+    .dst_base_q       (dst_base_q),
+    .dst_end_q        (dst_end_q),
+    .src_valid_q      (src_valid_q),
+    .src_base_q       (src_base_q),
+    .src_end_q        (src_end_q),
+    .src_rate_q       (src_rate_q),
+    .steps_q          (steps_q),
+    .wr_front_q       (wr_front_q),
+    .rd_front_q       (rd_front_q),
+    .raw_mask_q       (raw_mask_q),
+    .waw_mask_q       (waw_mask_q),
+    .war_mask_q       (war_mask_q),
+    .waw_min_q        (waw_min_q),
+    .war_min_q        (war_min_q)
 );
