@@ -8,15 +8,29 @@ CHK_F := rtl/ev_top_chk.f
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
-JOBS ?= 4
+JOBS ?= 2
 
-.PHONY: all ci lint lint-verilator lint-slang elab test formal accuracy synth-fma traces clean
+# Verilator's runtime objects and every unchanged model file are compiled once
+# and then taken from ccache, by the unit builds and the mutant copies alike
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+.PHONY: all ci lint lint-verilator lint-slang elab test formal accuracy synth synth-fma traces \
+  clean
 
 all: ci
 
-ci: lint elab test
+# Lint, elaboration, the tests and the mutants in one run, with one summary line
+ci:
+	BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py dv/ci.list \
+	  dv/tests.list $(DVTOP_LIST) dv/mutants/ci.list --jobs $(JOBS) --logdir $(BUILD)/logs
 
 lint: lint-verilator lint-slang
+	@echo "lint: PASS"
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(RTL_F)
@@ -27,23 +41,24 @@ lint-slang:
 elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	@echo "elab: PASS"
 
 include dv/top.mk
+include dv/mutants/mutants.mk
+include syn/syn.mk
 
 test:
-	BUILD=$(BUILD) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py dv/tests.list $(DVTOP_LIST) --jobs $(JOBS) \
-	  --logdir $(BUILD)/logs
+	BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py dv/tests.list \
+	  $(DVTOP_LIST) --jobs $(JOBS) --logdir $(BUILD)/logs
 
 formal:
 	rm -rf $(BUILD)/formal
 	mkdir -p $(BUILD)/formal
-	BUILD=$(abspath $(BUILD)) python3 dv/run_tests.py formal/formal.list --logdir $(BUILD)/formal-logs
+	BUILD=$(abspath $(BUILD)) python3 dv/run_tests.py formal/formal.list --jobs $(JOBS) \
+	  --logdir $(BUILD)/formal-logs
 
 accuracy:
 	$(MAKE) -f dv/unit/fma/fma.mk accuracy
-
-synth-fma:
-	$(MAKE) -f syn/syn.mk synth-fma BUILD=$(BUILD)
 
 traces:
 	$(MAKE) -f dv/tests/traces.mk traces

@@ -1,9 +1,27 @@
 # Slow-corner synthesis and timing runs on ASAP7
 
 BUILD ?= build
+SYN_DIR ?= $(BUILD)/syn/ev_top
 FMA_SYN_DIR ?= $(BUILD)/syn/fma
+SB_SYN_DIR ?= $(BUILD)/syn/sb
 
-.PHONY: synth-fma
+.PHONY: synth synth-sb synth-fma
+
+# ev_top at 2.5 ns before placement, cells per unit in stat.txt, worst paths in timing.rpt
+synth:
+	mkdir -p $(SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_top SYN_F=rtl/ev_top.f SYN_DIR=$(SYN_DIR) \
+	  yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_top SYN_DIR=$(SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(SYN_DIR)
+
+# ev_sb_core alone with the eight progress ports of ev_sb
+synth-sb:
+	mkdir -p $(SB_SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_sb_core SYN_F=syn/sb.f SYN_PARAMS="NUM_PROG=8" SYN_DIR=$(SB_SYN_DIR) \
+	  yosys -q -l $(SB_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_sb_core SYN_DIR=$(SB_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(SB_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(SB_SYN_DIR)
 
 # ev_fma at 2.5 ns, worst path in $(FMA_SYN_DIR)/timing.rpt
 synth-fma:

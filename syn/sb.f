@@ -1,0 +1,2 @@
+rtl/ev_pkg.sv
+rtl/sb/ev_sb_core.sv

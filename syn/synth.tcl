@@ -1,0 +1,74 @@
+# Slow-corner synthesis for ASAP7; run with yosys -c from the repository root
+yosys -import
+
+set top $::env(SYN_TOP)
+set out_dir $::env(SYN_DIR)
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+file mkdir $out_dir
+
+# Liberty files, unpacked once
+set libs {}
+foreach group {AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120} {
+  set plain $out_dir/$group.lib
+  if {![file exists $plain]} {
+    exec gzip -dc $lib_dir/asap7sc7p5t_$group.lib.gz > $plain
+  }
+  lappend libs $plain
+}
+set seq_lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+lappend libs $seq_lib
+set ram_lib $lib_dir/fakeregfile_128x64.lib
+
+# Sources from the file lists, with the RAM wrapper taken from syn/ram
+proc read_list {name} {
+  set files {}
+  foreach line [split [read [open $name]] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line]} continue
+    if {[string match "-f *" $line]} {
+      set files [concat $files [read_list [string trim [string range $line 2 end]]]]
+    } elseif {$line eq "rtl/common/ev_ram_1r1w.sv"} {
+      lappend files syn/ram/ev_ram_1r1w.sv
+    } else {
+      lappend files $line
+    }
+  }
+  return $files
+}
+set sources [read_list $::env(SYN_F)]
+set params {}
+if {[info exists ::env(SYN_PARAMS)]} {
+  foreach param $::env(SYN_PARAMS) { lappend params -G $param }
+}
+
+foreach lib $libs { read_liberty -lib $lib }
+read_liberty -lib $ram_lib
+read_slang {*}$sources {*}$params --top $top --keep-hierarchy
+hierarchy -check -top $top
+
+# Units keep their own hierarchy so that cells are counted per unit
+foreach unit {ev_seq ev_sb ev_cmt ev_lane ev_fma ev_v0_bcast ev_lsu ev_lsu_chk ev_utlb ev_lsu_chk_out
+  ev_lsu_itab ev_lsu_ord ev_lsu_rd ev_lsu_wr ev_lsu_v0 ev_lsu_ag ev_lsu_rot ev_lsu_ovl ev_lsu_chk_buf ev_vrf} {
+  setattr -mod -set keep_hierarchy 1 "$unit\$*"
+}
+synth -top $top -flatten -noabc
+dfflibmap -liberty $seq_lib
+
+# Delay-driven mapping with the flow's buffering and sizing script
+set constr [open $out_dir/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+set abc_libs {}
+foreach lib $libs { lappend abc_libs -liberty $lib }
+abc -script $::env(FLOW_HOME)/scripts/abc_speed.script -constr $out_dir/abc.constr -D 2500 \
+  {*}$abc_libs -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
+setundef -zero
+hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+opt_clean -purge
+autoname
+
+set stat_libs {}
+foreach lib $libs { lappend stat_libs -liberty $lib }
+tee -o $out_dir/stat.txt stat {*}$stat_libs -liberty $ram_lib
+write_verilog -noattr $out_dir/netlist.v
