@@ -68,7 +68,8 @@ def main():
     passed, failed, known_failed, fixed, broken_steps = [], [], [], [], []
     logs = {}
 
-    for stage in read_lists(args.lists):
+    begin = time.time()
+    for number, stage in enumerate(read_lists(args.lists), 1):
         if broken_steps:
             for name, _ in stage:
                 failed.append(name)
@@ -97,6 +98,7 @@ def main():
                     failed.append(name)
                     state = "FAIL"
                 print(f"{name:40s} {state:30s} {seconds:7.1f} s  {log}", flush=True)
+        print(f"stage {number} done at {time.time() - begin:.0f} s", flush=True)
 
     for name in failed:
         if name in logs:

@@ -5,28 +5,21 @@ DVTOP_BIN := $(DVTOP_BUILD)/obj/ev_tb_top
 DVTOP_LIST := dv/tests/top.list
 DVTOP_LONG_LIST := dv/tests/top_long.list
 
-# The shipped file lists are used once they and every list they name exist
-DVTOP_FLISTS_OK := $(shell for f in rtl/ev_top.f rtl/ev_top_chk.f; do \
-  [ -f $$f ] || { echo no; exit; }; \
-  for g in $$(sed -n 's/^-f[[:space:]]*//p' $$f); do [ -f $$g ] || { echo no; exit; }; done; \
-  done; echo yes)
-ifeq ($(DVTOP_FLISTS_OK),yes)
-DVTOP_RTL := -f rtl/ev_top.f -f rtl/ev_top_chk.f
-else
-# Bound checkers are compiled too (ev_lsu_chk is a unit, not a checker); DVTOP_EXCLUDE drops
-# files that do not build yet
-DVTOP_EXCLUDE ?=
-DVTOP_RTL_ALL := $(filter-out rtl/ev_pkg.sv rtl/if/% $(DVTOP_EXCLUDE),$(shell find rtl -name '*.sv' | sort))
-DVTOP_RTL := rtl/ev_pkg.sv $(filter %_pkg.sv,$(DVTOP_RTL_ALL)) $(sort $(wildcard rtl/if/*.sv)) \
-  $(filter-out %_pkg.sv,$(DVTOP_RTL_ALL))
-endif
+# The shipped file lists name every source; a missing list stops the build
+DVTOP_FLISTS := rtl/ev_top.f rtl/ev_top_chk.f
+DVTOP_FLISTS_MISSING := $(shell for f in $(DVTOP_FLISTS); do \
+  [ -f $$f ] || { echo $$f; continue; }; \
+  for g in $$(sed -n 's/^-f[[:space:]]*//p' $$f); do [ -f $$g ] || echo $$g; done; done)
+DVTOP_RTL := $(addprefix -f ,$(DVTOP_FLISTS))
 
 DVTOP_TB := dv/tb/ev_tb_pkg.sv dv/model/ev_ref_mem_pkg.sv dv/model/ev_fp_ref_pkg.sv \
   dv/model/ev_ref_model_pkg.sv dv/tb/ev_axi_slave_bfm.sv dv/tb/ev_mmu_bfm.sv \
   dv/tb/ev_issue_bfm.sv dv/tb/ev_tb_cov.sv dv/tb/ev_tb_top.sv dv/tb/ev_tb_dpi.cpp
 
 # Covergroups are always compiled; a run writes them only when given +COVERAGE_FILE
-DVTOP_FLAGS := --binary --timing --assert --coverage-user -j 2 --build-jobs 2 --top-module ev_tb_top \
+DVTOP_JOBS ?= 2
+DVTOP_FLAGS := --binary --timing --assert --coverage-user -j $(DVTOP_JOBS) --build-jobs $(DVTOP_JOBS) \
+  --top-module ev_tb_top \
   -Wno-fatal -Wno-lint -Wno-style -Idv/tb \
   --x-assign unique --x-initial unique
 
@@ -35,6 +28,7 @@ DVTOP_FLAGS := --binary --timing --assert --coverage-user -j 2 --build-jobs 2 --
 dvtop-build: $(DVTOP_BIN)
 
 $(DVTOP_BIN): $(DVTOP_TB) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.sv' -o -name '*.f')
+	$(if $(DVTOP_FLISTS_MISSING),$(error missing file list: $(DVTOP_FLISTS_MISSING)))
 	mkdir -p $(DVTOP_BUILD)
 	$(VERILATOR) $(DVTOP_FLAGS) -Mdir $(DVTOP_BUILD)/obj -o ev_tb_top \
 	  $(DVTOP_RTL) $(DVTOP_TB) > $(DVTOP_BUILD)/build.log 2>&1 || \

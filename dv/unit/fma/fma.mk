@@ -12,11 +12,10 @@ ACCURACY_COUNT ?= 1000000
 ACCURACY_SEED ?= 2026
 ACCURACY_JOBS ?= 3
 ACCURACY_CHECK ?= rtl
-FMA_RTL_F := $(wildcard rtl/fma/ev_fma.f)
-FMA_CHK_F := $(wildcard rtl/fma/ev_fma_chk.f)
+FMA_RTL_F := rtl/fma/ev_fma.f
+FMA_CHK_F := rtl/fma/ev_fma_chk.f
 FMA_TB := dv/model/ev_fp_ref_pkg.sv dv/unit/fma/tb_ev_fma.sv
-FMA_RTL := $(if $(FMA_RTL_F),-f $(FMA_RTL_F),$(sort $(wildcard rtl/fma/*_pkg.sv)) rtl/fma/ev_fma.sv) \
-  $(if $(FMA_CHK_F),-f $(FMA_CHK_F))
+FMA_RTL := -f $(FMA_RTL_F) -f $(FMA_CHK_F)
 FMA_COMBOS = $(shell $(PYTHON) -B -c "import sys; sys.path.insert(0, 'dv/unit/fma'); \
 	import gen_vectors as g; print(' '.join(f + ':' + o for f, o in g.combos()))")
 
@@ -28,7 +27,7 @@ fma-sim: $(FMA_SIM)
 define fma_build
 	mkdir -p $(1)
 	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint \
-	  -Wno-style --top-module tb_ev_fma -Mdir $(1) -y rtl/fma -y rtl/common $(2) \
+	  -Wno-style --top-module tb_ev_fma -Mdir $(1) $(2) \
 	  rtl/ev_pkg.sv $(FMA_RTL) $(FMA_TB) > $(1)/build.log 2>&1 \
 	  || { tail -40 $(1)/build.log; exit 1; }
 endef

@@ -73,11 +73,14 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the shipped file list, with
 the waivers and their reasons in `rtl/lint.vlt`), `make elab` (Yosys reads the
 whole design and finds no latch, combinational loop, undriven or multiply
-driven net) and `make test` (unit and top-level tests listed in
-`dv/tests.list`). The test list also runs the mutants of
-`dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies only, see
-`doc/mutants.rst`). Other targets are `make formal`, `make accuracy`,
-`make synth-fma`, `make traces` and `make dvtop-coverage`.
+driven net), `make formal` (the SymbiYosys proofs), the unit and top-level
+tests of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) and
+the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
+copies only, see `doc/mutants.rst`), all in one run that ends with one
+`N passed, N failed` line. `.ci/run` installs what the run needs and calls
+`make ci` with one job per core. Other targets are `make synth`,
+`make synth-sb`, `make synth-fma`, `make accuracy`, `make traces` and
+`make dvtop-coverage`.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, OpenSTA
 and Python 3 with softfloatpy. The traces of the RVV test programs were made
@@ -98,8 +101,12 @@ and wires.
 | Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
 | Gather throughput (vluxei64) | 0.75 elements per cycle | not measured, indexed accesses are not built | none |
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
+| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | not measured, see known issues | `make synth` |
+| ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 146,066 cells (5,408 flip-flops), +751 ps worst slack, from a progress input to a read front | `make synth-sb` |
+| Flip-flops per unit (lane counts once) | none | FMA 2,577, register file 5,756, rest of lane 232, LSU 24,660 with 8 fakeregfile macros for the translation buffers, ev_sb 5,408, ev_seq 6,321, ev_cmt 734 | `make synth` (log of the stopped run) |
+| lint, elaboration and tests in CI, 8 cores | about 10 minutes | not measured on an idle machine, see known issues | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
-| Scoreboard hazard freedom at 4 IDs and 8 rows | proved | bounded proof to depth 9 only | `make formal` (`sb_hazard`) |
+| Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 
 ## Known issues
 
@@ -122,14 +129,43 @@ CI.
   pipeline fill included, it measures 3.58. The test should count executed
   FMAs instead.
 - The gather target is not measured, because indexed accesses are not built.
-- The scoreboard proof is bounded (depth 9); the unbounded run with abc pdr
-  left three of four properties undecided after 37 minutes.
-- ev_sb synthesizes to about 145,000 cells, which is large for what it does.
-  The LSU was only synthesized as a rough estimate (about 337,000 cells before
-  buffering) and its timing at 2.5 ns is not measured. The path from
-  `vrf_wr.ready` back to the AXI `r_ready` is combinational.
-- The full design is not yet synthesized and timed (`make synth`), and
-  `make pnr` does not exist yet. Only ev_fma has a timing run.
+- ev_sb keeps a masked 16-way minimum tree per source slot and destination of
+  every ID (144 trees for 80 limits), because its interface hands every unit
+  the limits of all 16 IDs each cycle. It synthesizes to 146,066 cells
+  (`make synth-sb`), and its size cannot follow what the units consume until
+  that interface changes.
+- Verilator spends most of `make lint` and of the top-level build breaking
+  false combinational cycles in the packed level arrays of `ev_fma_segshift`
+  (two per lane), `ev_fma_prefix` and `ev_lsu_rot`. With each level array
+  declared unpacked (`logic [W-1:0] level[N]`) the Verilator step of
+  `make lint` takes 109 s of CPU time instead of 352 s (measured with
+  `--stats`). Until then lint and the top-level build take most of the CI
+  budget.
+- The whole design is not timed yet. The one run of `make synth` (Yosys with
+  the slang front end, ABC mapping to ASAP7, OpenSTA at the slow corner with
+  500 ps of input and output delay on every port) was stopped by the
+  out-of-memory killer after 81 minutes, during ABC mapping, on a machine
+  whose memory was taken by other jobs. Its log gives mapped logic cells
+  (flip-flops apart) for the units it reached: ev_fma 39,800 and ev_vrf 40,500
+  per lane, ev_lsu_wr 41,100, ev_lsu_rd 29,400, ev_lsu_itab 11,400 per pipe,
+  ev_lsu_ag 9,000 per pipe, ev_lsu_chk 9,500 and ev_utlb 5,600. The lane
+  fan-out path (every lane's micro-op valid from the ready of all four) is not
+  timed in the whole design yet either.
+- The LSU comes to about 167,000 cells in that run (about 142,000 logic cells,
+  counting each pipe's unmapped module as its mapped twin, and 24,660
+  flip-flops), well below the earlier estimate of 337,000, because the two
+  512-entry translation buffers now map through `ev_ram_1r1w` to eight
+  fakeregfile macros. The largest parts are the write pipe (41,100 logic cells
+  and 7,325 flip-flops, the flip-flops mostly in its eight-row store buffer
+  and two 40-entry transfer queues), the read pipe (29,400 and 4,899) and the
+  two instruction tables (11,400 and 3,954 each). The path from `vrf_wr.ready`
+  back to the AXI `r_ready` is combinational.
+- `make pnr` does not exist yet.
+- The CI time on an idle eight-core machine is not measured since `make ci`
+  took over the mutants and runs every stage in parallel. On the shared
+  machine, at a load of about 15 and with `JOBS=2`, lint took 21 minutes,
+  elaboration 5 and the proofs 5, and the run was stopped during the
+  top-level build.
 - The page checker may ask the MMU again for a page it already checked when
   one strided instruction touches more than 16 pages and the micro-TLB evicts
   the page in between.
@@ -142,6 +178,6 @@ CI.
 - The reset test resets the unit with 26 reads outstanding, not the 32 the
   plan asks for.
 - Coverage is collected (`make dvtop-coverage`) but no figure is enforced and
-  CI does not run it. `make formal` is not in CI yet.
+  CI does not run it.
 - The mutant table was committed after its first run had started. The table
   the runs used is byte for byte the committed one.
