@@ -126,6 +126,22 @@ A unit-stride access whose pages hit in the micro-TLB is answered at most three
 cycles after the cycle it was accepted (measured by ``make test``, test
 ``answer_latency``).
 
+Throughput is measured by ``make test`` with the memory model at 40-cycle
+latency and no backpressure, over a steady-state window that leaves out the
+first and last iterations.
+
+============================================ ========== =============================== ==============
+loop                                         target     measured                        test
+============================================ ========== =============================== ==============
+vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8,   3.6 FMAs   4.00 FMAs per cycle executed    ``fma_loop_64``
+64-byte aligned arrays                       per cycle  in the lanes
+the same loop, 16-byte aligned arrays        3.6 FMAs   3.76 FMAs per cycle executed    ``fma_loop_16``
+                                             per cycle  in the lanes
+vluxei64 gather, random indices over a       0.75       not met, indexed accesses are   ``gather``
+64 KiB table in 4 KiB pages                  elements   answered illegal
+                                             per cycle
+============================================ ========== =============================== ==============
+
 Fault causes follow the privileged architecture: 2 illegal instruction, 5 load
 access fault, 7 store access fault, 13 load page fault, 15 store page fault.
 
@@ -174,9 +190,10 @@ integrator. The VPU uses read ID 0 and write ID 0, so responses return in order.
 * Every transfer has AxSIZE 5 (32 bytes) and AxBURST INCR.
 * Unit-stride accesses use 64-byte aligned bursts of two beats. An end block
   that the access touches in one beat only gets a single-beat burst.
-* Strided accesses use single-beat transfers with the address aligned down to
-  32 bytes. An element that crosses a 32-byte boundary or a page boundary is
-  split into two transfers.
+* Strided and segment accesses use single-beat transfers with the address
+  aligned down to 32 bytes, one per element (per field of a segment). An
+  element or field that crosses a 32-byte boundary or a page boundary is split
+  into two transfers.
 * WSTRB covers exactly the bytes of active elements below the first fault.
 * At most 32 read bursts are outstanding.
 * ``SLVERR`` and ``DECERR`` are imprecise. The instruction completes normally,
@@ -262,6 +279,17 @@ element ``i`` is above 0, it is answered RESP_TRIM with ``resp_value_o = i`` and
 vl becomes ``i``, also when ``i`` equals vstart or every element below ``i`` is
 inactive. The elements below ``i`` complete as for any load.
 
+For a segment access (``vlseg``, ``vsseg``, ``vlsseg``, ``vssseg`` and the
+fault-only-first ``vlseg...ff``) element ``i`` is segment ``i``, that is every
+field of it. A faulting byte in any field makes ``i`` the faulting element,
+``resp_tval_o`` is the lowest faulting byte address of the segment, and no
+field of segment ``i`` or of any later segment is written, in registers or in
+memory. The fields of segment ``i`` go to element ``i`` of the register groups
+``vd``, ``vd + EMUL``, up to ``vd + nf*EMUL`` (one register for a fractional
+EMUL). For example, ``vlseg3e16.v v4, (a0)`` at SEW 16 and LMUL 1 fills v4, v5
+and v6, and a fault at segment 5 leaves elements 5 and above of all three
+unchanged.
+
 The VPU may ask the MMU to translate a page that only inactive elements touch.
 A fault reported for such a page is ignored, and the page is never accessed on
 the AXI port.
@@ -287,6 +315,8 @@ a vector store and the core's scalar access         the core holds scalar loads 
                                                     it sends a vector memory instruction
 elements of one strided store on one address        element order, the last active element
                                                     wins
+fields of one segment store on one address (a       segment order, and field order inside a
+stride smaller than the segment)                    segment, so the last active one wins
 elements of one ordered indexed store on one        element order, the last active element
 address                                             wins
 elements of one unordered indexed store on one      one of the active elements wins, which

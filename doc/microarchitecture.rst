@@ -202,6 +202,35 @@ field (register count minus one). For ``vlm.v`` and ``vsm.v`` ``eew`` and
 ``sew`` are 8, ``vlmul`` is 1 and ``evl`` is ``ceil(vl/8)``. Every other access
 carries vtype's ``sew`` and ``vlmul``, so EMUL is ``eew/sew * LMUL``.
 
+In the read pipe, R beats enter a two-entry queue, and ``r_ready`` comes from
+its count alone, so no AXI output depends on the lanes. Assembled rows wait in
+a four-entry queue for their write. A row write is held for a cycle when a
+lane unit has reserved its bank, and the queue lets the R beats keep flowing
+meanwhile. The last beat of a misaligned full-group load carries nothing for
+the row above the group, so the row below it closes the instruction and the
+write stage keeps one free cycle per instruction to catch up. Both pipes check
+a transfer against the other pipe's older instructions by byte range. The
+first and last block of a unit-stride access are checked with the access's own
+first and last byte, so a misaligned load does not wait for the last bytes of
+the store just before it.
+
+A segment access carries its field count in ``nf`` and is registered with
+``ev_sb`` as one group of ``(nf+1) * EMUL`` registers (one register per field
+for a fractional EMUL). The checker walks it one segment per step, so a fault
+anywhere in a segment stops the walk at that segment. In the pipes a segment
+access is walked like a strided one, with the stride ``(nf+1) * EEW`` bytes
+for the unit-stride form, and every element is followed by its fields in
+turn. Each field is its own transfer (two where it crosses a beat), and its
+destination row is ``field * 2 * max(EMUL, 1)`` rows above the row of the
+element in the first field. This is the segment transpose. The read pipe
+writes each field into its row with byte enables, so the rows of one load
+are written out of order, and it reports write progress only when the
+instruction closes. The write pipe's row reader reads the row of every field
+of every element in the same order as the address generator, tagged with a
+running field count, and the beat stage pairs each transfer with the read of
+the same count and drops the reads of inactive elements. A segment store
+reports read progress only when it closes.
+
 A pipe takes the instruction from its dispatch queue, waits for its check
 result and processes the elements from vstart below the limit. It pops one
 translation whenever its access moves to a page other than that of the

@@ -46,6 +46,9 @@ module ev_lsu_ag
   logic [TAB_PTR_W-1:0] ptr_q;
   logic [VADDR_W-1:0] addr_q;
   logic [VL_W-1:0] elem_q;
+  logic [VADDR_W-1:0] field_addr_q;
+  logic [2:0] field_q;
+  logic [SEQ_W-1:0] seq_q;
   logic piece_q;
   logic first_q;
   logic seg_q;
@@ -74,6 +77,7 @@ module ev_lsu_ag
   logic [VADDR_W-1:0] block_addr;
 
   // strided element piece
+  logic field_last;
   logic [BEAT_OFF_W-1:0] elem_off;
   logic [PIECE_LEN_W-1:0] elem_end;
   logic [PIECE_LEN_W-1:0] elem_bytes;
@@ -94,7 +98,8 @@ module ev_lsu_ag
     block_addr = {addr_q[VADDR_W-1:BLOCK_OFF_W], !lo_touched, BEAT_OFF_W'(0)};
 
     elem_bytes = PIECE_LEN_W'(sew_bytes(cur.eew));
-    elem_off = addr_q[BEAT_OFF_W-1:0];
+    elem_off = field_addr_q[BEAT_OFF_W-1:0];
+    field_last = field_q == cur.nf;
     elem_end = PIECE_LEN_W'(elem_off) + elem_bytes;
     elem_split = elem_end > PIECE_LEN_W'(ROW_BYTES);
     grp_byte = GRP_BYTE_W'(elem_q) << cur.eew;
@@ -116,11 +121,13 @@ module ev_lsu_ag
       piece.start = '0;
       piece.len = PIECE_LEN_W'(ROW_BYTES);
       piece_last = blocks_q == '0;
+      piece.first = first_q;
       piece.last = piece_last;
     end else begin
       piece.kind = elem_active ? XFER_DATA : XFER_SKIP;
       piece.two_beats = 1'b0;
-      piece.addr = {addr_q[VADDR_W-1:BEAT_OFF_W], BEAT_OFF_W'(0)};
+      piece.addr = {field_addr_q[VADDR_W-1:BEAT_OFF_W], BEAT_OFF_W'(0)};
+      piece.seq = seq_q;
       if (!piece_q) begin
         piece.len = elem_split ? PIECE_LEN_W'(ROW_BYTES) - PIECE_LEN_W'(elem_off) : elem_bytes;
       end else begin
@@ -129,12 +136,13 @@ module ev_lsu_ag
         piece_byte = grp_byte + GRP_BYTE_W'(PIECE_LEN_W'(ROW_BYTES) - PIECE_LEN_W'(elem_off));
         mem_off = '0;
       end
-      piece.row = REL_ROW_W'(piece_byte >> BEAT_OFF_W);
+      piece.row = REL_ROW_W'(piece_byte >> BEAT_OFF_W) + (REL_ROW_W'(field_q) << cur.field_shift);
       piece.start = piece_byte[BEAT_OFF_W-1:0];
       piece.rot = STORE ? piece_byte[BEAT_OFF_W-1:0] - mem_off : mem_off - piece_byte[BEAT_OFF_W-1:0];
+      // a segment field takes its own store data read
       piece.pop_after = (piece_q || !elem_split) &&
-          ((grp_byte[BEAT_OFF_W-1:0] + BEAT_OFF_W'(elem_bytes)) == '0);
-      piece_last = (piece_q || !elem_split) && (elem_q + 1'b1 == cur.limit);
+          (cur.seg || ((grp_byte[BEAT_OFF_W-1:0] + BEAT_OFF_W'(elem_bytes)) == '0));
+      piece_last = (piece_q || !elem_split) && field_last && (elem_q + 1'b1 == cur.limit);
     end
   end
 
@@ -150,6 +158,9 @@ module ev_lsu_ag
       ptr_q <= '0;
       addr_q <= '0;
       elem_q <= '0;
+      field_addr_q <= '0;
+      field_q <= '0;
+      seq_q <= '0;
       piece_q <= 1'b0;
       first_q <= 1'b0;
       seg_q <= 1'b0;
@@ -161,6 +172,8 @@ module ev_lsu_ag
           // masked strided elements read v0, so wait until it is final
           if ((ptr_q != tail_i) && (cur.vm || v0_ok_i[cur.id])) begin
             piece_q <= 1'b0;
+            field_q <= '0;
+            seq_q <= '0;
             first_q <= 1'b1;
             seg_q <= 1'b0;
             mul_q <= '0;
@@ -172,7 +185,8 @@ module ev_lsu_ag
               addr_q  <= {cur.va_lo[VADDR_W-1:BLOCK_OFF_W], BLOCK_OFF_W'(0)};
               state_q <= AG_WALK;
             end else begin
-              addr_q  <= cur.base;
+              addr_q <= cur.base;
+              field_addr_q <= cur.base;
               state_q <= (cur.vstart != '0) ? AG_MUL : AG_WALK;
             end
           end
@@ -180,7 +194,10 @@ module ev_lsu_ag
 
         // base + vstart * stride, one vstart bit per cycle
         AG_MUL: begin
-          if (cur.vstart[mul_q]) addr_q <= addr_q + (cur.stride << mul_q);
+          if (cur.vstart[mul_q]) begin
+            addr_q <= addr_q + (cur.stride << mul_q);
+            field_addr_q <= addr_q + (cur.stride << mul_q);
+          end
           mul_q <= mul_q + 1'b1;
           if (mul_q == MUL_CNT_W'(VSTART_W - 1)) state_q <= AG_WALK;
         end
@@ -199,10 +216,18 @@ module ev_lsu_ag
               end
             end else if (elem_split && !piece_q) begin
               piece_q <= 1'b1;
+            end else if (!field_last) begin
+              piece_q <= 1'b0;
+              field_q <= field_q + 1'b1;
+              seq_q <= seq_q + 1'b1;
+              field_addr_q <= field_addr_q + VADDR_W'(elem_bytes);
             end else begin
               piece_q <= 1'b0;
-              elem_q  <= elem_q + 1'b1;
-              addr_q  <= addr_q + cur.stride;
+              field_q <= '0;
+              seq_q <= seq_q + 1'b1;
+              elem_q <= elem_q + 1'b1;
+              addr_q <= addr_q + cur.stride;
+              field_addr_q <= addr_q + cur.stride;
             end
             if (piece_last && cur.strided) state_q <= AG_MARK;
           end

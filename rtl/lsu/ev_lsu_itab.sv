@@ -79,14 +79,18 @@ module ev_lsu_itab
 
     prep = '0;
     prep.id = prep_instr_q.id;
-    prep.strided = prep_instr_q.mode == MEM_STRIDED;
+    // segment accesses walk their fields one piece at a time, like strided ones
+    prep.seg = (prep_instr_q.nf != '0) && (prep_instr_q.mode != MEM_WHOLE);
+    prep.nf = prep.seg ? prep_instr_q.nf : '0;
+    prep.strided = (prep_instr_q.mode == MEM_STRIDED) || prep.seg;
     prep.eew = prep_instr_q.eew;
     prep.vm = prep_instr_q.vm;
     prep.vstart = prep_instr_q.vstart;
     prep.limit = prep_limit_q;
     prep.vd = prep_instr_q.vd;
     prep.base = prep_instr_q.base;
-    prep.stride = prep_instr_q.stride;
+    prep.stride = (prep_instr_q.mode == MEM_STRIDED) ? prep_instr_q.stride :
+        XLEN'({1'b0, prep.nf} + 4'd1) << prep_instr_q.eew;
     prep.other_before = prep_other_q;
 
     // indexed accesses are not handled by the pipes, so they move no data
@@ -100,10 +104,11 @@ module ev_lsu_itab
       emul_log = emul_log - 4'sd8;
     end
     if (emul_log <= 4'sd0) begin
-      prep.rows = REL_ROW_W'(ROWS_PER_REG);
+      prep.field_shift = FIELD_SHIFT_W'(1);
     end else begin
-      prep.rows = REL_ROW_W'(ROWS_PER_REG << emul_log[1:0]);
+      prep.field_shift = FIELD_SHIFT_W'(1) + FIELD_SHIFT_W'(emul_log[1:0]);
     end
+    prep.rows = REL_ROW_W'((5'd1 << prep.field_shift) * ({2'b00, prep.nf} + 5'd1));
     // whole-register and mask accesses size their group from nf and one register
     if (prep_instr_q.mode == MEM_WHOLE) begin
       prep.rows = REL_ROW_W'(ROWS_PER_REG) * (REL_ROW_W'(prep_instr_q.nf) + 1'b1);
@@ -118,6 +123,13 @@ module ev_lsu_itab
     prep.last_row = REL_ROW_W'(hi_last >> BEAT_OFF_W);
     prep.va_lo = prep_instr_q.base + VADDR_W'(prep.lo_byte);
     prep.va_last = prep_instr_q.base + VADDR_W'(hi_last);
+    if (prep.empty) begin
+      prep.reads = '0;
+    end else if (prep.seg) begin
+      prep.reads = SEQ_W'(prep_limit_q - VL_W'(prep_instr_q.vstart)) * SEQ_W'({1'b0, prep.nf} + 4'd1);
+    end else begin
+      prep.reads = SEQ_W'(prep.last_row - prep.first_row) + 1'b1;
+    end
 
     // ranges of a unit-stride access: at most two 4 KiB frames
     prep_range = '0;

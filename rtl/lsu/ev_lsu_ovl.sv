@@ -5,13 +5,18 @@ module ev_lsu_ovl
 (
     // transfers are beat aligned
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [PADDR_W-1:0] addr_i,
+    input  logic       [      PADDR_W-1:0] addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     two_beats_i,
-    input  logic       [  ORD_W-1:0] before_i,
-    input  logic       [  ORD_W-1:0] other_taken_i,
-    input  lsu_range_t               range_i      [TAB_DEPTH],
-    output logic                     block_o
+    input  logic                           two_beats_i,
+    // the first and last block of a unit-stride access start and end at its own bytes
+    input  logic                           clip_lo_i,
+    input  logic                           clip_hi_i,
+    input  logic       [PAGE_OFFSET_W-1:0] first_byte_i,
+    input  logic       [PAGE_OFFSET_W-1:0] last_byte_i,
+    input  logic       [        ORD_W-1:0] before_i,
+    input  logic       [        ORD_W-1:0] other_taken_i,
+    input  lsu_range_t                     range_i      [TAB_DEPTH],
+    output logic                           block_o
 );
 
   logic [PAGE_OFFSET_W-1:0] lo;
@@ -20,8 +25,18 @@ module ev_lsu_ovl
   logic [TAB_DEPTH-1:0] hit;
 
   assign frame = addr_i[PADDR_W-1:PAGE_OFFSET_W];
-  assign lo = {addr_i[PAGE_OFFSET_W-1:BEAT_OFF_W], BEAT_OFF_W'(0)};
-  assign hi = lo + (two_beats_i ? PAGE_OFFSET_W'(2 * ROW_BYTES - 1) : PAGE_OFFSET_W'(ROW_BYTES - 1));
+  logic [PAGE_OFFSET_W-1:0] block_lo;
+  logic [PAGE_OFFSET_W-1:0] block_hi;
+
+  assign block_lo = {addr_i[PAGE_OFFSET_W-1:BEAT_OFF_W], BEAT_OFF_W'(0)};
+  assign block_hi = block_lo +
+      (two_beats_i ? PAGE_OFFSET_W'(2 * ROW_BYTES - 1) : PAGE_OFFSET_W'(ROW_BYTES - 1));
+
+  // Bytes of the block outside the access are read and dropped, or written with a
+  // zero strobe, so they need no order against the other pipe. This keeps a
+  // misaligned load from waiting on the last bytes of the store before it.
+  assign lo = clip_lo_i ? first_byte_i : block_lo;
+  assign hi = clip_hi_i ? last_byte_i : block_hi;
 
   always_comb begin
     for (int i = 0; i < TAB_DEPTH; i++) begin

@@ -19,12 +19,18 @@ package ev_lsu_pkg;
   localparam int unsigned FRAME_W = PADDR_W - PAGE_OFFSET_W;
   localparam int unsigned BLOCK_OFF_W = $clog2(BURST_BYTES);
 
+  // Segment fields, counted per instruction in element and field order
+  localparam int unsigned FIELD_SHIFT_W = 3;
+  localparam int unsigned SEQ_W = VL_W + 3;
+
   // Transfer bookkeeping
   localparam int unsigned PLAN_DEPTH = MAX_READS + 8;
   localparam int unsigned MAX_WRITES = 32;
   localparam int unsigned OUT_CNT_W = $clog2(MAX_READS + 1);
   localparam int unsigned AR_DEPTH = 2;
   localparam int unsigned AW_DEPTH = 2;
+  localparam int unsigned RQ_DEPTH = 2;
+  localparam int unsigned EMITQ_DEPTH = 4;
   localparam int unsigned ROWBUF_DEPTH = 8;
   localparam int unsigned ROWBUF_CNT_W = $clog2(ROWBUF_DEPTH + 1);
 
@@ -39,24 +45,30 @@ package ev_lsu_pkg;
 
   // Memory instruction as a pipe holds it
   typedef struct packed {
-    logic [ID_W-1:0]       id;
-    logic                  strided;
-    logic                  empty;
-    vsew_e                 eew;
-    logic                  vm;
-    logic [VSTART_W-1:0]   vstart;
-    logic [VL_W-1:0]       limit;
-    logic [REG_IDX_W-1:0]  vd;
-    logic [REL_ROW_W-1:0]  rows;
-    logic [GRP_BYTE_W-1:0] lo_byte;
-    logic [GRP_BYTE_W-1:0] hi_byte;
-    logic [REL_ROW_W-1:0]  first_row;
-    logic [REL_ROW_W-1:0]  last_row;
-    logic [XLEN-1:0]       base;
-    logic [XLEN-1:0]       stride;
-    logic [VADDR_W-1:0]    va_lo;
-    logic [VADDR_W-1:0]    va_last;
-    logic [ORD_W-1:0]      other_before;
+    logic [ID_W-1:0]          id;
+    logic                     strided;
+    logic                     empty;
+    vsew_e                    eew;
+    logic                     vm;
+    logic [VSTART_W-1:0]      vstart;
+    logic [VL_W-1:0]          limit;
+    logic [REG_IDX_W-1:0]     vd;
+    logic [REL_ROW_W-1:0]     rows;
+    logic [GRP_BYTE_W-1:0]    lo_byte;
+    logic [GRP_BYTE_W-1:0]    hi_byte;
+    logic [REL_ROW_W-1:0]     first_row;
+    logic [REL_ROW_W-1:0]     last_row;
+    logic [XLEN-1:0]          base;
+    logic [XLEN-1:0]          stride;
+    logic [VADDR_W-1:0]       va_lo;
+    logic [VADDR_W-1:0]       va_last;
+    logic [ORD_W-1:0]         other_before;
+    // segment accesses: fields after the first, log2 of the rows per field, and
+    // the store data reads of the instruction, one per segment field
+    logic                     seg;
+    logic [2:0]               nf;
+    logic [FIELD_SHIFT_W-1:0] field_shift;
+    logic [SEQ_W-1:0]         reads;
   } lsu_instr_t;
 
   // Physical byte ranges an in-flight instruction holds, as 4 KiB frame and offsets
@@ -83,6 +95,8 @@ package ev_lsu_pkg;
     logic [BEAT_OFF_W-1:0]  start;
     logic [PIECE_LEN_W-1:0] len;
     logic                   pop_after;
+    logic [SEQ_W-1:0]       seq;
+    logic                   first;
     logic                   last;
     logic [VADDR_W-1:0]     addr;
   } xfer_t;
@@ -91,6 +105,7 @@ package ev_lsu_pkg;
   typedef struct packed {
     logic [TAB_IDX_W-1:0] tab;
     logic [REL_ROW_W-1:0] row;
+    logic [SEQ_W-1:0]     seq;
     logic [ROW_BYTES-1:0] be;
   } row_tag_t;
 

@@ -110,6 +110,10 @@ module ev_lsu_rd
   ev_lsu_ovl u_ovl (
       .addr_i       (cand.addr[PADDR_W-1:0]),
       .two_beats_i  (cand.two_beats),
+      .clip_lo_i    (!cand.strided && cand.first),
+      .clip_hi_i    (!cand.strided && cand.last),
+      .first_byte_i (entry[cand.tab].va_lo[PAGE_OFFSET_W-1:0]),
+      .last_byte_i  (entry[cand.tab].va_last[PAGE_OFFSET_W-1:0]),
       .before_i     (entry[cand.tab].other_before),
       .other_taken_i(other_taken_i),
       .range_i      (other_range_i),
@@ -188,6 +192,41 @@ module ev_lsu_rd
       .count_o     (unused_plan_count)
   );
 
+  // R queue. r_ready comes from its registered count only, so no AXI output
+  // waits on the lanes' write ready, and two entries keep one beat per cycle.
+  typedef struct packed {
+    logic [ROW_W-1:0] data;
+    logic [1:0]       resp;
+    logic             last;
+  } r_beat_t;
+
+  logic                             rq_space;
+  logic                             rq_valid;
+  // RLAST is kept for the bound checker, the plan already frames the bursts
+  /* verilator lint_off UNUSEDSIGNAL */
+  r_beat_t                          rq_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             rq_pop;
+  logic    [$clog2(RQ_DEPTH+1)-1:0] unused_rq_count;
+
+  ev_fifo #(
+      .DEPTH (RQ_DEPTH),
+      .data_t(r_beat_t)
+  ) u_rq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(axi.r_valid),
+      .push_ready_o(rq_space),
+      .push_data_i ('{data: axi.r_data, resp: axi.r_resp, last: axi.r_last}),
+      .pop_valid_o (rq_valid),
+      .pop_ready_i (rq_pop),
+      .pop_data_o  (rq_head),
+      .count_o     (unused_rq_count)
+  );
+
+  assign axi.r_ready = rq_space && rst_ni;
+
   // Beat stage: R beat or plan-only step
   logic beat_idx_q;
   logic s1_valid_q;
@@ -205,8 +244,8 @@ module ev_lsu_rd
 
   assign plan_data = plan.kind == XFER_DATA;
   assign plan_last_beat = !plan.two_beats || beat_idx_q;
-  assign s1_take = s1_free && plan_valid && (!plan_data || axi.r_valid);
-  assign axi.r_ready = s1_free && plan_valid && plan_data && rst_ni;
+  assign s1_take = s1_free && plan_valid && (!plan_data || rq_valid);
+  assign rq_pop = s1_free && plan_valid && plan_data;
   assign plan_pop = s1_take && (plan_last_beat || (plan.kind == XFER_MARKER));
 
   always_ff @(posedge clk_i) begin
@@ -230,13 +269,13 @@ module ev_lsu_rd
         s1_q <= plan;
         s1_second_q <= beat_idx_q;
         s1_last_q <= plan.last && plan_last_beat;
-        s1_data_q <= plan_data ? axi.r_data : '0;
+        s1_data_q <= plan_data ? rq_head.data : '0;
       end
     end
   end
 
   // bus errors and the end of R data of an instruction
-  assign err_valid_o = s1_take && plan_data && axi.r_resp[1];
+  assign err_valid_o = s1_take && plan_data && rq_head.resp[1];
   assign err_addr_o = {
     plan.addr[PADDR_W-1:BEAT_OFF_W] + (PADDR_W - BEAT_OFF_W)'(beat_idx_q), BEAT_OFF_W'(0)
   };
@@ -252,6 +291,7 @@ module ev_lsu_rd
   logic [ROW_W-1:0] s2_data_q;
   logic [ROW_BYTES-1:0] s2_lo_q;
   logic [ROW_BYTES-1:0] s2_hi_q;
+  logic s2_beyond_q;
   logic s2_free;
   logic s2_consume;
   logic [ROW_W-1:0] rot_data;
@@ -299,6 +339,7 @@ module ev_lsu_rd
       s2_data_q <= '0;
       s2_lo_q <= '0;
       s2_hi_q <= '0;
+      s2_beyond_q <= 1'b0;
     end else if (s2_free) begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
@@ -309,6 +350,7 @@ module ev_lsu_rd
         s2_data_q <= rot_data;
         s2_lo_q <= lo_mask;
         s2_hi_q <= hi_mask;
+        s2_beyond_q <= s1_row >= entry[s1_q.tab].rows;
       end
     end
   end
@@ -340,10 +382,10 @@ module ev_lsu_rd
   logic asm_merge;
   logic asm_start;
   logic asm_clear;
-  logic [TAB_IDX_W-1:0] emit_tab;
-  logic [REL_ROW_W-1:0] emit_row;
-  logic [ROW_W-1:0] emit_data;
-  logic [ROW_BYTES-1:0] emit_rcv;
+  logic [TAB_IDX_W-1:0] asm_tab;
+  logic [REL_ROW_W-1:0] asm_row;
+  logic [ROW_W-1:0] asm_data;
+  logic [ROW_BYTES-1:0] asm_rcv;
 
   function automatic logic [ROW_W-1:0] byte_sel(logic [ROW_BYTES-1:0] mask, logic [ROW_W-1:0] a,
                                                 logic [ROW_W-1:0] b);
@@ -360,10 +402,10 @@ module ev_lsu_rd
     asm_merge = 1'b0;
     asm_start = 1'b0;
     asm_clear = 1'b0;
-    emit_tab = part_tab_q;
-    emit_row = part_row_q;
-    emit_data = part_data_q;
-    emit_rcv = part_rcv_q;
+    asm_tab = part_tab_q;
+    asm_row = part_row_q;
+    asm_data = part_data_q;
+    asm_rcv = part_rcv_q;
 
     if (part_valid_q && part_final_q) begin
       // close the previous instruction, and start the next one if its beat needs no emission
@@ -380,7 +422,7 @@ module ev_lsu_rd
       asm_final = 1'b1;
       asm_consume = 1'b1;
       asm_clear = 1'b1;
-      emit_tab = s2_tab_q;
+      asm_tab = s2_tab_q;
     end else if (s2_valid_q) begin
       asm_consume = 1'b1;
       if (part_valid_q && (part_row_q == s2_row_q)) begin
@@ -388,8 +430,16 @@ module ev_lsu_rd
       end else if (part_valid_q && (part_row_q == s2_row_q - 1'b1)) begin
         asm_emit  = 1'b1;
         asm_start = 1'b1;
-        emit_data = byte_sel(s2_hi_q, s2_data_q, part_data_q);
-        emit_rcv  = part_rcv_q | s2_hi_q;
+        asm_data  = byte_sel(s2_hi_q, s2_data_q, part_data_q);
+        asm_rcv   = part_rcv_q | s2_hi_q;
+        // The last beat of a misaligned full-group access holds nothing for the
+        // row above the group, so this row closes the instruction. That saves
+        // the write stage one cycle per instruction, which absorbs a bank conflict.
+        if (s2_last_q && s2_beyond_q) begin
+          asm_start = 1'b0;
+          asm_clear = 1'b1;
+          asm_final = 1'b1;
+        end
       end else if (part_valid_q) begin
         asm_emit  = 1'b1;
         asm_start = 1'b1;
@@ -397,18 +447,71 @@ module ev_lsu_rd
         asm_emit = 1'b1;
         asm_start = 1'b1;
         asm_has_row = 1'b1;
-        emit_tab = s2_tab_q;
-        emit_row = s2_row_q - 1'b1;
-        emit_data = s2_data_q;
-        emit_rcv = s2_hi_q;
+        asm_tab = s2_tab_q;
+        asm_row = s2_row_q - 1'b1;
+        asm_data = s2_data_q;
+        asm_rcv = s2_hi_q;
       end else begin
         asm_start = 1'b1;
       end
     end
   end
 
+  // Emit queue. Row writes can stall on a bank the lanes reserved, and the
+  // queue lets assembly run on meanwhile, so R beats keep flowing.
+  typedef struct packed {
+    logic                 has_row;
+    logic                 final_row;
+    logic [TAB_IDX_W-1:0] tab;
+    logic [REL_ROW_W-1:0] row;
+    logic [ROW_W-1:0]     data;
+    logic [ROW_BYTES-1:0] rcv;
+  } emit_t;
+
+  emit_t                             emit_in;
+  logic                              emitq_space;
+  logic                              emitq_valid;
+  emit_t                             emitq_head;
+  logic  [$clog2(EMITQ_DEPTH+1)-1:0] unused_emitq_count;
+  logic                              emit_has_row;
+  logic                              emit_final;
+  logic  [            TAB_IDX_W-1:0] emit_tab;
+  logic  [            REL_ROW_W-1:0] emit_row;
+  logic  [                ROW_W-1:0] emit_data;
+  logic  [            ROW_BYTES-1:0] emit_rcv;
+
+  ev_fifo #(
+      .DEPTH (EMITQ_DEPTH),
+      .data_t(emit_t)
+  ) u_emitq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(asm_emit),
+      .push_ready_o(emitq_space),
+      .push_data_i (emit_in),
+      .pop_valid_o (emitq_valid),
+      .pop_ready_i (e1_free),
+      .pop_data_o  (emitq_head),
+      .count_o     (unused_emitq_count)
+  );
+
+  assign emit_in.has_row = asm_has_row;
+  assign emit_in.final_row = asm_final;
+  assign emit_in.tab = asm_tab;
+  assign emit_in.row = asm_row;
+  assign emit_in.data = asm_data;
+  assign emit_in.rcv = asm_rcv;
+
+  assign emit_has_row = emitq_head.has_row;
+  assign emit_final = emitq_head.final_row;
+  assign emit_tab = emitq_head.tab;
+  assign emit_row = emitq_head.row;
+  assign emit_data = emitq_head.data;
+  assign emit_rcv = emitq_head.rcv;
+
   logic asm_go;
-  assign asm_go = !asm_emit || e1_free;
+  assign asm_go = !asm_emit || emitq_space;
   assign s2_consume = asm_consume && asm_go;
   assign s2_free = !s2_valid_q || s2_consume;
 
@@ -451,10 +554,10 @@ module ev_lsu_rd
       e1_data_q <= '0;
       e1_rcv_q <= '0;
     end else if (e1_free) begin
-      e1_valid_q <= asm_emit;
-      if (asm_emit) begin
-        e1_has_row_q <= asm_has_row;
-        e1_final_q <= asm_final;
+      e1_valid_q <= emitq_valid;
+      if (emitq_valid) begin
+        e1_has_row_q <= emit_has_row;
+        e1_final_q <= emit_final;
         e1_tab_q <= emit_tab;
         e1_row_q <= emit_row;
         e1_data_q <= emit_data;
@@ -479,6 +582,7 @@ module ev_lsu_rd
   logic e2_valid_q;
   logic e2_has_row_q;
   logic e2_final_q;
+  logic e2_seg_q;
   logic [ID_W-1:0] e2_id_q;
   logic [REL_ROW_W-1:0] e2_row_q;
   logic [REL_ROW_W-1:0] e2_rows_q;
@@ -506,6 +610,7 @@ module ev_lsu_rd
       e2_valid_q <= 1'b0;
       e2_has_row_q <= 1'b0;
       e2_final_q <= 1'b0;
+      e2_seg_q <= 1'b0;
       e2_id_q <= '0;
       e2_row_q <= '0;
       e2_rows_q <= '0;
@@ -517,6 +622,7 @@ module ev_lsu_rd
       if (e1_valid_q) begin
         e2_has_row_q <= e1_has_row_q;
         e2_final_q <= e1_final_q;
+        e2_seg_q <= e1_instr.seg;
         e2_id_q <= e1_instr.id;
         e2_row_q <= e1_row_q;
         e2_rows_q <= e1_instr.rows;
@@ -546,7 +652,9 @@ module ev_lsu_rd
       final_q <= 1'b0;
       final_id_q <= '0;
     end else begin
-      prog.wr_valid <= e2_done && (e2_final_q || (e2_has_row_q && (e2_row_q < e2_rows_q)));
+      // segment fields write their rows out of order, so only the final count is reported
+      prog.wr_valid <= e2_done &&
+          (e2_final_q || (e2_has_row_q && !e2_seg_q && (e2_row_q < e2_rows_q)));
       prog.rd_valid <= e2_done && e2_final_q;
       if (e2_done) begin
         prog.wr_id <= e2_id_q;

@@ -19,6 +19,7 @@ module ev_lsu_rd_chk
     input logic                  part_final_q,
     input logic [ REL_ROW_W-1:0] part_row_q,
     input logic [ REL_ROW_W-1:0] s2_row_q,
+    input logic                  wr_seg,
     input logic                  wr_valid,
     input logic                  wr_ready,
     input logic [      ID_W-1:0] wr_id,
@@ -34,7 +35,7 @@ module ev_lsu_rd_chk
   a_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q <= OUT_CNT_W'(MAX_READS));
 
-  // every R beat has a data plan entry and WLAST-like framing
+  // every R beat leaving the R queue has a data plan entry and WLAST-like framing
   a_r_plan :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (r_valid && r_ready) |-> plan_valid && plan_data && (r_last == plan_last_beat));
@@ -45,7 +46,8 @@ module ev_lsu_rd_chk
                    (s2_valid_q && !s2_marker_q && part_valid_q && !part_final_q &&
                     (part_row_q != s2_row_q) && (part_row_q != s2_row_q - 1'b1)) |-> (s2_hi_q == '0));
 
-  // row writes respect the scoreboard and rise within an instruction
+  // row writes respect the scoreboard and rise within an instruction, except
+  // for segment fields
   logic last_valid_q;
   logic [ID_W-1:0] last_id_q;
   logic [ROW_IDX_W-1:0] last_row_q;
@@ -70,7 +72,7 @@ module ev_lsu_rd_chk
 
   a_row_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (wr_valid && wr_ready && last_valid_q && (wr_id == last_id_q)) |->
+                   (wr_valid && wr_ready && !wr_seg && last_valid_q && (wr_id == last_id_q)) |->
                    (wr_row > last_row_q));
 
   // progress only grows until the instruction is done
@@ -98,9 +100,9 @@ bind ev_lsu_rd ev_lsu_rd_chk u_ev_lsu_rd_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .outstanding_q (outstanding_q),
-    .r_valid       (axi.r_valid),
-    .r_ready       (axi.r_ready),
-    .r_last        (axi.r_last),
+    .r_valid       (rq_valid),
+    .r_ready       (rq_pop),
+    .r_last        (rq_head.last),
     .plan_valid    (plan_valid),
     .plan_data     (plan_data),
     .plan_last_beat(plan_last_beat),
@@ -111,6 +113,7 @@ bind ev_lsu_rd ev_lsu_rd_chk u_ev_lsu_rd_chk (
     .part_final_q  (part_final_q),
     .part_row_q    (part_row_q),
     .s2_row_q      (s2_row_q),
+    .wr_seg        (e2_seg_q),
     .wr_valid      (vrf_wr.valid),
     .wr_ready      (vrf_wr.ready),
     .wr_id         (vrf_wr.id),

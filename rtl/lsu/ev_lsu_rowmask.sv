@@ -17,9 +17,13 @@ module ev_lsu_rowmask
   // mask bits of the row's elements
   logic [ELEM_IDX_W-1:0] first_elem;
   logic [ ROW_BYTES-1:0] row_bits;
+  logic [ REL_ROW_W-1:0] field_row;
+
+  // every segment field has the element layout of the first
+  assign field_row = row_i & ~(REL_ROW_W'('1) << instr_i.field_shift);
 
   always_comb begin
-    first_elem = ELEM_IDX_W'({row_i, BEAT_OFF_W'(0)} >> instr_i.eew);
+    first_elem = ELEM_IDX_W'({field_row, BEAT_OFF_W'(0)} >> instr_i.eew);
     row_bits   = v0_i[first_elem+:ROW_BYTES];
   end
 
@@ -28,7 +32,7 @@ module ev_lsu_rowmask
       logic [GRP_BYTE_W-1:0] byte_idx;
       logic in_body;
       logic bit_set;
-      byte_idx  = GRP_BYTE_W'({row_i, BEAT_OFF_W'(b)});
+      byte_idx  = GRP_BYTE_W'({field_row, BEAT_OFF_W'(b)});
       in_body   = (byte_idx >= instr_i.lo_byte) && (byte_idx < instr_i.hi_byte);
       bit_set   = row_bits[BEAT_OFF_W'(b)>>instr_i.eew];
       mask_o[b] = in_body && !instr_i.empty && (instr_i.vm || bit_set);

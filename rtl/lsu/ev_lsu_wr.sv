@@ -83,9 +83,14 @@ module ev_lsu_wr
   logic [TAB_PTR_W-1:0] rr_ptr_q;
   logic rr_started_q;
   logic [REL_ROW_W-1:0] rr_row_q;
+  logic [VL_W-1:0] rr_elem_q;
+  logic [2:0] rr_field_q;
+  logic [SEQ_W-1:0] rr_seq_q;
+  logic [REL_ROW_W-1:0] rr_row;
+  logic rr_end;
   logic [ROWBUF_CNT_W-1:0] reserved_q;
   lsu_instr_t rr_instr;
-  // Only the start row and the empty flag of the next entry are used
+  // Only the start row, vstart and the empty flag of the next entry are used
   /* verilator lint_off UNUSEDSIGNAL */
   lsu_instr_t rr_next;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -101,12 +106,25 @@ module ev_lsu_wr
 
   assign rr_instr = entry[rr_ptr_q[TAB_IDX_W-1:0]];
   assign rr_next  = entry[rr_ptr_q[TAB_IDX_W-1:0]+1'b1];
-  assign rr_abs   = ROW_IDX_W'({rr_instr.vd, 1'b0}) + ROW_IDX_W'(rr_row_q);
+  assign rr_abs   = ROW_IDX_W'({rr_instr.vd, 1'b0}) + ROW_IDX_W'(rr_row);
+
+  // A segment store reads the row of every field of every element in turn, so
+  // the beats find their data in the order the address generator walks them.
+  always_comb begin
+    if (rr_instr.seg) begin
+      rr_row = REL_ROW_W'((GRP_BYTE_W'(rr_elem_q) << rr_instr.eew) >> BEAT_OFF_W) +
+          (REL_ROW_W'(rr_field_q) << rr_instr.field_shift);
+      rr_end = (rr_elem_q + 1'b1 == rr_instr.limit) && (rr_field_q == rr_instr.nf);
+    end else begin
+      rr_row = rr_row_q;
+      rr_end = rr_row_q == rr_instr.last_row;
+    end
+  end
 
   ev_lsu_rowmask u_rr_mask (
       .instr_i(rr_instr),
       .v0_i   (v0_i),
-      .row_i  (rr_row_q),
+      .row_i  (rr_row),
       .mask_o (rr_mask)
   );
 
@@ -123,6 +141,9 @@ module ev_lsu_wr
       rr_ptr_q <= '0;
       rr_started_q <= 1'b0;
       rr_row_q <= '0;
+      rr_elem_q <= '0;
+      rr_field_q <= '0;
+      rr_seq_q <= '0;
     end else if (!rr_started_q) begin
       if (rr_ptr_q != tail) begin
         if (rr_instr.empty) begin
@@ -130,12 +151,18 @@ module ev_lsu_wr
         end else begin
           rr_started_q <= 1'b1;
           rr_row_q <= rr_instr.first_row;
+          rr_elem_q <= VL_W'(rr_instr.vstart);
+          rr_field_q <= '0;
+          rr_seq_q <= '0;
         end
       end
     end else if (rr_hs) begin
       // move straight on to the next store, so back-to-back stores read a row every cycle
-      if (rr_row_q == rr_instr.last_row) begin
-        rr_ptr_q <= rr_ptr_q + 1'b1;
+      if (rr_end) begin
+        rr_ptr_q   <= rr_ptr_q + 1'b1;
+        rr_elem_q  <= VL_W'(rr_next.vstart);
+        rr_field_q <= '0;
+        rr_seq_q   <= '0;
         if ((rr_ptr_q + 1'b1 != tail) && !rr_next.empty) begin
           rr_row_q <= rr_next.first_row;
         end else begin
@@ -143,6 +170,13 @@ module ev_lsu_wr
         end
       end else begin
         rr_row_q <= rr_row_q + 1'b1;
+        rr_seq_q <= rr_seq_q + 1'b1;
+        if (rr_field_q == rr_instr.nf) begin
+          rr_field_q <= '0;
+          rr_elem_q  <= rr_elem_q + 1'b1;
+        end else begin
+          rr_field_q <= rr_field_q + 1'b1;
+        end
       end
     end
   end
@@ -170,7 +204,7 @@ module ev_lsu_wr
       .flush_i     (1'b0),
       .push_valid_i(rr_hs),
       .push_ready_o(pend_push_ready),
-      .push_data_i ('{tab: rr_ptr_q[TAB_IDX_W-1:0], row: rr_row_q, be: rr_mask}),
+      .push_data_i ('{tab: rr_ptr_q[TAB_IDX_W-1:0], row: rr_row, seq: rr_seq_q, be: rr_mask}),
       .pop_valid_o (pend_valid),
       .pop_ready_i (vrf_rd.resp_valid),
       .pop_data_o  (pend_tag),
@@ -236,6 +270,10 @@ module ev_lsu_wr
   ev_lsu_ovl u_ovl (
       .addr_i       (cand.addr[PADDR_W-1:0]),
       .two_beats_i  (cand.two_beats),
+      .clip_lo_i    (!cand.strided && cand.first),
+      .clip_hi_i    (!cand.strided && cand.last),
+      .first_byte_i (entry[cand.tab].va_lo[PAGE_OFFSET_W-1:0]),
+      .last_byte_i  (entry[cand.tab].va_last[PAGE_OFFSET_W-1:0]),
       .before_i     (entry[cand.tab].other_before),
       .other_taken_i(other_taken_i),
       .range_i      (other_range_i),
@@ -354,7 +392,7 @@ module ev_lsu_wr
   logic [REL_ROW_W-1:0] carry_row_q;
   logic [ROW_W-1:0] carry_data_q;
   logic [ROW_BYTES-1:0] carry_be_q;
-  logic [REL_ROW_W-1:0] popped_q;
+  logic [SEQ_W-1:0] popped_q;
   logic [TAB_DEPTH-1:0] wdone_q;
 
   // Transfers and table entries are whole structs; each stage reads only its own fields.
@@ -369,7 +407,7 @@ module ev_lsu_wr
   logic head_mine;
   logic head_lo;
   logic head_hi;
-  logic [REL_ROW_W-1:0] needed_rows;
+  logic [SEQ_W-1:0] needed_rows;
   logic wb_free;
   logic w_gate;
   logic beat_go;
@@ -390,7 +428,7 @@ module ev_lsu_wr
   assign head_lo = head_mine && (rb.tag.row == beat_row);
   assign head_hi = head_mine && (rb.tag.row == prev_row);
   assign carry_ok = carry_valid_q && (carry_row_q == prev_row);
-  assign needed_rows = wp_instr.empty ? '0 : wp_instr.last_row - wp_instr.first_row + 1'b1;
+  assign needed_rows = wp_instr.reads;
   assign w_gate = !wp_data || beat_idx_q || (aw_sent_q != w_started_q);
 
   always_comb begin
@@ -425,6 +463,19 @@ module ev_lsu_wr
           mix_data[b*8+:8] = carry_data_q[b*8+:8];
           mix_be[b] = need_hi && carry_be_q[b];
         end
+      end
+    end else if (wp_instr.seg) begin
+      // rows of inactive elements are read too and dropped here
+      if (head_mine && (rb.tag.seq == wp.seq)) begin
+        beat_go   = wb_free && w_gate;
+        pop_carry = beat_go && wp.pop_after;
+      end else if (head_mine && (rb.tag.seq < wp.seq)) begin
+        pop_drop = 1'b1;
+      end
+      mix_data = rb.data;
+      for (int b = 0; b < ROW_BYTES; b++) begin
+        mix_be[b] = rb.tag.be[b] && (BEAT_OFF_W'(b) >= wp.start) &&
+            (PIECE_LEN_W'(b) < PIECE_LEN_W'(wp.start) + wp.len);
       end
     end else begin
       if (head_lo) begin
@@ -597,7 +648,8 @@ module ev_lsu_wr
         prog.rd_id <= rd_pend_id_q;
         prog.rd_count <= rd_pend_count_q;
       end
-      if (vrf_rd.resp_valid) begin
+      // a segment store reads its rows out of order and reports only when it closes
+      if (vrf_rd.resp_valid && !resp_instr.seg) begin
         rd_pend_q <= 1'b1;
         rd_pend_id_q <= resp_instr.id;
         rd_pend_count_q <= STEP_CNT_W'(pend_tag.row + 1'b1);

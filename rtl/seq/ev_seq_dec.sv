@@ -344,6 +344,8 @@ module ev_seq_dec
   logic [VL_W-1:0] mem_evl;
   vsew_e mem_sew;
   vlmul_e mem_vlmul;
+  logic [3:0] mem_fields;
+  logic [6:0] mem_group;
 
   assign mem_store = opcode == OPC_STORE_FP;
   assign mem_emul_l = 4'(signed'({2'b00, mem_eew[1:0]})) - 4'(signed'({2'b00, vtype_i.vsew[1:0]}))
@@ -363,7 +365,7 @@ module ev_seq_dec
     endcase
 
     // element accesses at EMUL = EEW / SEW * LMUL
-    mem_legal = mem_width_ok && !mew && !vtype_i.vill && (nf == '0);
+    mem_legal = mem_width_ok && !mew && !vtype_i.vill;
     mem_mode  = MEM_UNIT;
     mem_regs  = group_regs(mem_emul_l);
     mem_evl   = vl_i;
@@ -406,6 +408,13 @@ module ev_seq_dec
       default: mem_legal = 1'b0;
     endcase
 
+    // segment fields each take a group of EMUL registers, at most eight in all,
+    // and never run past v31
+    mem_fields = ((mem_mode == MEM_WHOLE) || (mem_mode == MEM_MASK)) ? 4'd1 : 4'(nf) + 4'd1;
+    mem_group  = 7'(mem_regs) * 7'(mem_fields);
+    if (mem_group > 7'd8) mem_legal = 1'b0;
+    if (7'(vd) + mem_group > 7'd32) mem_legal = 1'b0;
+
     if (!aligned(vd, mem_regs)) mem_legal = 1'b0;
     if (!mem_store && masked && vd == '0) mem_legal = 1'b0;
   end
@@ -430,10 +439,10 @@ module ev_seq_dec
     fma_sb.steps = STEP_CNT_W'(fma_dst_regs) << 1;
 
     mem_sb = '0;
-    if (mem_store) mem_sb.src[SRC_VD] = opnd(vd, mem_regs, RATE_SAME);
-    else mem_sb.dst = opnd(vd, mem_regs, RATE_SAME);
+    if (mem_store) mem_sb.src[SRC_VD] = opnd(vd, mem_group[3:0], RATE_SAME);
+    else mem_sb.dst = opnd(vd, mem_group[3:0], RATE_SAME);
     if (masked) mem_sb.src[SRC_V0] = opnd('0, 4'd1, RATE_WHOLE);
-    mem_sb.steps = STEP_CNT_W'(mem_regs) << 1;
+    mem_sb.steps = STEP_CNT_W'(mem_group) << 1;
   end
 
   // Result
@@ -500,7 +509,7 @@ module ev_seq_dec
     end else if (is_mem) begin
       instr.unit = mem_store ? UNIT_STORE : UNIT_LOAD;
       instr.store = mem_store;
-      instr.nf = (mem_mode == MEM_WHOLE) ? nf : 3'd0;
+      instr.nf = nf;
       instr.vl = mem_evl;
       instr.sb = mem_sb;
       instr.wr_v0 = !mem_store && vd == '0;

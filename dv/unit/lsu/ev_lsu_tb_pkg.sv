@@ -23,7 +23,8 @@ package ev_lsu_tb_pkg;
     bit store;
     mem_mode_e mode;
     vsew_e eew;
-    int regs;
+    int regs;  // registers per segment field
+    int nf;  // segment fields after the first
     int vd;
     bit vm;
     int evl;
@@ -37,9 +38,15 @@ package ev_lsu_tb_pkg;
     return 1 << int'(ins.eew);
   endfunction
 
+  // bytes of one element, all segment fields
+  function automatic int seg_bytes(ins_t ins);
+    return (ins.mode == MEM_WHOLE || ins.mode == MEM_MASK) ? ew(ins) : ew(ins) * (ins.nf + 1);
+  endfunction
+
+  // first byte of element (segment) e
   function automatic longint unsigned elem_addr(ins_t ins, int e);
     if (ins.mode == MEM_STRIDED) return ins.base + longint'(e) * ins.stride;
-    return ins.base + longint'(e * ew(ins));
+    return ins.base + longint'(e * seg_bytes(ins));
   endfunction
 
   function automatic bit active(ins_t ins, int e);
@@ -75,7 +82,7 @@ package ev_lsu_tb_pkg;
   function automatic int calc_limit(ins_t ins);
     for (int e = ins.vstart; e < ins.evl; e++) begin
       if (!active(ins, e)) continue;
-      for (int i = 0; i < ew(ins); i++) begin
+      for (int i = 0; i < seg_bytes(ins); i++) begin
         if (!byte_ok(ins, elem_addr(ins, e) + longint'(i))) return e;
       end
     end

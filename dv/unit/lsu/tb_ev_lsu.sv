@@ -97,12 +97,16 @@ module tb_ev_lsu;
   live_t live[$];
   int next_id = 0;
 
+  function automatic int group_regs(ins_t ins);
+    return ins.regs * (ins.nf + 1);
+  endfunction
+
   function automatic int rows_of(ins_t ins);
-    return 2 * ins.regs;
+    return 2 * group_regs(ins);
   endfunction
 
   function automatic bit regs_overlap(ins_t a, ins_t b);
-    return (a.vd < b.vd + b.regs) && (b.vd < a.vd + a.regs);
+    return (a.vd < b.vd + group_regs(b)) && (b.vd < a.vd + group_regs(a));
   endfunction
 
   // Scoreboard model: a row limit opens gradually once no older conflicting
@@ -543,7 +547,7 @@ module tb_ev_lsu;
     m.eew = ins.eew;
     m.sew = ins.eew;
     m.vlmul = vlmul_e'($clog2(ins.regs));
-    m.nf = (ins.mode == MEM_WHOLE) ? 3'(ins.regs - 1) : 3'd0;
+    m.nf = (ins.mode == MEM_WHOLE) ? 3'(ins.regs - 1) : 3'(ins.nf);
     m.vd = REG_IDX_W'(ins.vd);
     m.vm = ins.vm;
     m.evl = VL_W'(ins.evl);
@@ -558,11 +562,12 @@ module tb_ev_lsu;
     ins.limit = calc_limit(ins);
     for (int e = ins.vstart; e < ins.limit; e++) begin
       if (!active(ins, e)) continue;
-      for (int i = 0; i < ew(ins); i++) begin
+      for (int i = 0; i < seg_bytes(ins); i++) begin
         pte_t p;
         longint unsigned pa;
-        automatic int g = e * ew(ins) + i;
-        automatic int row = 2 * ins.vd + g / 32;
+        automatic int f = i / ew(ins);
+        automatic int g = e * ew(ins) + i % ew(ins);
+        automatic int row = 2 * (ins.vd + f * ins.regs) + g / 32;
         void'(lookup(elem_addr(ins, e) + longint'(i), p, pa));
         if (ins.store) begin
           if (resp_of(pa) == AXI_RESP_OKAY) ref_mem[pa] = ref_vrf[row][g%32];
@@ -591,13 +596,14 @@ module tb_ev_lsu;
     live.push_back(l);
     if (verbose > 0)
       $display(
-          "%0t issue id %0d store %0d mode %0d eew %0d regs %0d vd %0d vm %0d evl %0d vstart %0d limit %0d base %h stride %0d",
+          "%0t issue id %0d store %0d mode %0d eew %0d regs %0d nf %0d vd %0d vm %0d evl %0d vstart %0d limit %0d base %h stride %0d",
           $time,
           l.id,
           ins.store,
           ins.mode,
           ins.eew,
           ins.regs,
+          ins.nf,
           ins.vd,
           ins.vm,
           ins.evl,
@@ -737,6 +743,7 @@ module tb_ev_lsu;
     ins.mode = mode;
     ins.eew = eew;
     ins.regs = regs;
+    ins.nf = 0;
     ins.vd = vd;
     ins.vm = vm;
     ins.evl = regs * VLENB / (1 << int'(eew));
@@ -852,6 +859,62 @@ module tb_ev_lsu;
           1'b0
       );
       if ($urandom_range(0, 2) == 0) ins.vstart = $urandom_range(0, ins.evl - 1);
+      issue(ins);
+    end
+    drain();
+  endtask
+
+  // Segment loads and stores, unit-stride and strided, nf 1 to 7, with
+  // misaligned bases, pages that fault in the middle, vstart and masks
+  task automatic test_segment(bit masked, int count);
+    logic [VLEN-1:0] bits;
+    if (masked) begin
+      for (int i = 0; i < VLEN / 32; i++) bits[i*32+:32] = $urandom;
+      drain();
+      set_v0(bits);
+    end
+    for (int n = 0; n < count; n++) begin
+      ins_t ins;
+      automatic int e = $urandom_range(0, 3);
+      automatic int nf = $urandom_range(1, 7);
+      automatic
+      int
+      regs = (nf >= 4) ? 1 : (nf >= 2) ? 1 << $urandom_range(
+          0, 1
+      ) : 1 << $urandom_range(
+          0, 2
+      );
+      automatic int vd = regs * $urandom_range(1, (32 - regs * (nf + 1)) / regs);
+      automatic bit strided = $urandom_range(0, 2) == 0;
+      automatic int where = $urandom_range(0, 3);
+      longint unsigned base;
+      unique case (where)
+        0: base = VBASE + 64'h1000 * $urandom_range(0, 6) + 64'($urandom_range(0, 4095));
+        // just below a page boundary
+        1: base = VBASE + 64'h1000 * $urandom_range(1, 6) - 64'($urandom_range(1, 90));
+        // below the faulting pages 9 and 12
+        2: base = VBASE + 64'h1000 * ($urandom_range(0, 1) ? 9 : 12) - 64'($urandom_range(1, 600));
+        default: base = VBASE + 64'h3000 + 64'($urandom_range(0, 63));
+      endcase
+      ins = mk(
+          $urandom_range(
+              0, 1
+          ),
+          strided ? MEM_STRIDED : MEM_UNIT,
+          vsew_e'(e),
+          regs,
+          vd,
+          base,
+          strided ? longint'($urandom_range(
+              0, 90
+          )) - 10 : 0,
+          0,
+          !masked
+      );
+      ins.nf = nf;
+      ins.evl = $urandom_range(1, ins.evl);
+      if (!ins.store && !strided && $urandom_range(0, 3) == 0) ins.mode = MEM_FOF;
+      if ($urandom_range(0, 3) == 0) ins.vstart = $urandom_range(0, ins.evl - 1);
       issue(ins);
     end
     drain();
@@ -1139,6 +1202,12 @@ module tb_ev_lsu;
     if (only == "all" || only == "masked") begin
       test_masked();
       compare("masked");
+    end
+    if (only == "all" || only == "segment") begin
+      test_segment(0, 120);
+      compare("segment");
+      test_segment(1, 60);
+      compare("masked segment");
     end
     if (only == "all" || only == "masktail") begin
       test_masked_tail();

@@ -616,8 +616,11 @@ module ev_seq_tb;
     expect_illegal("vle32 masked into v0", vmem(0, 0, 0, 0, 0, W32, 0));
     expect_illegal("vluxei32", vmem(0, 0, 1, 1, 4, W32, 4));
     expect_illegal("vloxei32", vmem(0, 0, 3, 1, 4, W32, 4));
-    expect_illegal("vlseg2e32", vmem(0, 1, 0, 1, 0, W32, 4));
-    expect_illegal("vlsseg2e32", vmem(0, 1, 2, 1, 0, W32, 4));
+    mem_case("vlseg2e32", vmem(0, 1, 0, 1, 0, W32, 4), 0, MEM_UNIT, 16);
+    mem_case("vssseg3e16", vmem(1, 2, 2, 1, 0, W16, 4), 64'd10, MEM_STRIDED, 16);
+    expect_illegal("vlseg8e64 emul 2", vmem(0, 7, 0, 1, 0, W64, 4));
+    expect_illegal("vlseg4e32 past v31", vmem(0, 3, 0, 1, 0, W32, 30));
+    expect_illegal("vlm segment", vmem(0, 1, 0, 1, 5'b01011, W8, 5));
     expect_illegal("lumop reserved", vmem(0, 0, 0, 1, 1, W32, 4));
     expect_illegal("flw", vmem(0, 0, 0, 1, 0, 3'b010, 4));
     expect_illegal("vsef32", vmem(1, 0, 0, 1, 5'b10000, W32, 4));
@@ -676,7 +679,7 @@ module ev_seq_tb;
     read_csr("vstart after resume", CSR_VSTART, 0);
     expect_illegal("vfadd after resume odd vd", opf(VFADD, 0, 1, 3, 4, 6));
     drain();
-    if (ld_log.size() != 12 || st_log.size() != 4)
+    if (ld_log.size() != 13 || st_log.size() != 5)
       fail($sformatf("unit traffic ld %0d st %0d", ld_log.size(), st_log.size()));
     ld_log.delete();
     st_log.delete();
