@@ -820,9 +820,27 @@
     u_issue.mode = MODE_STEP;
   endtask
 
-  // vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8 with 40-cycle memory
+  // Executed FMAs, counted where results leave the FMA of every lane. The loop
+  // runs at SEW 64, so each valid result word is one FMA of that lane.
+  longint unsigned fma_executed = 0;
+  longint unsigned fma_block_cycle[$];
+
+  always @(posedge clk) begin
+    int unsigned now;
+    now = 32'(u_dut.g_lane[0].u_lane.fma_out_valid) + 32'(u_dut.g_lane[1].u_lane.fma_out_valid) +
+        32'(u_dut.g_lane[2].u_lane.fma_out_valid) + 32'(u_dut.g_lane[3].u_lane.fma_out_valid);
+    if (((fma_executed + now) / 64) != (fma_executed / 64)) fma_block_cycle.push_back(cycle);
+    fma_executed <= fma_executed + now;
+  end
+
+  // vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8 with 40-cycle memory. The steady
+  // figure is taken from executed FMAs between the end of iteration 8 and the
+  // end of iteration N-8, so pipeline fill and drain stay outside the window.
   task automatic fma_loop(input int align, input int iterations);
     longint start;
+    int base_block;
+    int first_index;
+    int last_index;
     longint first_steady;
     longint last_steady;
     real rate;
@@ -837,8 +855,7 @@
     vsetvli(64, 3, -1);
     wait_drained();
     start = longint'(cycle);
-    u_issue.accept_cycles.delete();
-    u_issue.record_accepts = 1;
+    base_block = fma_block_cycle.size();
     for (int i = 0; i < iterations; i++) begin
       int r = (i % 2) * 8;
       vle(64, r, x + 64'((i % 24) * 512));
@@ -846,17 +863,79 @@
       vse(64, 16 + r, y + 64'((i % 24) * 512));
     end
     wait_drained();
-    u_issue.record_accepts = 0;
     rate = 64.0 * iterations / real'(longint'(cycle) - start);
-    first_steady = u_issue.accept_cycles[3 * 8];
-    last_steady = u_issue.accept_cycles[3 * (iterations - 8)];
-    steady = 64.0 * (iterations - 16) / real'(last_steady - first_steady);
-    tb_info($sformatf("fma_loop align %0d: %0d iterations, %.2f FMAs per cycle overall, %.2f steady (target 3.60)",
-                      align, iterations, rate, steady));
-    if (steady < 3.6)
-      tb_error($sformatf("fma_loop align %0d: %.2f FMAs per cycle, below 90%% of 4", align,
-                         steady));
+    if (fma_block_cycle.size() != base_block + iterations) begin
+      tb_error($sformatf("fma_loop align %0d: %0d blocks of 64 FMAs executed, expected %0d",
+                         align, fma_block_cycle.size() - base_block, iterations));
+    end else begin
+      first_index = base_block + 7;
+      last_index = base_block + iterations - 9;
+      first_steady = longint'(fma_block_cycle[first_index]);
+      last_steady = longint'(fma_block_cycle[last_index]);
+      steady = 64.0 * (iterations - 16) / real'(last_steady - first_steady);
+      tb_info($sformatf(
+              "fma_loop align %0d: %0d iterations, %.2f FMAs per cycle overall, %.2f executed in steady state (target 3.60)",
+              align, iterations, rate, steady));
+      if (steady < 3.6)
+        tb_error($sformatf("fma_loop align %0d: %.2f FMAs per cycle, below 90%% of 4", align,
+                           steady));
+    end
     u_issue.mode = MODE_STEP;
+  endtask
+
+  // Gathered element bytes, counted on the LSU's row writes to the lanes (lsu_wr
+  // in ev_top, enabled bytes). At SEW 64 one gather of 64 elements is 512 bytes.
+  longint unsigned gather_bytes = 0;
+  longint unsigned gather_block_cycle[$];
+
+  always @(posedge clk) begin
+    int unsigned now;
+    now = 0;
+    if (u_dut.lsu_wr.valid && u_dut.lsu_wr.ready) now = 32'($countones(u_dut.lsu_wr.be));
+    if (((gather_bytes + now) / 512) != (gather_bytes / 512)) gather_block_cycle.push_back(cycle);
+    gather_bytes <= gather_bytes + now;
+  end
+
+  // vluxei64 at SEW 64, LMUL 8 with random 8-byte aligned indices over a 64 KiB
+  // table in 4 KiB pages, 40-cycle memory and no backpressure. The steady figure
+  // is taken from elements written between the end of gather 4 and the end of
+  // gather N-4.
+  task automatic test_gather();
+    int gathers = 32;
+    int base_block;
+    int first_index;
+    int last_index;
+    real steady;
+    longint unsigned table_va = VA_DATA;
+    longint unsigned index_va = VA_DATA + 64'h1_0000;
+    init_registers(0);
+    bus_quiet();
+    u_axi.latency_min = 40;
+    u_axi.latency_max = 40;
+    for (int k = 0; k < 64; k++) preload_elem(index_va + 64'(8 * k), 8, 64'(rnd_range(0, 8191) * 8));
+    vsetvli(64, 3, -1);
+    vle(64, 8, index_va);
+    wait_drained();
+    u_issue.mode = MODE_MEMWAIT;
+    base_block = gather_block_cycle.size();
+    for (int i = 0; i < gathers; i++) begin
+      u_issue.issue(enc_mem(0, 0, 1, 1'b1, 8, X_BASE, 64, (i % 2) ? 24 : 16), table_va);
+    end
+    wait_drained();
+    u_issue.mode = MODE_STEP;
+    if (gather_block_cycle.size() < base_block + gathers) begin
+      tb_error($sformatf("gather: %0d of %0d gathers written to the lanes", gather_block_cycle.size() -
+                         base_block, gathers));
+    end else begin
+      first_index = base_block + 3;
+      last_index = base_block + gathers - 5;
+      steady = 64.0 * (gathers - 8) /
+          real'(gather_block_cycle[last_index] - gather_block_cycle[first_index]);
+      tb_info($sformatf("gather: %0d vluxei64 of 64 elements, %.3f elements per cycle in steady state (target 0.75)",
+                        gathers, steady));
+      if (steady < 0.75)
+        tb_error($sformatf("gather: %.3f elements per cycle, below 0.75", steady));
+    end
   endtask
 
   // Reset with reads, a half-sent write burst and an MMU miss outstanding
@@ -973,6 +1052,7 @@
       "mem_busy": test_mem_busy();
       "fma_loop_64": fma_loop(0, 64);
       "fma_loop_16": fma_loop(16, 64);
+      "gather": test_gather();
       "reset": test_reset();
       "page_sizes": test_page_sizes();
       "trace": test_trace();

@@ -41,8 +41,9 @@ target is ASAP7 at 400 MHz, one clock shared with the core.
   exact flags. Normalization uses a three-operand leading-one prediction with
   concurrent correction and a 2-bit-grouped leading-zero counter.
 - Chaining at the granularity of one 256-bit row through a per-row scoreboard.
-- Unit-stride, strided, whole-register, mask and fault-only-first loads and
-  stores with precise traps, a 16-entry micro-TLB with 4 KiB, 2 MiB and 1 GiB
+- Unit-stride, strided, segment (unit-stride, strided and fault-only-first,
+  nf 2 to 8), whole-register, mask and fault-only-first loads and stores with
+  precise traps, a 16-entry micro-TLB with 4 KiB, 2 MiB and 1 GiB
   pages, pre-translation of every page, 64-byte AXI4 bursts and misaligned
   elements.
 
@@ -96,10 +97,10 @@ and wires.
 | figure | target | measured | make target |
 |---|---|---|---|
 | FMA accuracy, 39 format and operation combinations | 0 mismatches in 1,000,000 triples each | 0 mismatches in 39,000,000 triples | `make accuracy` |
-| FMA-loop throughput, 64-byte aligned arrays | 3.6 FMAs per cycle | 3.58 over the whole run of 64 iterations (the test's steady-state figure reads 4.31, see known issues) | `make test` (`fma_loop_64`) |
-| FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 2.96 in steady state, 2.55 over the whole run (missed) | `make test` (`fma_loop_16`) |
+| FMA-loop throughput, 64-byte aligned arrays | 3.6 FMAs per cycle | 4.00 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.57 over the whole run | `make test` (`fma_loop_64`) |
+| FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 3.76 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.38 over the whole run | `make test` (`fma_loop_16`) |
 | Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
-| Gather throughput (vluxei64) | 0.75 elements per cycle | not measured, indexed accesses are not built | none |
+| Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | not met, indexed accesses are not built and vluxei64 is answered illegal | `make test` (`gather`) |
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | not measured, see known issues | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 146,066 cells (5,408 flip-flops), +751 ps worst slack, from a progress input to a read front | `make synth-sb` |
@@ -115,32 +116,25 @@ CI.
 
 - The integer ALU, fixed-point, conversion, divide and square root,
   reduction and permutation instructions, FP compare, min/max, sign injection,
-  classify, merge and move, and segment and indexed loads and stores are not
-  built yet. ev_seq answers them illegal. The trace tests `trace_mem_access`
-  and `trace_vset_seq` fail for that reason (they hold indexed, segment and
-  fixed-point instructions).
-- The FMA-loop throughput with 16-byte aligned arrays misses the 90% target
-  (`fma_loop_16`, best figure 2.96 FMAs per cycle in steady state). Each
-  misaligned access moves 17 beats on R and on W, and the read pipe drops
-  `r_ready` for about two cycles between consecutive misaligned loads.
-- `fma_loop_64` passes on its steady-state figure, but that figure (4.31) is
-  taken from the times the issue port accepts instructions and exceeds the 4
-  FMAs per cycle the lanes can do, so the test overstates. Over the whole run,
-  pipeline fill included, it measures 3.58. The test should count executed
-  FMAs instead.
-- The gather target is not measured, because indexed accesses are not built.
+  classify, merge and move, and indexed loads and stores (including indexed
+  segment accesses) are not built yet. ev_seq answers them illegal. The trace
+  tests `trace_mem_access` and `trace_vset_seq` fail for that reason (they hold
+  indexed and fixed-point instructions), and so does `gather`.
+- The FMA-loop figures count FMA results in the lanes over a steady-state
+  window. Over the whole run of 64 iterations, which includes the fill of a
+  40-cycle memory, they are lower (3.57 and 3.38 FMAs per cycle).
+- The gather target is not met, because indexed accesses are not built
+  (`gather` fails, vluxei64 is answered illegal).
+- Segment accesses are checked against the LSU unit testbench's own model
+  (`make -f dv/unit/lsu/lsu.mk test-lsu`, test `segment`). The top-level
+  reference model does not cover them yet, so no top-level test runs them.
+  They move one field per transfer, about one field per cycle.
+- No mutant rows have been drawn yet for the segment logic of ev_lsu.
 - ev_sb keeps a masked 16-way minimum tree per source slot and destination of
   every ID (144 trees for 80 limits), because its interface hands every unit
   the limits of all 16 IDs each cycle. It synthesizes to 146,066 cells
   (`make synth-sb`), and its size cannot follow what the units consume until
   that interface changes.
-- Verilator spends most of `make lint` and of the top-level build breaking
-  false combinational cycles in the packed level arrays of `ev_fma_segshift`
-  (two per lane), `ev_fma_prefix` and `ev_lsu_rot`. With each level array
-  declared unpacked (`logic [W-1:0] level[N]`) the Verilator step of
-  `make lint` takes 109 s of CPU time instead of 352 s (measured with
-  `--stats`). Until then lint and the top-level build take most of the CI
-  budget.
 - The whole design is not timed yet. The one run of `make synth` (Yosys with
   the slang front end, ABC mapping to ASAP7, OpenSTA at the slow corner with
   500 ps of input and output delay on every port) was stopped by the
@@ -158,8 +152,8 @@ CI.
   fakeregfile macros. The largest parts are the write pipe (41,100 logic cells
   and 7,325 flip-flops, the flip-flops mostly in its eight-row store buffer
   and two 40-entry transfer queues), the read pipe (29,400 and 4,899) and the
-  two instruction tables (11,400 and 3,954 each). The path from `vrf_wr.ready`
-  back to the AXI `r_ready` is combinational.
+  two instruction tables (11,400 and 3,954 each). These figures predate the
+  registered `r_ready` path and the row queue of the read pipe.
 - `make pnr` does not exist yet.
 - The CI time on an idle eight-core machine is not measured since `make ci`
   took over the mutants and runs every stage in parallel. On the shared
