@@ -1,0 +1,1 @@
+rtl/ialu/ev_ialu_chk.sv
