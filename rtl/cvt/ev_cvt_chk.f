@@ -1,0 +1,1 @@
+rtl/cvt/ev_cvt_chk.sv
