@@ -1,0 +1,1 @@
+rtl/fdiv/ev_fdiv_chk.sv
