@@ -1,0 +1,239 @@
+// Permutation unit. The engine runs the instructions of the PERM queue out of
+// local row buffers, and the mask writer merges mask results, its own and
+// those of the lane compares, into their destination rows. Both share one VRF
+// read port and one write port to the four lanes; the mask writer goes first
+// on both, because the lane units cannot hold back their mask bits.
+module ev_perm
+  import ev_pkg::*;
+  import ev_perm_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+           ev_perm_if.dst                   instr,
+    input  logic                            alloc_valid_i,
+    input  logic            [     ID_W-1:0] alloc_id_i,
+    input  logic            [ROW_IDX_W-1:0] alloc_base_i,
+           ev_sb_if.unit                    sb,
+           ev_mask_if.perm                  ialu_mask,
+           ev_mask_if.perm                  cvt_mask,
+           ev_vrf_rd_if.src                 vrf_rd,
+           ev_vrf_wr_if.src                 vrf_wr,
+           ev_prog_if.unit                  prog,
+           ev_done_if.unit                  done,
+           ev_val_if.src                    val,
+    output logic                            busy_o
+);
+
+  localparam int unsigned JOB_IALU = 0;
+  localparam int unsigned JOB_CVT = 1;
+  localparam int unsigned JOB_ENG = 2;
+  localparam int unsigned NUM_JOB_SRC = 3;
+
+  // Destination rows of every ID, recorded at registration
+  logic [NUM_IDS-1:0][ROW_IDX_W-1:0] dst_base_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dst_base_q <= '0;
+    end else if (alloc_valid_i) begin
+      dst_base_q[alloc_id_i] <= alloc_base_i;
+    end
+  end
+
+  // Mask assembly of the lane units
+  logic [NUM_JOB_SRC-1:0] job_valid;
+  logic [NUM_JOB_SRC-1:0] job_ready;
+  mask_job_t [NUM_JOB_SRC-1:0] job;
+
+  ev_perm_masm u_ialu_masm (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .mask       (ialu_mask),
+      .dst_base_i (dst_base_q),
+      .job_valid_o(job_valid[JOB_IALU]),
+      .job_o      (job[JOB_IALU])
+  );
+
+  ev_perm_masm u_cvt_masm (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .mask       (cvt_mask),
+      .dst_base_i (dst_base_q),
+      .job_valid_o(job_valid[JOB_CVT]),
+      .job_o      (job[JOB_CVT])
+  );
+
+  // Read port: a tag per read in flight tells where its response goes
+  logic rd_slot;
+  logic rd_fire;
+  rd_tag_t rd_tag;
+  logic rsp_tag_valid;
+  rd_tag_t rsp_tag;
+
+  logic mwr_rd_valid;
+  logic mwr_rd_grant;
+  logic [ID_W-1:0] mwr_rd_id;
+  logic [ROW_IDX_W-1:0] mwr_rd_row;
+  logic eng_rd_valid;
+  logic eng_rd_grant;
+  logic [ID_W-1:0] eng_rd_id;
+  logic [ROW_IDX_W-1:0] eng_rd_row;
+  rd_tag_t eng_rd_tag;
+
+  assign vrf_rd.req_valid = rst_ni && rd_slot && (mwr_rd_valid || eng_rd_valid);
+  assign vrf_rd.req_id = mwr_rd_valid ? mwr_rd_id : eng_rd_id;
+  assign vrf_rd.req_row = mwr_rd_valid ? mwr_rd_row : eng_rd_row;
+  assign mwr_rd_grant = vrf_rd.req_ready && rd_slot;
+  assign eng_rd_grant = vrf_rd.req_ready && rd_slot && !mwr_rd_valid;
+  assign rd_fire = vrf_rd.req_valid && vrf_rd.req_ready;
+  assign rd_tag = mwr_rd_valid ? '{mask_wr: 1'b1, target: BUF_DATA, row: '0} : eng_rd_tag;
+
+  ev_fifo #(
+      .DEPTH (PERM_READS),
+      .data_t(rd_tag_t)
+  ) u_tags (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(rd_fire),
+      .push_ready_o(rd_slot),
+      .push_data_i (rd_tag),
+      .pop_valid_o (rsp_tag_valid),
+      .pop_ready_i (vrf_rd.resp_valid),
+      .pop_data_o  (rsp_tag),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Write port
+  logic mwr_wr_valid;
+  logic [ID_W-1:0] mwr_wr_id;
+  logic [ROW_IDX_W-1:0] mwr_wr_row;
+  logic [ROW_W-1:0] mwr_wr_data;
+  logic [ROW_BYTES-1:0] mwr_wr_be;
+  logic eng_wr_valid;
+  logic [ID_W-1:0] eng_wr_id;
+  logic [ROW_IDX_W-1:0] eng_wr_row;
+  logic [ROW_W-1:0] eng_wr_data;
+  logic [ROW_BYTES-1:0] eng_wr_be;
+
+  assign vrf_wr.valid = rst_ni && (mwr_wr_valid || eng_wr_valid);
+  assign vrf_wr.id = mwr_wr_valid ? mwr_wr_id : eng_wr_id;
+  assign vrf_wr.row = mwr_wr_valid ? mwr_wr_row : eng_wr_row;
+  assign vrf_wr.data = mwr_wr_valid ? mwr_wr_data : eng_wr_data;
+  assign vrf_wr.be = mwr_wr_valid ? mwr_wr_be : eng_wr_be;
+
+  // Mask writer
+  logic mwr_report;
+  logic [ID_W-1:0] mwr_report_id;
+  logic mwr_busy;
+
+  ev_perm_mwr u_mwr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_i         (job),
+      .dst_lim_i     (sb.dst_lim),
+      .rd_valid_o    (mwr_rd_valid),
+      .rd_grant_i    (mwr_rd_grant),
+      .rd_id_o       (mwr_rd_id),
+      .rd_row_o      (mwr_rd_row),
+      .rsp_valid_i   (vrf_rd.resp_valid && rsp_tag.mask_wr),
+      .rsp_data_i    (vrf_rd.resp_data),
+      .wr_valid_o    (mwr_wr_valid),
+      .wr_grant_i    (vrf_wr.ready),
+      .wr_id_o       (mwr_wr_id),
+      .wr_row_o      (mwr_wr_row),
+      .wr_data_o     (mwr_wr_data),
+      .wr_be_o       (mwr_wr_be),
+      .report_valid_o(mwr_report),
+      .report_id_o   (mwr_report_id),
+      .busy_o        (mwr_busy)
+  );
+
+  // Engine
+  logic eng_rd_report;
+  logic [ID_W-1:0] eng_rd_report_id;
+  logic [STEP_CNT_W-1:0] eng_rd_report_count;
+  logic eng_wr_report;
+  logic [ID_W-1:0] eng_wr_report_id;
+  logic [STEP_CNT_W-1:0] eng_wr_report_count;
+  logic eng_done;
+  logic [ID_W-1:0] eng_done_id;
+  logic eng_val_valid;
+  logic [XLEN-1:0] eng_val;
+  logic eng_busy;
+
+  ev_perm_eng u_eng (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .instr            (instr),
+      .src_lim_i        (sb.src_lim),
+      .dst_lim_i        (sb.dst_lim),
+      .rd_valid_o       (eng_rd_valid),
+      .rd_grant_i       (eng_rd_grant),
+      .rd_id_o          (eng_rd_id),
+      .rd_row_o         (eng_rd_row),
+      .rd_tag_o         (eng_rd_tag),
+      .rsp_valid_i      (vrf_rd.resp_valid && !rsp_tag.mask_wr),
+      .rsp_tag_i        (rsp_tag),
+      .rsp_data_i       (vrf_rd.resp_data),
+      .wr_valid_o       (eng_wr_valid),
+      .wr_grant_i       (vrf_wr.ready && !mwr_wr_valid),
+      .wr_id_o          (eng_wr_id),
+      .wr_row_o         (eng_wr_row),
+      .wr_data_o        (eng_wr_data),
+      .wr_be_o          (eng_wr_be),
+      .job_valid_o      (job_valid[JOB_ENG]),
+      .job_ready_i      (job_ready[JOB_ENG]),
+      .job_o            (job[JOB_ENG]),
+      .rd_report_o      (eng_rd_report),
+      .rd_report_id_o   (eng_rd_report_id),
+      .rd_report_count_o(eng_rd_report_count),
+      .wr_report_o      (eng_wr_report),
+      .wr_report_id_o   (eng_wr_report_id),
+      .wr_report_count_o(eng_wr_report_count),
+      .done_o           (eng_done),
+      .done_id_o        (eng_done_id),
+      .report_grant_i   (!mwr_report),
+      .val_valid_o      (eng_val_valid),
+      .val_o            (eng_val),
+      .busy_o           (eng_busy)
+  );
+
+  // Progress, done and values leave from registers
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prog.rd_valid <= 1'b0;
+      prog.rd_id <= '0;
+      prog.rd_count <= '0;
+      prog.wr_valid <= 1'b0;
+      prog.wr_id <= '0;
+      prog.wr_count <= '0;
+      done.valid <= 1'b0;
+      done.id <= '0;
+      val.valid <= 1'b0;
+      val.value <= '0;
+    end else begin
+      prog.rd_valid <= eng_rd_report;
+      prog.rd_id <= eng_rd_report_id;
+      prog.rd_count <= eng_rd_report_count;
+      prog.wr_valid <= mwr_report || eng_wr_report;
+      prog.wr_id <= mwr_report ? mwr_report_id : eng_wr_report_id;
+      prog.wr_count <= mwr_report ? STEP_CNT_W'(ROWS_PER_REG) : eng_wr_report_count;
+      done.valid <= mwr_report || eng_done;
+      done.id <= mwr_report ? mwr_report_id : eng_done_id;
+      val.valid <= eng_val_valid;
+      val.value <= eng_val;
+    end
+  end
+
+  assign done.last = 1'b1;
+  assign done.fflags = '0;
+  assign done.vxsat = 1'b0;
+
+  assign busy_o = eng_busy || mwr_busy || rsp_tag_valid;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/perm/ev_perm_chk.sv
