@@ -59,6 +59,8 @@ formal:
 
 accuracy:
 	$(MAKE) -f dv/unit/fma/fma.mk accuracy
+	$(MAKE) -f dv/unit/cvt/cvt.mk accuracy-cvt
+	$(MAKE) -f dv/unit/fdiv/fdiv.mk accuracy-fdiv
 
 traces:
 	$(MAKE) -f dv/tests/traces.mk traces

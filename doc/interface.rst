@@ -114,7 +114,9 @@ program order. A response's fields hold while ``resp_valid_o`` is high and
 kind         code  sent for
 ============ ===== ====================================================================
 RESP_ACCEPT  0     every arithmetic instruction, at entry
-RESP_VALUE   1     vset* (new vl) and CSR instructions (old CSR value), at entry
+RESP_VALUE   1     vset* (new vl) and CSR instructions (old CSR value), at entry;
+                   vmv.x.s, vfmv.f.s, vcpop.m and vfirst.m (their result), when
+                   computed
 RESP_ILLEGAL 2     an illegal or reserved encoding, an instruction not legal for the
                    current vtype, or an instruction the unit does not execute
 RESP_NOFAULT 3     a memory instruction whose every active element is accessible
@@ -254,7 +256,11 @@ choices:
   an instruction has been accepted.
 * FP results use the canonical NaN, detect tininess after rounding, and round
   with the frm sent with the instruction. An frm of 5, 6 or 7 makes every
-  rounding FP instruction illegal.
+  vector FP instruction illegal (every OPFVV and OPFVF encoding, also those
+  that do not round, such as compares, sign injection, moves, slides,
+  ``.rtz`` and ``.rod`` conversions), as RVV 1.0 reserves them all.
+* A mask-producing instruction (compare, vmadc, vmsbc, mask logic) may name v0
+  as its destination also when it is masked or takes v0 as carry in.
 * A ``.vf`` operand that is not properly NaN-boxed for the SEW is the canonical
   NaN.
 * fflags and vxsat collect the flags of active elements only. The update comes
@@ -263,6 +269,40 @@ choices:
 * Inactive elements never fault and never access memory.
 * Instructions not yet executed by this unit are answered illegal. The README
   lists them.
+
+Integer, fixed-point, conversion and divide instructions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The integer and fixed-point instructions of RVV 1.0 (single-width, widening and
+narrowing arithmetic, ``vzext``/``vsext``, carry and borrow, compares, min/max,
+merge and move, multiply and multiply-add, averaging, saturating, ``vsmul``,
+scaling shifts and ``vnclip``), integer divide and remainder, every FP
+conversion including ``.rtz`` and ``.rod``, sign injection, ``vfmin``,
+``vfmax``, ``vfclass``, ``vfmerge``, ``vfmv.v.f``, the FP compares, ``vfdiv``,
+``vfrdiv``, ``vfsqrt``, ``vfrec7`` and ``vfrsqrt7`` execute at every SEW, LMUL
+(fractional included), vm, tail and mask policy and vstart that RVV 1.0 allows.
+The unit answers an instruction illegal when RVV 1.0 reserves it for the
+current vtype or registers, in particular:
+
+* a widening or narrowing instruction at SEW 64 or LMUL 8, an FP instruction at
+  SEW 8 (except ``vfwcvt`` from and ``vfncvt`` to 8-bit integers), an FP
+  widening or narrowing at an FP width above 32 on the narrow side, and
+  ``vzext``/``vsext`` by F where SEW/F is below 8 or LMUL/F below 1/8;
+* a register group not aligned to its EMUL, or a destination that overlaps a
+  source of another EEW other than as RVV 1.0 allows (a wider destination only
+  over its highest part with a source EMUL of at least 1, a narrower or mask
+  destination only over the lowest register of the source);
+* ``vadc`` and ``vsbc`` without v0 or into v0, a masked instruction other than a
+  mask-producing one into v0, and ``vmv.v.*`` or ``vfmv.v.f`` with a vs2 field
+  other than 0;
+* every OPFVV and OPFVF encoding under an frm of 5, 6 or 7.
+
+vxsat is set for an instruction when the result of at least one active element
+saturated (``vsaddu``, ``vsadd``, ``vssubu``, ``vssub``, ``vsmul``, ``vnclipu``,
+``vnclip``). Like fflags it reaches the core as a sticky update
+(``vxsat_valid_o``) when the instruction retires. The divide of an FP element by
+zero and the other IEEE exceptions set fflags the same way. Integer divide by
+zero and overflow give the RVV 1.0 results and raise nothing.
 
 Memory instructions
 ~~~~~~~~~~~~~~~~~~~
@@ -293,6 +333,90 @@ unchanged.
 The VPU may ask the MMU to translate a page that only inactive elements touch.
 A fault reported for such a page is ignored, and the page is never accessed on
 the AXI port.
+
+Permutations, mask instructions and scalar moves
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These instructions run in the permutation unit, ``ev_perm``. It reads every
+source row an instruction needs (vs2, vs1 and v0 where used) into its own
+buffers before it writes the first destination row, so ``vslidedown`` and
+``vmv<nr>r.v`` may name a destination that overlaps their source.
+
+A scalar result is answered RESP_VALUE with the result in ``resp_value_o``. The
+response is sent once the value is computed, and the responses of younger
+instructions wait behind it. Entry does not wait for it.
+
+=============== ================================================================
+instruction     ``resp_value_o``
+=============== ================================================================
+``vmv.x.s``     element 0 of vs2, sign-extended, also when vl is 0 or vstart
+                is not below vl
+``vfmv.f.s``    element 0 of vs2, NaN-boxed to 64 bits (ones above SEW)
+``vcpop.m``     number of active elements of vs2 with their mask bit set
+``vfirst.m``    index of the first such element, or all ones when there is none
+=============== ================================================================
+
+A slide offset or gather index is taken as an unsigned number of any size. An
+offset of VLMAX or more leaves ``vslideup`` without a written element and makes
+every active element of ``vslidedown`` zero. A gather index of VLMAX or more
+gives zero. ``vslide1down`` puts the scalar into element vl-1. The scalar of
+``vslide1up``, ``vslide1down`` and ``vmv.s.x`` is truncated to SEW, and an FP
+scalar that is not properly NaN-boxed for SEW is the canonical NaN.
+
+``vcompress.vm``, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``,
+``vmsof.m`` and ``viota.m`` are illegal when vstart is not zero, as RVV 1.0
+requires. ``vmv<nr>r.v`` copies the elements from vstart up to
+NREG·VLEN/SEW - 1 at EEW = SEW and ignores vl. It is illegal while vtype.vill is
+set.
+
+A mask destination (mask logic, ``vmsbf.m``, ``vmsif.m``, ``vmsof.m``, and the
+compares, ``vmadc`` and ``vmsbc`` of the arithmetic units) changes only in its
+active body bits. Every bit at or above vl, below vstart or masked off keeps its
+value under every tail and mask policy.
+
+Chaining windows
+^^^^^^^^^^^^^^^^
+
+The permutation unit does not process rows in order, so it reports the
+conservative windows below. A younger instruction that writes a source register
+waits until the sources are released, and a younger reader of the destination
+waits until the rows it reads are released.
+
+=============================================== ================================ ================================
+instruction                                     sources (vs1, vs2, v0)           destination
+=============================================== ================================ ================================
+slides, ``vrgather``, ``vrgatherei16``,         held until every source row has  released row by row, in
+``vcompress``, ``vmv<nr>r.v``, ``viota.m``,     been read, then released         increasing order, as each row is
+``vid.v``, ``vmv.s.x``, ``vfmv.s.f``            together                         written (rows that keep their
+                                                                                 value included)
+mask logic, ``vmsbf.m``, ``vmsif.m``,           as above                         the whole register is released
+``vmsof.m``                                                                      once both of its rows are written
+compares, ``vmadc``, ``vmsbc``                  row by row, by the lane unit     the whole register is released
+                                                                                 once both of its rows are written
+``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``,         as above                         none
+``vfirst.m``
+=============================================== ================================ ================================
+
+Element rate
+^^^^^^^^^^^^
+
+Once its sources are in, a slide, gather or whole-register move writes one
+destination row per cycle while the active elements of each row come from one
+source row, and takes one more cycle for each further source row a destination
+row needs. The source rows are read at one row per cycle when the lanes' read
+ports are free, so a ``vrgather.vv`` with indices that stay inside their own
+source row costs about one cycle per source row, index row and destination row.
+
+=================================================== ===========================
+case                                                rate
+=================================================== ===========================
+``vrgather.vv``, SEW 64, LMUL 8, every index inside at least 0.75 elements per
+its own destination row, eight in a row             cycle, from the first
+                                                    acceptance to drained
+=================================================== ===========================
+
+The figure is a target. ``make test`` measures it at the ports of ``ev_perm`` in
+the unit test ``perm_unit``, where no other unit competes for the VRF ports.
 
 Where requests meet
 -------------------

@@ -42,38 +42,62 @@ order, registers the instruction with ``ev_sb`` (``alloc_*``) and pushes it into
 the four-deep queue of its unit. IDs are freed in the same circular order by
 ``ev_cmt``, so ID age follows from the distance to the oldest live ID.
 
-Every lane unit is fed by a micro-op sequencer in ``ev_seq``. It sends one
-``lane_uop_t`` per destination row, in row order, to all four lanes at once,
-and only when ``ev_sb`` allows every row the micro-op reads and writes. Loads
-and stores go as whole instructions (``mem_instr_t`` with their ID) to the read
-and write pipes of ``ev_lsu``, which step through the rows themselves and check
-``ev_sb`` row by row.
+Each lane unit (``ev_fma``, ``ev_ialu``, ``ev_cvt``, ``ev_fdiv``) has its own
+unit queue and micro-op sequencer in ``ev_seq``. A sequencer takes one
+instruction at a time and offers one ``lane_uop_t`` per step, in step order,
+and only when ``ev_sb`` allows every row the micro-op reads and writes. The four
+sequencers share the lanes' micro-op channel (``ev_uop_if``). An arbiter picks
+one offer per cycle in rotating order, among the sequencers whose unit has room
+in the operand queues of all four lanes (``unit_ready``, registered in the
+lanes), so a divide that waits for its unit never holds up the FMA. An offer
+that is not taken stays on the channel until it is. Loads and stores go as
+whole instructions (``mem_instr_t`` with their ID) to the read and write pipes
+of ``ev_lsu``, which step through the rows themselves and check ``ev_sb`` row by
+row.
 
 Lane micro-ops
 --------------
 
 A lane micro-op covers destination row ``vd_row`` of instruction ``id``. Its
 ``sew`` is the SEW of vtype, so for a widening micro-op the destination
-elements are ``2*sew`` wide. The
-``step`` field is the row index inside the destination group, which gives the
-element numbers of the row (see the data layout). Source rows are absolute:
-``vs1_row``, ``vs2_row`` and, for the multiply-add forms, ``vd_row`` as a
-source. For a widening micro-op the narrow sources come from half
-``src_half`` of their row, where ``vs*_row = base + step/2`` and
-``src_half = step mod 2``. A ``vs2_wide`` micro-op (``.wv``/``.wf`` forms) reads
-vs2 as a full-width row. ``use_scalar`` replaces vs1 by ``scalar``, which
-``ev_seq`` has already NaN-box checked (the canonical NaN replaces an
-improperly boxed value) and replicated over the element slots. For a widening
-operation the narrow scalar sits in the low half of every wide slot, which is
-the layout the FMA takes for a narrow operand.
+elements are ``2*sew`` wide, and for a narrowing one (``narrow``) the vs2
+elements are. The ``step`` field is the row index inside the destination group,
+which gives the element numbers of the row (see the data layout). Source rows
+are absolute: ``vs1_row``, ``vs2_row`` and, for the multiply-add forms,
+``vd_row`` as a source. The sources of a step are these rows.
+
+=========================== ================================ ==========================
+operation                   vs1 and vs2 rows                 narrow part of a row
+=========================== ================================ ==========================
+plain, ``.wv`` vs2          ``base + step``                  none
+widening (narrow sources)   ``base + step/2``                half ``step mod 2``
+``vzext``/``vsext`` by F    vs2 ``base + step/F``            part ``step mod F``
+narrowing (vs2)             ``base + 2*step`` and the next   none
+narrowing (vs1)             ``base + step``                  none
+=========================== ================================ ==========================
+
+``ext`` holds log2 F of an extension. ``use_scalar`` replaces vs1 by ``scalar``,
+which ``ev_seq`` has already prepared: x[rs1] truncated to SEW, the immediate
+sign- or zero-extended as RVV 1.0 defines it for the operation, or f[rs1]
+NaN-box checked for SEW (the canonical NaN replaces an improperly boxed value),
+and replicated over the element slots. For a widening operation the narrow
+scalar sits in the low half of every wide slot, which is the layout the units
+take for a narrow operand.
+
+A compare, ``vmadc`` or ``vmsbc`` produces mask bits, not a register row. Its
+steps are the source rows, and ``vd_row`` is not written. The lane unit sends
+one bit per source element to ``ev_perm`` (``ev_mask_if``), which assembles
+and writes the mask register.
 
 Element ``e`` of the micro-op is active when ``vstart <= e < vl`` and, if
-``vm`` is low, bit ``e`` of v0 is set. Only active elements are written and
-only their flags are kept. Inactive and tail elements are left undisturbed,
-which the agnostic policies allow.
+``vm`` is low, bit ``e`` of v0 is set. The carry, borrow and merge operations
+(``vadc``, ``vsbc``, ``vmadc``, ``vmsbc``, ``vmerge``, ``vfmerge``) take v0 as
+data, so every body element of theirs is active. Only active elements are
+written and only their flags are kept. Inactive and tail elements are left
+undisturbed, which the agnostic policies allow.
 
-Sequencers emit every row of the destination group, also rows that hold no
-active element, so every instruction reports progress up to its last row.
+Sequencers emit every step of the instruction, also steps that hold no active
+element, so every instruction reports progress up to its last row.
 
 Scoreboard
 ----------
@@ -91,6 +115,13 @@ RATE_DOUBLE  rows ``base + 2i`` and ``base + 2i + 1`` (wide source of a
              narrowing operation)
 RATE_WHOLE   every row before step 0; released only when the ID is freed
 ============ ==============================================================
+
+A ``vzext``/``vsext`` by 4 or 8 reads a quarter or an eighth of a source row
+per step, which no rate describes, so its vs2 is registered with
+``RATE_WHOLE``. Its sequencer still checks the row each step reads against
+``src_lim``, so it chains behind its producer, but a younger writer of its
+source waits until it is freed. A mask-producing instruction is registered
+with its mask register as destination (two rows) and the source rows as steps.
 
 Units report progress per ID on ``ev_prog_if``: ``rd_count`` steps have read
 all their sources and ``wr_count`` destination rows are written. Counts only
@@ -124,24 +155,95 @@ Register file and lanes
 
 Each lane holds its 64-bit word of every row in two banks of 32 x 64 bits (bank
 ``h`` holds rows ``2r + h``), each with three reads and one write per cycle.
-Lanes run in lockstep: every lane receives the same micro-ops, LSU writes and
-LSU reads, and arbitrates identically, so lane 0 reports progress and completion
-for all four. A bound checker asserts that the lanes agree.
+Lanes run in lockstep: every lane receives the same micro-ops, shared writes
+and shared reads, and arbitrates identically, so lane 0 reports progress and
+completion for all four. A bound checker asserts that the lanes agree.
 
-A micro-op waits in the operand collector until its bank's read ports are free.
-The words it reads (vs1, vs2, vd) go to the operand exchange
+Operand collector
+~~~~~~~~~~~~~~~~~
+
+A micro-op is decoded as it enters the lane (which rows it reads, whether it
+writes a row) and waits in the four-deep operand queue of its unit. Each cycle
+the collector picks one queue head, in rotating order, among the heads that
+may go:
+
+* an FMA, IALU or CVT micro-op that writes a row needs its write slot free (see
+  below);
+* a divide micro-op needs the divide input register free in every lane. Each
+  lane shows ``fdiv_in_free_o``, and ``ev_top`` feeds the AND of the four back
+  as ``fdiv_issue_ok_i``, because the divides of the four lanes finish at
+  different times.
+
+The picked micro-op competes for the bank read ports with the shared read ports
+of ``ev_lsu``, ``ev_perm`` and ``ev_red`` (``ev_vrf_rd_if``, one row each). A
+requester is granted when all its reads fit into the three ports of their banks.
+The micro-op goes first in one cycle and the shared ports in the next if the
+micro-op was turned away, and the other way round if a shared port was. Among
+themselves the shared ports keep the order LSU, ``ev_perm``, ``ev_red``, so a
+shared port's ready depends only on the ports ahead of it. A shared read is
+answered in the next cycle.
+
+The words the micro-op reads (vs1, vs2, vd) go to the operand exchange
 (``xchg_word_o``), which registers them and shows every lane's words to every
-lane (``xchg_words_i``). For a widening operation lane ``l`` of destination row
-``r`` takes its narrow elements from lane ``2*(r mod 2) + l/2``, half ``l mod 2``
-of that word, and places narrow slot ``k`` in the low half of wide slot ``k``.
+lane (``xchg_words_i``). In the next cycle each lane selects its unit operands
+from them:
 
-Writes to a bank are arbitrated between the lane's own units and the shared
-write port (``ev_vrf_wr_if``). Lane units have priority, because their
-pipelines never stall, and the shared port waits. A shared read
-(``ev_vrf_rd_if``) competes for the read ports of its bank with the collector.
+* Widening: lane ``l`` of destination row ``r`` takes its narrow elements from
+  lane ``2*(r mod 2) + l/2``, half ``l mod 2`` of that word, and places narrow
+  slot ``k`` in the low half of wide slot ``k``.
+* Extension by 2, 4 and 8: lane ``l`` of step ``r`` takes vs2 from lane
+  ``2*(r mod 2) + l/2`` (bytes ``4*(l mod 2)`` on), from lane ``r mod 4``
+  (bytes ``2*l`` on) or from lane ``(r mod 8)/2`` (byte ``4*(r mod 2) + l``),
+  and places source slot ``k`` in the low part of slot ``k``.
+* Narrowing: the micro-op reads vs2 rows ``2r`` and ``2r + 1``, the second in
+  the vd read slot. Lanes 0 and 1 take the words of lanes ``2*(l mod 2)`` and
+  ``2*(l mod 2) + 1`` of the first row, lanes 2 and 3 those of the second, so
+  every unit gets the 128 bits of vs2 its destination word covers.
+
+Each unit has input flops that take its operands, its active elements and their
+v0 bits two cycles after the read.
+
+Write slots and the divide result buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ev_fma``, ``ev_ialu`` and ``ev_cvt`` never stall, with latencies of 5, 4 and 3
+cycles, so a micro-op granted in cycle ``t`` writes its row in cycle ``t + 7``,
+``t + 6`` or ``t + 5``. The write arbiter keeps a reservation calendar per bank
+(and one for v0 rows, because ``v0_wr`` carries one row per cycle) and a micro-op
+is picked only when its slot is free. Its grant reserves the slot. Only one
+micro-op is granted per cycle, so two reservations never meet. Mask-producing
+micro-ops write no row and reserve nothing.
+
+The shared write ports (``ev_vrf_wr_if`` of ``ev_lsu``, ``ev_perm`` and
+``ev_red``) take a bank the calendar leaves free in this cycle, in the order
+LSU, ``ev_perm``, ``ev_red``. ``ev_fdiv`` is iterative and holds its result
+until it is taken, so it acts as the result buffer and comes last. A lane shows
+``fdiv_wr_valid_o`` (its result is there) and ``fdiv_wr_ready_o`` (the bank of
+its row is free), and ``ev_top`` writes the result in all four lanes with
+``fdiv_wr_go_i`` once every lane shows both. A divide result therefore never
+stalls a pipelined unit, and the lanes stay in lockstep.
+
 Every write to rows 0 and 1 also leaves the lane on ``v0_wr``, and
 ``ev_v0_bcast`` broadcasts it, registered, to the v0 copy of every lane and of
 the LSU.
+
+Progress, completion and mask bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every lane unit has its own progress port (``ev_prog_if``) and done port
+(``ev_done_if``), and ``ev_top`` connects lane 0's progress to ``ev_sb`` and
+lane 0's done, with the flags of all four lanes ORed, to ``ev_cmt``. Read
+progress is reported when a micro-op is granted its reads, write progress and
+done (with the flags of its active elements, and ``last`` on the last step) one
+cycle after its row is written.
+
+A mask-producing micro-op reports its read progress and its flags with done and
+``last`` low. Its unit's bits leave on ``ev_mask_if`` (``ialu_mask`` and
+``cvt_mask`` at ``ev_top``), in the cycle of that done, one beat per source
+row in step order and the last with ``last`` high. Bit ``l*(8 >> sew) + k`` of
+``bits`` is slot ``k`` of lane ``l``, the element order of the source row, and
+``active`` marks the active elements. ``ev_perm`` writes the mask register,
+reports its write progress and then the done with ``last`` high.
 
 FMA
 ---
@@ -251,3 +353,320 @@ done from ``ev_done_if`` (the lanes, the read pipe, the write pipe), ORs the
 flags into a per-ID accumulator and retires done IDs in order, freeing them in
 ``ev_sb``. At retirement it emits the instruction's fflags and vxsat as a
 sticky update.
+
+Conversion unit
+---------------
+
+``ev_cvt`` does every integer and FP conversion of a lane, and also sign
+injection, vfmin/vfmax, vfclass, vfmerge, vfmv.v.f and the FP compares. Every
+operation takes three cycles, and the unit accepts a micro-op every cycle.
+
+Conversions run in slots whose width is the wider of the source and
+destination element: eight 16-bit, four 32-bit and two 64-bit slots. Slot
+``j`` of width ``W`` reads bits ``[j*W +: W]`` of the 128-bit vs2 word. A plain
+or widening conversion uses the first ``64/W`` slots of its width, and a
+narrowing conversion uses ``128/W`` slots and keeps the low half of each
+result. For example, vfncvt.f.f.w at SEW 32 converts the two FP64 elements of
+vs2 in the two 64-bit slots, and vfwcvt.f.x.v at SEW 8 converts four int8
+elements in the first four 16-bit slots.
+
+A slot works in three stages:
+
+1. The source is unpacked. An integer becomes a sign and a magnitude. An FP
+   source that goes to an integer or to the narrower FP format gets its
+   right-shift amount from its exponent.
+2. Integer sources and narrow FP sources (widening vfwcvt.f.f) are normalized
+   by ``ev_lzc`` and a left shift. Every other FP source is shifted right so
+   that the last result bit lands at bit 0, with a round bit and a sticky bit.
+   No operation needs both shifts, so int64 to FP64 is a count, a shift and a
+   rounding, one per stage.
+3. One incrementer rounds. For a negative integer result it adds ``!inc`` to
+   the inverted magnitude, which gives ``-(m + inc)`` without a second adder.
+   The result is then packed or clamped and the flags are raised.
+
+Special inputs and results follow the RISC-V rules:
+
+============================ ============================== ==============================
+input                        integer destination            FP destination
+============================ ============================== ==============================
+NaN                          largest integer, NV            canonical NaN, NV only for sNaN
++inf, -inf                   largest, smallest integer, NV  infinity of the same sign
+out of range after rounding  largest or smallest integer    infinity or largest finite
+                             (0 for negative to unsigned),  number by rounding mode, OF
+                             NV without NX                  and NX
+============================ ============================== ==============================
+
+An integer destination narrower than 32 bits (vfncvt.x.f.w to int8, vfcvt.x.f.v
+at SEW 16) clamps to its own limits in the same way. Tininess is detected after
+rounding: a result one binade below the smallest normal number is not tiny when
+rounding the same value to full precision with an unbounded exponent reaches
+the smallest normal number. Round to odd (vfncvt.rod.f.f.w) truncates and sets
+the last bit of every inexact result, and it overflows to the largest finite
+number. Its flags are those of truncation.
+
+The other operations are computed at SEW in the first stage and wait for the
+conversions. vfmin and vfmax treat -0 as less than +0, return the other operand
+when exactly one is a NaN and the canonical NaN when both are, and raise NV for
+a signaling NaN. vmfeq and vmfne raise NV only for a signaling NaN, the ordered
+compares for any NaN. Compares put the bit of slot ``k`` in ``out_mask_o[k]``
+and leave the result word undefined. Every operation ORs the flags of its
+active slots only.
+
+The unit testbench (``make -f dv/unit/cvt/cvt.mk test-cvt``) feeds SoftFloat
+vectors of all 96 operation, SEW and width combinations as lane words with random
+active masks, bubbles and resets in mid-traffic, 3,000 elements of each. The
+vectors are weighted toward subnormals, overflow, ties, the integer limits and
+NaNs, with the rounding mode drawn from all five. SoftFloat has no round to odd,
+so the vectors derive it from truncation and the inexact flag. ``make accuracy``
+runs 1,000,000 elements of each combination on the unit (target
+``accuracy-cvt``) and found no result or flag mismatch in 96,000,000 elements.
+
+Divide unit
+-----------
+
+``ev_fdiv`` computes vfdiv, vfrdiv, vfsqrt, vfrec7, vfrsqrt7, vdiv, vdivu, vrem
+and vremu for one lane. It holds one 64-bit word at a time. Every element slot
+has its own slice, and the slices of a word load together, step together and
+round together. Slot 0 is 64 bits wide, slot 1 is 32 bits, slots 2 and 3 are
+16 bits and slots 4 to 7 are 8 bits, so every format finds its slots:
+
+========= ================ =================
+SEW       FP slots         integer slots
+========= ================ =================
+8         none             0 to 7
+16        0 to 3 (FP16)    0 to 3
+32        0 and 1 (FP32)   0 and 1
+64        0 (FP64)         0
+========= ================ =================
+
+A word moves through these steps:
+
+1. The operands are taken in the cycle after the handshake. An FP slice
+   classifies them, normalizes subnormal significands with ``ev_lzc`` and
+   loads the recurrence. An integer slice loads the magnitudes of dividend and
+   divisor.
+2. The recurrence takes one radix-4 step per cycle. Each step shifts the
+   partial remainder left by two bits (four for the square root, which also
+   brings in four radicand bits) and subtracts the multiples 1, 2 and 3 of the
+   divisor in parallel, the multiple 3 as a three-operand subtraction. The
+   largest digit whose remainder stays non-negative is taken. The remainder
+   is therefore always exact, and the sticky bit is a nonzero remainder. For the
+   square root the multiples are ``8Q+1``, ``16Q+4`` and ``24Q+9`` of the root
+   ``Q`` formed so far.
+3. The quotient is normalized by at most one place, shifted right below the
+   normal range with a sticky bit, and rounded. These are three cycles, one
+   each.
+
+We divide the significand ``a`` by twice the divisor significand ``2b``, so
+the first remainder ``a`` is already below the divisor and no setup step is
+needed. ``n`` steps give ``2n - 1`` or ``2n`` quotient bits, one more than the
+precision in the worse case. The radicand exponent is made even first by
+doubling the significand when it is odd.
+
+Underflow is detected after rounding, and for these operations that takes no
+extra logic. A quotient of two ``p``-bit significands never lies strictly
+within one unit in the last place below a power of two, so a result below the
+normal range never rounds up into it at full precision, and a square root
+stays far from both ends of the range. UF is therefore raised for every
+inexact result below the normal range. Overflow gives infinity or the largest
+finite number according to the rounding mode.
+
+Special operands get their result in the first step: NaN operands, 0/0 and
+inf/inf give the canonical NaN (NV for the invalid cases and for a signaling
+NaN), a finite nonzero number divided by zero gives infinity with DZ, and the square root of a negative number
+gives the canonical NaN with NV while ``sqrt(-0)`` is ``-0``. A divisor whose
+significand is exactly one (a power of two, also subnormal) gives the
+quotient at once, and so does a radicand that is an even power of two. Such a
+slice holds its result while the others step. When every active slot of a
+word has its result at once, the word skips the recurrence. vfrec7 and
+vfrsqrt7 never step.
+
+The estimates follow the rule of the RVV specification. The two 128-entry
+tables are in ``ev_fdiv_est_pkg``, which ``rtl/fdiv/gen_est_tables.py``
+generates by running every table input through QEMU user mode at FP16, FP32
+and FP64. The generator stops when the three formats disagree.
+
+Integer divides run on magnitudes, and the signs are applied in the
+normalization step. Division by zero gives all ones and a remainder of the
+dividend. The most negative number divided by -1 gives itself and a remainder
+of 0 without special handling, because its magnitude fits the unsigned slice.
+
+The latency runs from the input handshake to the first cycle in which the
+result can be taken. The next word is accepted one cycle after the result has
+been taken, so with a ready consumer a word issues every latency plus one
+cycles. The testbench prints the fewest and most cycles per operation and SEW
+(``make -f dv/unit/fdiv/fdiv.mk test-fdiv``, lines ``latency``):
+
+=================================== ============== ============== ==============
+operation                           steps          latency        issue interval
+=================================== ============== ============== ==============
+vfdiv, vfrdiv at FP16, FP32, FP64   7, 13, 28      12, 18, 33     13, 19, 34
+vfsqrt at FP16, FP32, FP64          6, 13, 27      11, 18, 32     12, 19, 33
+vdiv(u), vrem(u) at SEW 8 to 64     4, 8, 16, 32   9, 13, 21, 37  10, 14, 22, 38
+vfrec7, vfrsqrt7, early out         0              5              6
+=================================== ============== ============== ==============
+
+The unit testbench (``make -f dv/unit/fdiv/fdiv.mk test-fdiv``) feeds words
+with SoftFloat results for the FP operations, Python integers for the integer
+ones and an estimate model that computes each table entry from the midpoint of
+its input interval, with random active masks, input gaps, output backpressure
+and a reset in mid-traffic. It also runs every FP16 input of vfrec7 and
+vfrsqrt7. ``make accuracy`` runs one million inputs per format of vfdiv,
+vfrdiv and vfsqrt and 200,000 FP32 and FP64 estimates on the fast build.
+
+Integer unit
+------------
+
+``ev_ialu`` takes one lane word per cycle and returns its result exactly four
+cycles later for every operation, so the lane can reserve the write slot at
+issue. It has two paths side by side, and stage 4 picks one of them:
+
+===== ======================================== ===========================================
+stage multiply path                            ALU path
+===== ======================================== ===========================================
+1     partial products, six carry-save levels  SIMD adder, shifters, logic, merge, extension
+2     last four carry-save levels              compares, min/max, saturation, rounding add
+3     carry-propagate add per product field    narrowing clip and pack
+4     multiply-add, vsmul rounding and clip    (result held)
+===== ======================================== ===========================================
+
+The unit works at one slot width per operation. This is SEW, or 2*SEW for the
+widening forms, whose narrow sources are sign- or zero-extended in front of
+stage 1 as the operation requires. A widening multiply is therefore a plain
+low-half multiply at 2*SEW, and a widening multiply-add is a multiply-add at
+2*SEW. Narrowing shifts and clips run the shifter at 2*SEW over all 128 bits of
+``in_vs2_i`` and pack the low halves in stage 3.
+
+Every SIMD add goes through one adder with a separator column below each byte.
+The separator passes the carry inside a slot, and at a slot boundary it kills
+the carry or injects the slot's carry-in (the v0 bit of ``vadc``, or the +1 of
+a subtraction). The carry out of each slot is read from the separator above it,
+which gives ``vmadc``, ``vmsbc`` and the unsigned compares.
+
+The multiplier is one 64 x 64 AND array of which only the diagonal blocks are
+kept, so at 8, 16, 32 or 64 bits each slice product lands in its own 2w-bit
+field of the 128-bit result. A signed operand is handled by two extra rows that
+subtract ``2^w * b`` when ``a`` is negative and ``2^w * a`` when ``b`` is
+negative, in inverted form with the two +1 in a constant row. Carries into the
+first bit of a field are dropped in every carry-save level and in the final
+adder, so each field holds its product modulo ``2^2w``. For example, at 16 bits
+``vmulh`` of ``0x8000`` and ``0x8000`` gives the field ``0x40000000`` and the
+result ``0x4000``.
+
+Fixed-point rounding uses the round bit (the last bit shifted out), the sticky
+bit (any bit below it) and the new lsb, as vxrm defines: rnu adds the round
+bit, rne adds it when sticky or lsb is set, rdn adds nothing and rod sets the
+lsb when round or sticky is set and the lsb is clear. The averaging adds form
+the (w+1)-bit sum from the slot's carry out, halve it and round it. ``vsmul``
+takes the product bits from ``w-1`` upwards and saturates only for the most
+negative value times itself. ``out_vxsat_o`` is the OR of the saturation flags
+of the slots set in ``in_active_i``.
+
+The bound checker ``ev_ialu_chk`` asserts the fixed latency and the tag, and
+compares every multiplier field with the product of its slice operands on
+live data.
+
+The unit testbench (``make -f dv/unit/ialu/ialu.mk test-ialu``) checks the unit
+against an element-by-element reference written from the RVV 1.0 definitions.
+It runs every shift amount of the narrowing and scaling shifts under all four
+vxrm modes, the most negative products of ``vsmul`` and ``vmulh``, and then
+100,000 random operations per seed at every legal SEW, with operands weighted
+toward zero, one, the extremes and their neighbours, random ``in_active_i`` and
+``in_v0_i``, input gaps, a reset in mid-traffic and an operation in the first
+cycle after it. Only active slots of the result are compared.
+
+Permutation unit
+----------------
+
+``ev_perm`` runs the slides, gathers, ``vcompress``, the mask instructions, the
+scalar moves and the whole-register moves, and it writes the mask destinations
+of the lane compares. It has one 256-bit read port and one write port into the
+four lanes (``perm_rd`` and ``perm_wr``, fanned out like the LSU's), the PERM
+unit queue (``ev_perm_if``, whole ``perm_instr_t`` records with their ID), a
+progress port to ``ev_sb``, a done port and a scalar-value channel
+(``ev_val_if``) to ``ev_cmt``. It records the destination row base of every ID
+from the scoreboard registration, because the mask bits of the lane units carry
+only the ID.
+
+The engine (``ev_perm_eng``) takes one instruction at a time. It first reads
+every source row the instruction needs into local buffers, one read per cycle
+as the lanes accept it, each read only once ``ev_sb`` allows that row. There
+are three buffers: 16 rows for the vs2 group, 16 rows for the vs1 group (gather
+indices, or the mask operands at rows 0 to 3), and 512 bits for v0. Once every
+response is in, it reports the instruction's read progress as complete, which
+releases all its sources together. From then on the instruction runs from the
+buffers, so the order in which it consumes its sources does not matter, and a
+destination that overlaps a source (``vslidedown``, ``vmv<nr>r.v``) is safe.
+
+Element results go through the row pipeline (``ev_perm_rows``), which serves
+the slides, the gathers, ``vmv<nr>r.v``, ``vid``, ``viota`` and ``vmv.s.x``. Its
+plan stage works out, for every element of one destination row, whether the
+element is active and where its value comes from: element ``pos`` of buffered
+source row ``row``, zero, the scalar, or a constant (the index for ``vid``, the
+running count for ``viota``). Its pass stage holds the plan and each cycle
+picks the lowest source row that pending elements still need, reads it from the
+buffer and moves those elements through a 32-way byte crossbar into the output
+row. A row goes to the write register after its last pass, with byte enables
+for its active elements. A gather whose indices stay inside one source row per
+destination row therefore takes one cycle per row, and every further source row
+costs a cycle. Slides need at most two passes per row.
+
+``vcompress`` has its own two-stage pipeline (``ev_perm_cmp``). The first stage
+packs the selected elements of one source row to the bottom of the row with a
+prefix count, the second appends them to a two-row accumulator at the current
+fill and sends the lower row out when it is full. After the last source row the
+partly filled row goes out with enables for its packed elements only.
+
+The write register sends a row only when ``dst_lim`` allows it and reports write
+progress row by row, in order. A row without active elements is not written but
+counts as progress. When the last row is through, the engine reports every
+destination row written and sends done with ``last`` set.
+
+Mask results are merged bit by bit, which byte enables cannot do, so they go
+through the mask writer (``ev_perm_mwr``). It takes destination mask rows, each
+with its bits and a bit enable, from three queues: the engine's mask
+instructions (mask logic and ``vmsbf``, ``vmsif``, ``vmsof``) and the two mask
+assemblies (``ev_perm_masm``) of ``ev_ialu`` and ``ev_cvt``. An assembly places
+each beat of mask bits (one source row at the source SEW, bits at element
+``step * 32/SEW``) into the open destination row and hands the row over when
+the beats move on to the next row and at the last beat. The mask writer picks,
+in rotating order, a queue head whose row ``dst_lim`` allows, reads the old row,
+replaces the enabled bits and writes it back. Up to four rows are in flight
+between read and write. After the last row of an instruction it reports both
+rows of the mask register written and sends done with ``last`` set. The lane
+unit reports the read progress and flags of a compare with ``last`` clear.
+
+The lane units cannot hold back their mask bits, so the mask writer goes first
+on both VRF ports and on the progress and done ports. The engine waits for free
+cycles. Each assembly queue holds two rows, and ``ev_perm_chk`` asserts that an
+assembly never pushes into a full queue. A stream of compares at fractional LMUL
+from both units with the VRF ports mostly busy could break that, which the unit
+testbench does not cover.
+
+VRF reads of the engine and the mask writer share one tag queue of eight
+entries, which caps the reads in flight and routes each response, in order, to
+its buffer or to the mask writer.
+
+Scalar results (``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m``) are
+computed from the buffers in one cycle (a 512-bit population count and a
+priority encoder) and sent on ``ev_val_if`` together with done. Entry marks the
+response record of these instructions ``val_pend``, and ``ev_cmt`` holds that
+record at the head of its response queue until the value arrives. Values come
+in program order, at most one per record, so a value queue as deep as the
+response queue never overflows.
+
+``ev_seq_dec_perm`` decodes these instructions and checks their legality. It
+builds the queue record with the prepared scalar (x[rs1] or the zero-extended
+immediate for offsets and indices, the SEW-truncated or NaN-box checked value
+for the scalar element), with ``vlmul`` and ``vl`` replaced by NREG and
+NREG·VLEN/SEW for ``vmv<nr>r.v``, and registers the sources with the plain rate,
+since they are all released at once.
+
+The unit testbench (``make -f dv/unit/perm/perm.mk test-perm``) runs 3,000
+random legal instructions of every operation per seed against an
+element-by-element model written from RVV 1.0, with random VRF stalls and read
+latency, then 300 random lane compares through both mask assemblies, and then
+measures eight back-to-back ``vrgather.vv`` at SEW 64 and LMUL 8 with indices
+inside their own row (1.10 elements per cycle at a read latency of one cycle
+and no stalls). The scoreboard limits are held open there, so chaining is left
+to the top-level tests.

@@ -106,6 +106,32 @@ alignment and overlap rules of the RVV specification. All arithmetic comes from
 the FP reference package, and a widening result is rounded once from the exact
 value.
 
+The model also executes every instruction of the integer, conversion, divide
+and permutation units: the integer, multiply, divide and fixed-point
+instructions with their widening, narrowing and extension forms, the FP
+conversions (``.rtz`` and ``.rod`` included), sign injection, min/max,
+classify, merge, move and compares, ``vfdiv``, ``vfrdiv``, ``vfsqrt``,
+``vfrec7`` and ``vfrsqrt7``, and the slides, gathers, ``vcompress``, mask
+logic, mask scans, ``viota``, ``vid``, scalar moves and whole-register moves.
+Each is decoded from its funct6, funct3 and selector fields, and its legality
+follows the SEW, EMUL, register group alignment, overlap and vstart rules of the
+RVV specification where the interface specification does not decide otherwise
+(``vmv<nr>r.v`` is illegal under vill). Sources are read from a copy of the
+registers taken before the instruction writes, so an allowed overlap of source
+and destination reads the old values. The FP package computes divide and square
+root exactly from wide integer quotients and roots and rounds once, and the two
+estimates follow the algorithm of the specification with tables computed from
+the midpoint of each input interval. Fixed-point results use the rounding
+increment of vxrm, and vxsat is set when an active element saturates. The
+scalar results of ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` and ``vfirst.m`` are
+the model's RESP_VALUE answers.
+
+The model is checked against QEMU on its own: ``make -f dv/tests/traces.mk
+model-traces`` replays every committed trace on the model alone
+(``dv/tb/ev_model_trace.sv``) and compares every listed register, response value
+and the fflags of the trace comments. The trace ``fp_cvt_div`` clears fflags
+before each FP instruction, so its flags are compared exactly.
+
 A memory instruction walks its active elements in order, finds the first
 faulting byte and answers as the interface specification states, and only the
 elements below the fault take effect. A fault-only-first load answers RESP_FAULT
@@ -115,8 +141,8 @@ element below it is inactive. The model predicts illegal for every encoding it
 does not execute, so the random streams use only the instructions above.
 
 The comparators check every response (kind, value, cause, element, tval),
-fflags as the OR of all ``fflags_valid_o`` updates against the model at every
-drained point, every written AXI byte, the final memory image and the register
+fflags as the OR of all ``fflags_valid_o`` updates and vxsat as any
+``vxsat_valid_o`` pulse against the model at every drained point, every written AXI byte, the final memory image and the register
 state. Registers are read through the ports only. The testbench saves vstart,
 stores all 32 registers with four ``vs8r.v`` into a dump area, restores
 vstart and compares the dump against the model, after every instruction in step
@@ -195,6 +221,46 @@ reset                   reset with reads, a half-sent write burst and an MMU mis
                         in the first cycle after reset must be taken in that cycle, and
                         the model takes over the memory image the bus holds at reset
 page_sizes              loads and stores on 2 MiB and 1 GiB pages
+fixed_point             every fixed-point instruction on all pairs of edge operands
+                        (zero, one, minimum, maximum and their neighbours) at every
+                        SEW and vxrm, ``.vv``, ``.vx`` and ``.vi``, masked and
+                        unmasked, with vxsat compared after each instruction;
+                        ``vsmul`` of the most negative values, also with those
+                        elements inactive (no vxsat); every shift amount of
+                        ``vssrl``, ``vssra``, ``vnclipu`` and ``vnclip``
+int_extremes            ``vadc``/``vmadc`` and ``vsbc``/``vmsbc`` carry chains over an
+                        LMUL 8 group with the carry-out mask fed back as v0, and
+                        multiply-high, divide and remainder (by zero and of the most
+                        negative value by -1) of edge operands at every SEW, widening
+                        multiplies and extensions
+fp_convert              every single-width, widening and narrowing conversion,
+                        ``vfsqrt``, ``vfrec7``, ``vfrsqrt7`` and ``vfclass`` on the
+                        special values and on values at and past the integer limits
+                        in all five rounding modes; ``vfdiv`` and ``vfrdiv`` on all
+                        pairs of specials; every compare with signaling and quiet
+                        NaNs; a masked ``vfdiv`` and ``vfsqrt`` whose inactive
+                        elements would raise flags; frm 5 on rounding and
+                        non-rounding instructions; a ``vfdiv`` chained into a
+                        ``vfmacc`` and a store. fflags are compared after each
+                        instruction
+perm                    at every SEW and LMUL 1, 8, 1/2 and 2: slides by 0, 1, 2,
+                        VLMAX-1, VLMAX, VLMAX+3, 2^63 and 2^64-1, slide1 and FP
+                        slide1, ``vrgather`` with repeated and out-of-range indices,
+                        ``vrgatherei16``, ``vcompress`` with all-zero, all-one and
+                        random masks, ``viota`` and ``vid``; scalar results with
+                        masks, with vl 0 and with vstart (illegal for the scans and
+                        ``vcompress``); ``vfmv.s.f`` of unboxed values; mask scans
+                        with no set bit and mask destinations under ta and tu;
+                        whole-register moves, misaligned and under vill
+gather_rate             eight ``vrgather.vv`` at SEW 64, LMUL 8 with every index in
+                        its own row; fails below 0.75 elements per cycle from the
+                        first acceptance to drained
+reset_units             reset with a ``vfdiv``, a ``vrgather``, a ``vdivu`` and a
+                        ``vsmul`` at LMUL 8 in flight, an instruction in the first cycle
+                        after reset, then one instruction of each new unit
+random_units_*          random streams (step, back-to-back and memory-wait) of every
+                        instruction above on rotating register groups with random
+                        vxrm and frm, mixed with FMA, memory, vset* and vstart writes
 trace                   replay of ``+TRACE=<file>``
 trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace
@@ -273,16 +339,17 @@ lint, elaboration and the mutants.
 ``dv/tests/top_long.list`` with more seeds and a 5,000-instruction stream, and
 ``make dvtop-coverage`` collects coverage. Neither is part of CI.
 
-Two traces cannot pass yet. ``mem_access`` holds segment (``vlseg3e16.v``,
-``vsseg3e16.v``) and indexed (``vluxei32.v``, ``vsoxei32.v``) accesses and
-``vset_seq`` holds ``vaadd.vv`` and ``vssrl.vi``. The unit answers these illegal,
-as the interface specification allows for instructions it does not execute, and
-the replay fails on them. They stay in the list as known failures.
+The traces ``int_fixed``, ``fp_cvt_div`` and ``perm_mask`` hold the integer and
+fixed-point, the conversion and divide, and the permutation and mask programs
+of ``dv/tests/cases``. ``mem_access`` holds segment (``vlseg3e16.v``,
+``vsseg3e16.v``) and indexed (``vluxei32.v``, ``vsoxei32.v``) accesses, which the
+unit answers illegal, as the interface specification allows for instructions it
+does not execute. A test that cannot pass until a unit is integrated stays in
+``dv/known_failures.list`` with its reason, and the line is removed once it
+passes.
 
-Segment and indexed accesses, reductions, integer, fixed-point and permutation
-instructions are not generated by the random streams, because the reference
-model does not execute them. The fflags values written in the trace comments are
-not checked (the model checks fflags in every test instead).
+Segment and indexed accesses and reductions are not generated by the random
+streams, because the reference model does not execute them.
 
 Proofs
 ~~~~~~
@@ -318,7 +385,8 @@ instructions:
 An instruction line starts with the instruction word, rs1, rs2, frm and vxrm,
 followed by any number of expectations:
 
-* ``x=<value>`` the response value (the new vl of vset*, the old CSR value),
+* ``x=<value>`` the response value (the new vl of vset*, the old CSR value, the
+  scalar result of ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` and ``vfirst.m``),
 * ``v<n>=<hex>`` the whole register vn after the instruction, VLEN/4 hex digits
   with the most significant byte first,
 * ``m<va>=<bytes>`` bytes in memory after the instruction, lowest address first.

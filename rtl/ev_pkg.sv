@@ -181,6 +181,10 @@ package ev_pkg;
   localparam int unsigned PORT_RED = 7;
   localparam int unsigned NUM_UNIT_PORTS = 8;
 
+  // Lane units, in unit_e order from UNIT_FMA; each has its own operand queue in every lane
+  localparam int unsigned NUM_LANE_UNITS = 4;
+  localparam int unsigned LANE_UNIT_W = $clog2(NUM_LANE_UNITS);
+
   // FMA operations; the lane maps vs1, vs2, vd and the scalar onto a, b and c
   localparam int unsigned UOP_OP_W = 6;
   typedef enum logic [UOP_OP_W-1:0] {
@@ -457,6 +461,8 @@ package ev_pkg;
     logic [VSTART_W-1:0]  elem;
     logic [VADDR_W-1:0]   tval;
     logic                 mem;
+    // the value comes later from ev_perm on the scalar-value channel
+    logic                 val_pend;
   } resp_entry_t;
 
   // Page check answer of one memory instruction
@@ -478,6 +484,24 @@ package ev_pkg;
   typedef struct packed {
     logic [VL_W-1:0] elem_limit;
   } chk_res_t;
+
+  // Instruction of ev_perm as it leaves the PERM unit queue. scalar holds the
+  // slide offset, the gather index or the scalar element, already truncated or
+  // NaN-boxed to SEW. vmv<nr>r.v comes with nregs registers, vlmul of nregs,
+  // and vl of the whole group at SEW.
+  typedef struct packed {
+    logic [ID_W-1:0]      id;
+    perm_op_e             op;
+    vsew_e                sew;
+    vlmul_e               vlmul;
+    logic                 vm;
+    logic [REG_IDX_W-1:0] vd;
+    logic [REG_IDX_W-1:0] vs1;
+    logic [REG_IDX_W-1:0] vs2;
+    logic [VL_W-1:0]      vl;
+    logic [VSTART_W-1:0]  vstart;
+    logic [XLEN-1:0]      scalar;
+  } perm_instr_t;
 
   // Helpers
   function automatic int unsigned sew_bytes(vsew_e sew);

@@ -15,14 +15,21 @@ rtl/if/ev_mmu_if.sv
 rtl/if/ev_axi_if.sv
 rtl/if/ev_mask_if.sv
 rtl/if/ev_val_if.sv
+rtl/if/ev_perm_if.sv
 rtl/common/ev_fifo.sv
 rtl/common/ev_ram_1r1w.sv
 -f rtl/seq/ev_seq.f
 -f rtl/sb/ev_sb.f
 -f rtl/cmt/ev_cmt.f
 -f rtl/fma/ev_fma.f
+-f rtl/ialu/ev_ialu.f
+-f rtl/cvt/ev_cvt.f
+-f rtl/fdiv/ev_fdiv.f
 -f rtl/lane/ev_lane.f
 -f rtl/lsu/ev_lsu_chk.f
 -f rtl/lsu/ev_lsu_pipe.f
+-f rtl/perm/ev_perm.f
 rtl/top/ev_v0_bcast.sv
+rtl/top/ev_lane_join.sv
+rtl/top/ev_lane_mask_join.sv
 rtl/top/ev_top.sv

@@ -1,7 +1,8 @@
 // Completion and response port. Response records arrive from entry in program
 // order and leave on the response port as soon as they are known; a memory
 // record waits for its page check answer, which can pass straight through to
-// the port when the record is at the head. In parallel, done reports mark IDs
+// the port when the record is at the head, and a scalar-result record waits for
+// its value from ev_perm. In parallel, done reports mark IDs
 // finished and collect their flags, and the oldest finished ID is retired,
 // freed in the scoreboard and its flags sent to the core.
 module ev_cmt
@@ -11,6 +12,7 @@ module ev_cmt
     input  logic                            rst_ni,
            ev_resp_if.cmt                   resp_in,
            ev_ans_if.dst                    ans,
+           ev_val_if.cmt                    val,
            ev_sb_if.cmt                     sb,
            ev_done_if.cmt                   fma_done,
            ev_done_if.cmt                   ialu_done,
@@ -68,7 +70,7 @@ module ev_cmt
   logic pop;
   logic push_mem;
   logic head_pending;
-  // The mem flag of the head record is not sent to the core
+  // The mem and val_pend flags of the head record are not sent to the core
   // verilator lint_off UNUSEDSIGNAL
   resp_entry_t head_entry;
   // verilator lint_on UNUSEDSIGNAL
@@ -92,11 +94,39 @@ module ev_cmt
       rq_data[rq_head_q], ans.ans
   ) : rq_data[rq_head_q];
 
-  assign resp_valid_o = rst_ni && (rq_count_q != '0) && (!head_pending || ans.valid);
+  // Values arrive in program order, at most one per record in the queue, so a
+  // queue as deep as the response queue never overflows
+  logic vq_valid;
+  logic [XLEN-1:0] vq_value;
+  logic vq_pop;
+
+  ev_fifo #(
+      .DEPTH (RESPQ_DEPTH),
+      .data_t(logic [XLEN-1:0])
+  ) u_vq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(val.valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .push_ready_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .push_data_i (val.value),
+      .pop_valid_o (vq_valid),
+      .pop_ready_i (vq_pop),
+      .pop_data_o  (vq_value),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign resp_valid_o = rst_ni && (rq_count_q != '0) && (!head_pending || ans.valid) &&
+      (!head_entry.val_pend || vq_valid);
   assign pop = resp_valid_o && resp_ready_i;
+  assign vq_pop = pop && head_entry.val_pend;
 
   assign resp_kind_o = head_entry.kind;
-  assign resp_value_o = head_entry.value;
+  assign resp_value_o = head_entry.val_pend ? vq_value : head_entry.value;
   assign resp_cause_o = head_entry.cause;
   assign resp_elem_o = head_entry.elem;
   assign resp_tval_o = head_entry.tval;
@@ -142,11 +172,56 @@ module ev_cmt
   logic [NUM_DONE-1:0][FFLAGS_W-1:0] done_fflags;
   logic [NUM_DONE-1:0] done_vxsat;
 
-  assign done_valid = {red_done.valid, perm_done.valid, st_done.valid, ld_done.valid, fdiv_done.valid, cvt_done.valid, ialu_done.valid, fma_done.valid};
-  assign done_id = {red_done.id, perm_done.id, st_done.id, ld_done.id, fdiv_done.id, cvt_done.id, ialu_done.id, fma_done.id};
-  assign done_last = {red_done.last, perm_done.last, st_done.last, ld_done.last, fdiv_done.last, cvt_done.last, ialu_done.last, fma_done.last};
-  assign done_fflags = {red_done.fflags, perm_done.fflags, st_done.fflags, ld_done.fflags, fdiv_done.fflags, cvt_done.fflags, ialu_done.fflags, fma_done.fflags};
-  assign done_vxsat = {red_done.vxsat, perm_done.vxsat, st_done.vxsat, ld_done.vxsat, fdiv_done.vxsat, cvt_done.vxsat, ialu_done.vxsat, fma_done.vxsat};
+  assign done_valid = {
+    red_done.valid,
+    perm_done.valid,
+    st_done.valid,
+    ld_done.valid,
+    fdiv_done.valid,
+    cvt_done.valid,
+    ialu_done.valid,
+    fma_done.valid
+  };
+  assign done_id = {
+    red_done.id,
+    perm_done.id,
+    st_done.id,
+    ld_done.id,
+    fdiv_done.id,
+    cvt_done.id,
+    ialu_done.id,
+    fma_done.id
+  };
+  assign done_last = {
+    red_done.last,
+    perm_done.last,
+    st_done.last,
+    ld_done.last,
+    fdiv_done.last,
+    cvt_done.last,
+    ialu_done.last,
+    fma_done.last
+  };
+  assign done_fflags = {
+    red_done.fflags,
+    perm_done.fflags,
+    st_done.fflags,
+    ld_done.fflags,
+    fdiv_done.fflags,
+    cvt_done.fflags,
+    ialu_done.fflags,
+    fma_done.fflags
+  };
+  assign done_vxsat = {
+    red_done.vxsat,
+    perm_done.vxsat,
+    st_done.vxsat,
+    ld_done.vxsat,
+    fdiv_done.vxsat,
+    cvt_done.vxsat,
+    ialu_done.vxsat,
+    fma_done.vxsat
+  };
 
   // Done reports per ID; units own disjoint IDs, but OR them all the same
   logic [NUM_IDS-1:0][FFLAGS_W-1:0] id_fflags;

@@ -2,32 +2,34 @@
 module ev_cmt_chk
   import ev_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          push_valid_i,
-    input logic                          push_ready_i,
-    input resp_entry_t                   push_entry_i,
-    input logic                          ans_valid_i,
-    input mem_ans_t                      ans_i,
-    input logic                          alloc_valid_i,
-    input logic        [       ID_W-1:0] alloc_id_i,
-    input logic                          free_valid_i,
-    input logic        [       ID_W-1:0] free_id_i,
-    input logic        [NUM_UNIT_PORTS-1:0] done_valid_i,
-    input logic        [NUM_UNIT_PORTS-1:0] done_last_i,
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  push_valid_i,
+    input logic                                  push_ready_i,
+    input resp_entry_t                           push_entry_i,
+    input logic                                  ans_valid_i,
+    input mem_ans_t                              ans_i,
+    input logic                                  alloc_valid_i,
+    input logic        [               ID_W-1:0] alloc_id_i,
+    input logic                                  free_valid_i,
+    input logic        [               ID_W-1:0] free_id_i,
+    input logic        [     NUM_UNIT_PORTS-1:0] done_valid_i,
+    input logic        [     NUM_UNIT_PORTS-1:0] done_last_i,
     input logic        [NUM_UNIT_PORTS*ID_W-1:0] done_id_i,
-    input logic                          resp_valid_i,
-    input logic                          resp_ready_i,
-    input logic        [RESP_KIND_W-1:0] resp_kind_i,
-    input logic        [       XLEN-1:0] resp_value_i,
-    input logic        [    CAUSE_W-1:0] resp_cause_i,
-    input logic        [   VSTART_W-1:0] resp_elem_i,
-    input logic        [    VADDR_W-1:0] resp_tval_i,
-    input logic                          fflags_valid_i,
-    input logic        [   FFLAGS_W-1:0] fflags_i,
-    input logic                          vxsat_valid_i,
-    input logic                          drained_i,
-    input logic                          mem_busy_i
+    input logic                                  val_valid_i,
+    input logic        [               XLEN-1:0] val_value_i,
+    input logic                                  resp_valid_i,
+    input logic                                  resp_ready_i,
+    input logic        [        RESP_KIND_W-1:0] resp_kind_i,
+    input logic        [               XLEN-1:0] resp_value_i,
+    input logic        [            CAUSE_W-1:0] resp_cause_i,
+    input logic        [           VSTART_W-1:0] resp_elem_i,
+    input logic        [            VADDR_W-1:0] resp_tval_i,
+    input logic                                  fflags_valid_i,
+    input logic        [           FFLAGS_W-1:0] fflags_i,
+    input logic                                  vxsat_valid_i,
+    input logic                                  drained_i,
+    input logic                                  mem_busy_i
 );
 
   localparam int unsigned SHADOW_DEPTH = 2 * RESPQ_DEPTH;
@@ -60,9 +62,32 @@ module ev_cmt_chk
     return result;
   endfunction
 
+  // Shadow of the scalar values not yet sent
+  logic [XLEN-1:0] values[SHADOW_DEPTH];
+  logic [SHADOW_W-1:0] val_head;
+  logic [SHADOW_W-1:0] val_tail;
+  logic [SHADOW_W:0] val_count;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      val_head  <= '0;
+      val_tail  <= '0;
+      val_count <= '0;
+    end else begin
+      if (val_valid_i) begin
+        values[val_tail] <= val_value_i;
+        val_tail <= val_tail + 1'b1;
+      end
+      if (pop && shadow[sh_head].val_pend) val_head <= val_head + 1'b1;
+      val_count <= val_count + (SHADOW_W + 1)'(val_valid_i) -
+          (SHADOW_W + 1)'(pop && shadow[sh_head].val_pend);
+    end
+  end
+
   always_comb begin
     expected = shadow[sh_head];
     if (sh_pending && sh_pend_idx == sh_head && ans_valid_i) expected = answered(expected, ans_i);
+    if (expected.val_pend) expected.value = values[val_head];
   end
 
   always_ff @(posedge clk_i) begin
@@ -151,6 +176,13 @@ module ev_cmt_chk
       resp_cause_i == expected.cause && resp_elem_i == expected.elem &&
       resp_tval_i == expected.tval);
 
+  a_resp_has_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_i && expected.val_pend |->
+      val_count != '0);
+
+  a_value_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) val_count <= (SHADOW_W + 1)'(RESPQ_DEPTH));
+
   a_resp_not_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_i |->
       !(sh_pending && sh_pend_idx == sh_head) || ans_valid_i);
@@ -219,6 +251,8 @@ bind ev_cmt ev_cmt_chk u_ev_cmt_chk (
     .done_valid_i  (done_valid),
     .done_last_i   (done_last),
     .done_id_i     (done_id),
+    .val_valid_i   (val.valid),
+    .val_value_i   (val.value),
     .resp_valid_i  (resp_valid_o),
     .resp_ready_i  (resp_ready_i),
     .resp_kind_i   (resp_kind_o),

@@ -6,7 +6,10 @@ interface ev_uop_if;
   logic      ready;
   lane_uop_t uop;
 
-  // ready never depends on valid in the same cycle
-  modport seq(output valid, output uop, input ready);
-  modport lane(input valid, input uop, output ready);
+  // unit_ready[u] is registered: the operand queue of lane unit u takes a micro-op.
+  // ready is unit_ready of the offered micro-op's unit and never depends on valid.
+  logic [NUM_LANE_UNITS-1:0] unit_ready;
+
+  modport seq(output valid, output uop, input ready, input unit_ready);
+  modport lane(input valid, input uop, output ready, output unit_ready);
 endinterface

@@ -9,4 +9,7 @@ rtl/lane/ev_elem_act.sv
 rtl/lane/ev_wr_arb.sv
 rtl/lane/ev_vrf.sv
 rtl/lane/ev_fma_map.sv
+rtl/lane/ev_unit_map.sv
+rtl/lane/ev_lane_report.sv
+rtl/lane/ev_lane_mask_out.sv
 rtl/lane/ev_lane.sv

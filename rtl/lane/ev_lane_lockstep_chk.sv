@@ -3,21 +3,21 @@
 module ev_lane_lockstep_chk
   import ev_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic [NUM_LANES-1:0]                 uop_ready,
-    input logic [NUM_LANES-1:0]                 wr_ready,
-    input logic [NUM_LANES-1:0]                 rd_ready,
-    input logic [NUM_LANES-1:0]                 rd_resp_valid,
-    input logic [NUM_LANES-1:0]                 prog_rd_valid,
-    input logic [NUM_LANES-1:0][      ID_W-1:0] prog_rd_id,
-    input logic [NUM_LANES-1:0][STEP_CNT_W-1:0] prog_rd_count,
-    input logic [NUM_LANES-1:0]                 prog_wr_valid,
-    input logic [NUM_LANES-1:0][      ID_W-1:0] prog_wr_id,
-    input logic [NUM_LANES-1:0][STEP_CNT_W-1:0] prog_wr_count,
-    input logic [NUM_LANES-1:0]                 done_valid,
-    input logic [NUM_LANES-1:0][      ID_W-1:0] done_id,
-    input logic [NUM_LANES-1:0]                 done_last
+    input logic                                                     clk_i,
+    input logic                                                     rst_ni,
+    input logic [     NUM_LANES-1:0]                                uop_ready,
+    input logic [     NUM_LANES-1:0]                                wr_ready,
+    input logic [     NUM_LANES-1:0]                                rd_ready,
+    input logic [     NUM_LANES-1:0]                                rd_resp_valid,
+    input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0]                 prog_rd_valid,
+    input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0][      ID_W-1:0] prog_rd_id,
+    input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0][STEP_CNT_W-1:0] prog_rd_count,
+    input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0]                 prog_wr_valid,
+    input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0][      ID_W-1:0] prog_wr_id,
+    input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0][STEP_CNT_W-1:0] prog_wr_count,
+    input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0]                 done_valid,
+    input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0][      ID_W-1:0] done_id,
+    input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0]                 done_last
 );
 
   function automatic logic all_same(logic [NUM_LANES-1:0] bits);
@@ -25,20 +25,27 @@ module ev_lane_lockstep_chk
   endfunction
 
   logic ids_agree;
+  logic valids_agree;
 
   always_comb begin
     ids_agree = 1'b1;
-    for (int unsigned l = 1; l < NUM_LANES; l++) begin
-      if (prog_rd_valid[0] && (prog_rd_id[l] != prog_rd_id[0] ||
-                               prog_rd_count[l] != prog_rd_count[0])) begin
-        ids_agree = 1'b0;
-      end
-      if (prog_wr_valid[0] && (prog_wr_id[l] != prog_wr_id[0] ||
-                               prog_wr_count[l] != prog_wr_count[0])) begin
-        ids_agree = 1'b0;
-      end
-      if (done_valid[0] && (done_id[l] != done_id[0] || done_last[l] != done_last[0])) begin
-        ids_agree = 1'b0;
+    valids_agree = 1'b1;
+    for (int unsigned u = 0; u < NUM_LANE_UNITS; u++) begin
+      if (!all_same(prog_rd_valid[u]) || !all_same(prog_wr_valid[u]) || !all_same(done_valid[u]))
+        valids_agree = 1'b0;
+      for (int unsigned l = 1; l < NUM_LANES; l++) begin
+        if (prog_rd_valid[u][0] && (prog_rd_id[u][l] != prog_rd_id[u][0] ||
+                                    prog_rd_count[u][l] != prog_rd_count[u][0])) begin
+          ids_agree = 1'b0;
+        end
+        if (prog_wr_valid[u][0] && (prog_wr_id[u][l] != prog_wr_id[u][0] ||
+                                    prog_wr_count[u][l] != prog_wr_count[u][0])) begin
+          ids_agree = 1'b0;
+        end
+        if (done_valid[u][0] && (done_id[u][l] != done_id[u][0] ||
+                                 done_last[u][l] != done_last[u][0])) begin
+          ids_agree = 1'b0;
+        end
       end
     end
   end
@@ -53,15 +60,7 @@ module ev_lane_lockstep_chk
   ));
 
   a_valid_lockstep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) all_same(
-      rd_resp_valid
-  ) && all_same(
-      prog_rd_valid
-  ) && all_same(
-      prog_wr_valid
-  ) && all_same(
-      done_valid
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) all_same(rd_resp_valid) && valids_agree);
 
   a_event_lockstep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ids_agree);

@@ -11,19 +11,46 @@ package ev_lane_pkg;
 
   // Element slots of one lane word at SEW 8, and flag slots of the FMA
   localparam int unsigned WORD_SLOTS = LANE_BYTES;
+  localparam int unsigned WIDE_W = 2 * LANE_W;
   localparam int unsigned FMA_SLOTS = 4;
   localparam int unsigned WORD_IDX_W = $clog2(NUM_LANES * MAX_STEPS);
 
-  // FMA pipeline depth, and the write slot a micro-op reserves when it leaves the collector
+  // Pipeline depths of the lane units
   localparam int unsigned FMA_LATENCY = 5;
-  localparam int unsigned FMA_WR_DELAY = FMA_LATENCY + 1;
+  localparam int unsigned IALU_LATENCY = 4;
+  localparam int unsigned CVT_LATENCY = 3;
 
-  // Read requesters of the collector: lane unit queues first, the shared read port last
-  localparam int unsigned NUM_UNIT_QUEUES = 1;
-  localparam int unsigned RQ_FMA = 0;
-  localparam int unsigned RQ_LSU = NUM_UNIT_QUEUES;
-  localparam int unsigned NUM_RD_REQ = NUM_UNIT_QUEUES + 1;
-  localparam int unsigned RD_REQ_W = (NUM_RD_REQ > 1) ? $clog2(NUM_RD_REQ) : 1;
+  // A micro-op granted in cycle t crosses the exchange in t+1, waits in its unit's input
+  // flops in t+2 and is written when it leaves the unit, so it reserves write slot
+  // LATENCY+2 of the calendar when it is granted
+  localparam int unsigned WR_SLOT_FMA = FMA_LATENCY + 2;
+  localparam int unsigned WR_SLOT_IALU = IALU_LATENCY + 2;
+  localparam int unsigned WR_SLOT_CVT = CVT_LATENCY + 2;
+  localparam int unsigned CAL_SLOTS = WR_SLOT_FMA + 1;
+
+  // Lane units, the index of their operand queues
+  localparam int unsigned LU_FMA = 0;
+  localparam int unsigned LU_IALU = 1;
+  localparam int unsigned LU_CVT = 2;
+  localparam int unsigned LU_FDIV = 3;
+  localparam int unsigned NUM_UNIT_QUEUES = NUM_LANE_UNITS;
+
+  // Read requesters of the banks: the micro-op picked from the unit queues, then the
+  // shared read ports
+  localparam int unsigned RQ_UNIT = 0;
+  localparam int unsigned RQ_LSU = 1;
+  localparam int unsigned RQ_PERM = 2;
+  localparam int unsigned RQ_RED = 3;
+  localparam int unsigned NUM_SHARED_RD = 3;
+  localparam int unsigned NUM_RD_REQ = 1 + NUM_SHARED_RD;
+  localparam int unsigned RD_REQ_W = $clog2(NUM_RD_REQ);
+
+  // Shared write ports, served in the order LSU, ev_perm, ev_red and the divide
+  // result buffer last
+  localparam int unsigned NUM_SHARED_WR = 3;
+
+  // Pipelined units that write into reserved slots: FMA, IALU and CVT
+  localparam int unsigned NUM_WR_UNITS = 3;
 
   // FMA operand sources
   typedef enum logic [1:0] {
@@ -47,11 +74,14 @@ package ev_lane_pkg;
     logic     neg_addend;
   } fma_ctl_t;
 
-  // Operand collector entry
+  // Operand collector entry; writes is low for mask-producing micro-ops, whose bits go
+  // to ev_perm
   typedef struct packed {
     lane_uop_t             uop;
     fma_ctl_t              ctl;
     logic [XCHG_OPNDS-1:0] rd_en;
+    logic                  writes;
+    logic                  v0_data;
   } opq_entry_t;
 
   // Tag carried through the FMA pipeline
@@ -64,6 +94,18 @@ package ev_lane_pkg;
     logic [FMA_SLOTS-1:0]  active;
   } fma_tag_t;
 
+  // Tag carried through ev_ialu, ev_cvt and ev_fdiv
+  typedef struct packed {
+    logic [ID_W-1:0]       id;
+    logic                  last;
+    logic [STEP_W-1:0]     step;
+    logic [ROW_IDX_W-1:0]  row;
+    logic [LANE_BYTES-1:0] be;
+    logic                  writes;
+    vsew_e                 sew;
+    logic [WORD_SLOTS-1:0] active;
+  } unit_tag_t;
+
   // Result of a lane unit into its write slot
   typedef struct packed {
     logic [ID_W-1:0]       id;
@@ -73,7 +115,22 @@ package ev_lane_pkg;
     logic [LANE_W-1:0]     data;
     logic [LANE_BYTES-1:0] be;
     logic [FFLAGS_W-1:0]   fflags;
+    logic                  vxsat;
   } unit_wr_t;
+
+  // Mask bits of one lane word for ev_perm
+  typedef struct packed {
+    logic [ID_W-1:0]       id;
+    logic                  last;
+    logic [STEP_W-1:0]     step;
+    vsew_e                 sew;
+    logic [WORD_SLOTS-1:0] bits;
+    logic [WORD_SLOTS-1:0] active;
+  } lane_mask_t;
+
+  function automatic logic [LANE_UNIT_W-1:0] unit_index(unit_e unit);
+    return LANE_UNIT_W'(unit - UNIT_FMA);
+  endfunction
 
   // Absolute row 0 and 1 belong to v0
   function automatic logic is_v0_row(logic [ROW_IDX_W-1:0] row);

@@ -1,77 +1,141 @@
-// Operand collector of one lane. Micro-ops wait in their unit's operand queue
-// until the read arbiter finds bank ports for all their reads, and the shared
-// read port competes for the same ports. The words read are registered here and
-// leave on the operand exchange; shared reads are answered one cycle later.
+// Operand collector of one lane. Micro-ops wait in the operand queue of their unit,
+// so a busy unit holds up only its own queue. Each cycle one queue head is picked
+// in rotating order among those whose write slot is free (and, for the divide, whose
+// input register is free in every lane), and it is granted when the read arbiter
+// finds bank ports for all its reads; the shared read ports compete for the same
+// ports. The words read are registered here and leave on the operand exchange;
+// shared reads are answered one cycle later.
 module ev_opc
   import ev_pkg::*;
   import ev_lane_pkg::*;
 #(
     parameter int unsigned LANE = 0
 ) (
-    input  logic                                                                  clk_i,
-    input  logic                                                                  rst_ni,
-           ev_uop_if.lane                                                         uop,
-    input  fma_ctl_t                                                              uop_ctl_i,
-    input  logic             [XCHG_OPNDS-1:0]                                     uop_rd_en_i,
-           ev_vrf_rd_if.lane                                                      lsu_rd,
-    output logic             [ NUM_BANKS-1:0][BANK_RD_PORTS-1:0][BANK_ADDR_W-1:0] rd_addr_o,
-    input  logic             [ NUM_BANKS-1:0][BANK_RD_PORTS-1:0][     LANE_W-1:0] rd_data_i,
-    output logic             [XCHG_OPNDS-1:0][       LANE_W-1:0]                  xchg_word_o,
-    output logic                                                                  x_valid_o,
-    output opq_entry_t                                                            x_entry_o,
-    output logic                                                                  prog_rd_valid_o,
-    output logic             [      ID_W-1:0]                                     prog_rd_id_o,
-    output logic             [STEP_CNT_W-1:0]                                     prog_rd_count_o
+    input logic clk_i,
+    input logic rst_ni,
+    ev_uop_if.lane uop,
+    input opq_entry_t uop_entry_i,
+    ev_vrf_rd_if.lane lsu_rd,
+    ev_vrf_rd_if.lane perm_rd,
+    ev_vrf_rd_if.lane red_rd,
+    output logic [NUM_BANKS-1:0][BANK_RD_PORTS-1:0][BANK_ADDR_W-1:0] rd_addr_o,
+    input logic [NUM_BANKS-1:0][BANK_RD_PORTS-1:0][LANE_W-1:0] rd_data_i,
+    input logic [NUM_BANKS-1:0][CAL_SLOTS-1:0] busy_i,
+    input logic [CAL_SLOTS-1:0] v0_busy_i,
+    output logic res_valid_o,
+    output logic [ROW_IDX_W-1:0] res_row_o,
+    output logic [$clog2(CAL_SLOTS)-1:0] res_slot_o,
+    input logic fdiv_issue_ok_i,
+    output logic [XCHG_OPNDS-1:0][LANE_W-1:0] xchg_word_o,
+    output logic x_valid_o,
+    output opq_entry_t x_entry_o,
+    output logic [NUM_UNIT_QUEUES-1:0] prog_rd_valid_o,
+    output logic [ID_W-1:0] prog_rd_id_o,
+    output logic [STEP_CNT_W-1:0] prog_rd_count_o
 );
 
-  // FMA operand queue
-  opq_entry_t push_entry;
-  logic fma_head_valid;
-  opq_entry_t fma_head;
-  logic fma_fire;
+  localparam int unsigned SLOT_W = $clog2(CAL_SLOTS);
 
-  assign push_entry.uop   = uop.uop;
-  assign push_entry.ctl   = uop_ctl_i;
-  assign push_entry.rd_en = uop_rd_en_i;
+  function automatic logic [SLOT_W-1:0] unit_slot(logic [LANE_UNIT_W-1:0] unit);
+    case (unit)
+      LANE_UNIT_W'(LU_FMA): return SLOT_W'(WR_SLOT_FMA);
+      LANE_UNIT_W'(LU_IALU): return SLOT_W'(WR_SLOT_IALU);
+      default: return SLOT_W'(WR_SLOT_CVT);
+    endcase
+  endfunction
 
-  ev_opq #(
-      .DEPTH  (UQ_DEPTH),
-      .entry_t(opq_entry_t)
-  ) u_fma_opq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(uop.valid),
-      .push_ready_o(uop.ready),
-      .push_entry_i(push_entry),
-      .head_valid_o(fma_head_valid),
-      .head_entry_o(fma_head),
-      .pop_i       (fma_fire)
-  );
+  // Operand queues, one per lane unit
+  logic [LANE_UNIT_W-1:0] push_unit;
+  logic [NUM_UNIT_QUEUES-1:0] q_push_ready;
+  logic [NUM_UNIT_QUEUES-1:0] q_head_valid;
+  opq_entry_t q_head[NUM_UNIT_QUEUES];
+  logic [NUM_UNIT_QUEUES-1:0] q_pop;
 
-  // Read requests
-  logic [NUM_UNIT_QUEUES-1:0] req_valid;
+  assign push_unit = unit_index(uop.uop.unit);
+
+  for (genvar u = 0; u < NUM_UNIT_QUEUES; u++) begin : g_opq
+    ev_opq #(
+        .DEPTH  (UQ_DEPTH),
+        .entry_t(opq_entry_t)
+    ) u_opq (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(uop.valid && push_unit == LANE_UNIT_W'(u)),
+        .push_ready_o(q_push_ready[u]),
+        .push_entry_i(uop_entry_i),
+        .head_valid_o(q_head_valid[u]),
+        .head_entry_o(q_head[u]),
+        .pop_i       (q_pop[u])
+    );
+  end
+
+  assign uop.unit_ready = q_push_ready;
+  assign uop.ready = q_push_ready[push_unit];
+
+  // Pick one queue head: its write slot must be free, and a divide needs every
+  // lane's divide input register free
+  logic [NUM_UNIT_QUEUES-1:0] eligible;
+  logic [LANE_UNIT_W-1:0] first_q;
+  logic [LANE_UNIT_W-1:0] sel;
+  logic sel_valid;
+  opq_entry_t sel_entry;
+
+  always_comb begin
+    logic [ROW_IDX_W-1:0] row;
+    logic [SLOT_W-1:0] slot;
+    for (int unsigned u = 0; u < NUM_UNIT_QUEUES; u++) begin
+      row  = q_head[u].uop.vd_row;
+      slot = unit_slot(LANE_UNIT_W'(u));
+      if (u == LU_FDIV) begin
+        eligible[u] = q_head_valid[u] & fdiv_issue_ok_i;
+      end else begin
+        eligible[u] = q_head_valid[u] &
+            (~q_head[u].writes | (~busy_i[row[0]][slot] & ~(is_v0_row(row) & v0_busy_i[slot])));
+      end
+    end
+
+    sel = first_q;
+    sel_valid = 1'b0;
+    for (int unsigned i = NUM_UNIT_QUEUES; i > 0; i--) begin
+      if (eligible[first_q+LANE_UNIT_W'(i-1)]) begin
+        sel = first_q + LANE_UNIT_W'(i - 1);
+        sel_valid = 1'b1;
+      end
+    end
+    sel_entry = q_head[sel];
+  end
+
+  // Read requests; a narrowing micro-op reads its second vs2 row in the vd slot
   logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0] req_rd_en;
   logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][ROW_IDX_W-1:0] req_row;
   logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0] req_bank;
-  logic [NUM_RD_REQ-1:0] grant;
-  logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][RD_PORT_W-1:0] port;
+  logic unit_grant;
   logic lsu_ready;
-  logic lsu_fire;
+  logic perm_ready;
+  logic red_ready;
+  logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][RD_PORT_W-1:0] port;
   logic live_q;
+  logic unit_fire;
+  logic lsu_fire;
+  logic perm_fire;
+  logic red_fire;
 
   always_comb begin
-    req_valid = '0;
     req_rd_en = '0;
     req_row = '0;
 
-    req_valid[RQ_FMA] = fma_head_valid;
-    req_rd_en[RQ_FMA] = fma_head.rd_en;
-    req_row[RQ_FMA][XCHG_VS1] = fma_head.uop.vs1_row;
-    req_row[RQ_FMA][XCHG_VS2] = fma_head.uop.vs2_row;
-    req_row[RQ_FMA][XCHG_VD] = fma_head.uop.vd_row;
+    req_rd_en[RQ_UNIT] = sel_entry.rd_en;
+    req_row[RQ_UNIT][XCHG_VS1] = sel_entry.uop.vs1_row;
+    req_row[RQ_UNIT][XCHG_VS2] = sel_entry.uop.vs2_row;
+    req_row[RQ_UNIT][XCHG_VD] = sel_entry.uop.narrow ? (sel_entry.uop.vs2_row | ROW_IDX_W'(1)) :
+        sel_entry.uop.vd_row;
 
     req_rd_en[RQ_LSU][0] = 1'b1;
     req_row[RQ_LSU][0] = lsu_rd.req_row;
+    req_rd_en[RQ_PERM][0] = 1'b1;
+    req_row[RQ_PERM][0] = perm_rd.req_row;
+    req_rd_en[RQ_RED][0] = 1'b1;
+    req_row[RQ_RED][0] = red_rd.req_row;
 
     for (int unsigned r = 0; r < NUM_RD_REQ; r++) begin
       for (int unsigned o = 0; o < XCHG_OPNDS; o++) begin
@@ -83,16 +147,20 @@ module ev_opc
   ev_rd_arb u_rd_arb (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .unit_valid_i(req_valid[NUM_UNIT_QUEUES-1:0]),
+      .unit_valid_i(sel_valid),
       .lsu_valid_i (lsu_rd.req_valid),
+      .perm_valid_i(perm_rd.req_valid),
+      .red_valid_i (red_rd.req_valid),
       .req_rd_en_i (req_rd_en),
       .req_bank_i  (req_bank),
-      .grant_o     (grant),
+      .unit_grant_o(unit_grant),
       .lsu_ready_o (lsu_ready),
+      .perm_ready_o(perm_ready),
+      .red_ready_o (red_ready),
       .port_o      (port)
   );
 
-  // The shared port stays closed in reset and in the first cycle after it
+  // The shared ports stay closed in reset and in the first cycle after it
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       live_q <= 1'b0;
@@ -101,21 +169,41 @@ module ev_opc
     end
   end
 
-  // Responses return in order, so the read ID is not kept
+  // Responses return in order, so the read IDs are not kept
   logic unused_rd_id;
-  assign unused_rd_id = ^lsu_rd.req_id;
+  assign unused_rd_id = ^{lsu_rd.req_id, perm_rd.req_id, red_rd.req_id};
 
   assign lsu_rd.req_ready = live_q & lsu_ready;
+  assign perm_rd.req_ready = live_q & perm_ready;
+  assign red_rd.req_ready = live_q & red_ready;
   assign lsu_fire = lsu_rd.req_valid & lsu_rd.req_ready;
-  assign fma_fire = fma_head_valid & grant[RQ_FMA];
+  assign perm_fire = perm_rd.req_valid & perm_rd.req_ready;
+  assign red_fire = red_rd.req_valid & red_rd.req_ready;
+  assign unit_fire = sel_valid & unit_grant;
+
+  always_comb begin
+    q_pop = '0;
+    q_pop[sel] = unit_fire;
+  end
+
+  // Write slot reservation of the granted micro-op
+  assign res_valid_o = unit_fire & sel_entry.writes & (sel != LANE_UNIT_W'(LU_FDIV));
+  assign res_row_o   = sel_entry.uop.vd_row;
+  assign res_slot_o  = unit_slot(sel);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      first_q <= '0;
+    end else if (unit_fire) begin
+      first_q <= sel + 1'b1;
+    end
+  end
 
   // Bank port addresses
   logic [NUM_RD_REQ-1:0] fire;
 
   always_comb begin
-    fire = '0;
-    fire[RQ_FMA] = fma_fire;
-    fire[RQ_LSU] = lsu_fire;
+    fire = {red_fire, perm_fire, lsu_fire, unit_fire};
     rd_addr_o = '0;
     for (int unsigned r = 0; r < NUM_RD_REQ; r++) begin
       for (int unsigned o = 0; o < XCHG_OPNDS; o++) begin
@@ -127,45 +215,56 @@ module ev_opc
   end
 
   // Read stage registers
-  logic [XCHG_OPNDS-1:0][LANE_W-1:0] fma_word;
-  logic [LANE_W-1:0] lsu_word;
-  logic [LANE_W-1:0] lsu_word_q;
-  logic lsu_resp_q;
+  logic [XCHG_OPNDS-1:0][LANE_W-1:0] unit_word;
+  logic [NUM_SHARED_RD-1:0][LANE_W-1:0] shared_word;
+  logic [NUM_SHARED_RD-1:0][LANE_W-1:0] shared_word_q;
+  logic [NUM_SHARED_RD-1:0] shared_resp_q;
 
   always_comb begin
     for (int unsigned o = 0; o < XCHG_OPNDS; o++) begin
-      fma_word[o] = rd_data_i[req_bank[RQ_FMA][o]][port[RQ_FMA][o]];
+      unit_word[o] = rd_data_i[req_bank[RQ_UNIT][o]][port[RQ_UNIT][o]];
     end
-    lsu_word = rd_data_i[req_bank[RQ_LSU][0]][port[RQ_LSU][0]];
+    for (int unsigned s = 0; s < NUM_SHARED_RD; s++) begin
+      shared_word[s] = rd_data_i[req_bank[1+s][0]][port[1+s][0]];
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       x_valid_o <= 1'b0;
-      lsu_resp_q <= 1'b0;
-      prog_rd_valid_o <= 1'b0;
+      shared_resp_q <= '0;
+      prog_rd_valid_o <= '0;
     end else begin
-      x_valid_o <= fma_fire;
-      lsu_resp_q <= lsu_fire;
-      prog_rd_valid_o <= fma_fire;
+      x_valid_o <= unit_fire;
+      shared_resp_q <= {red_fire, perm_fire, lsu_fire};
+      prog_rd_valid_o <= '0;
+      prog_rd_valid_o[sel] <= unit_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fma_fire) begin
-      xchg_word_o <= fma_word;
-      x_entry_o <= fma_head;
-      prog_rd_id_o <= fma_head.uop.id;
-      prog_rd_count_o <= STEP_CNT_W'(fma_head.uop.step) + 1'b1;
+    if (unit_fire) begin
+      xchg_word_o <= unit_word;
+      x_entry_o <= sel_entry;
+      prog_rd_id_o <= sel_entry.uop.id;
+      prog_rd_count_o <= STEP_CNT_W'(sel_entry.uop.step) + 1'b1;
     end
-    if (lsu_fire) lsu_word_q <= lsu_word;
+    for (int unsigned s = 0; s < NUM_SHARED_RD; s++) begin
+      if (fire[1+s]) shared_word_q[s] <= shared_word[s];
+    end
   end
 
-  // Shared read response, this lane's word in its own slot
+  // Shared read responses, this lane's word in its own slot
   always_comb begin
-    lsu_rd.resp_valid = lsu_resp_q;
+    lsu_rd.resp_valid = shared_resp_q[RQ_LSU-1];
     lsu_rd.resp_data = '0;
-    lsu_rd.resp_data[LANE*LANE_W+:LANE_W] = lsu_word_q;
+    lsu_rd.resp_data[LANE*LANE_W+:LANE_W] = shared_word_q[RQ_LSU-1];
+    perm_rd.resp_valid = shared_resp_q[RQ_PERM-1];
+    perm_rd.resp_data = '0;
+    perm_rd.resp_data[LANE*LANE_W+:LANE_W] = shared_word_q[RQ_PERM-1];
+    red_rd.resp_valid = shared_resp_q[RQ_RED-1];
+    red_rd.resp_data = '0;
+    red_rd.resp_data[LANE*LANE_W+:LANE_W] = shared_word_q[RQ_RED-1];
   end
 
 endmodule

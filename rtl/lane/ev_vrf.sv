@@ -2,34 +2,45 @@
 // and one write each, the operand collector, the operand exchange select, the
 // write arbiter and the v0 copy. A micro-op reads its rows in the collector,
 // its words cross the exchange in the next cycle, and it leaves for its unit
-// with the byte enables of its active elements. Results come back into their
-// reserved write slot, and the write is reported as progress and completion.
+// with the active elements, their byte enables and its v0 bits. Results come back
+// into their reserved write slot, or through the divide result buffer.
 module ev_vrf
   import ev_pkg::*;
   import ev_lane_pkg::*;
 #(
     parameter int unsigned LANE = 0
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
-           ev_uop_if.lane                                                 uop,
-    input  fma_ctl_t                                                      uop_ctl_i,
-    input  logic             [XCHG_OPNDS-1:0]                             uop_rd_en_i,
-           ev_vrf_wr_if.lane                                              lsu_wr,
-           ev_vrf_rd_if.lane                                              lsu_rd,
-           ev_v0_if.src                                                   v0_wr,
-           ev_v0_if.dst                                                   v0_bcast,
-    output logic             [XCHG_OPNDS-1:0][    LANE_W-1:0]             xchg_word_o,
-    input  logic             [ NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words_i,
-    output logic                                                          iss_valid_o,
-    output opq_entry_t                                                    iss_entry_o,
-    output logic             [XCHG_OPNDS-1:0][    LANE_W-1:0]             iss_opnd_o,
-    output logic             [WORD_SLOTS-1:0]                             iss_active_o,
-    output logic             [LANE_BYTES-1:0]                             iss_be_o,
-    input  logic                                                          unit_wr_valid_i,
-    input  unit_wr_t                                                      unit_wr_i,
-           ev_prog_if.unit                                                prog,
-           ev_done_if.unit                                                done
+    input  logic                                                               clk_i,
+    input  logic                                                               rst_ni,
+           ev_uop_if.lane                                                      uop,
+    input  opq_entry_t                                                         uop_entry_i,
+           ev_vrf_wr_if.lane                                                   lsu_wr,
+           ev_vrf_rd_if.lane                                                   lsu_rd,
+           ev_vrf_wr_if.lane                                                   perm_wr,
+           ev_vrf_rd_if.lane                                                   perm_rd,
+           ev_vrf_wr_if.lane                                                   red_wr,
+           ev_vrf_rd_if.lane                                                   red_rd,
+           ev_v0_if.src                                                        v0_wr,
+           ev_v0_if.dst                                                        v0_bcast,
+    output logic             [     XCHG_OPNDS-1:0][    LANE_W-1:0]             xchg_word_o,
+    input  logic             [      NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words_i,
+    input  logic                                                               fdiv_issue_ok_i,
+    output logic                                                               iss_valid_o,
+    output opq_entry_t                                                         iss_entry_o,
+    output logic             [         LANE_W-1:0]                             iss_vs1_o,
+    output logic             [         WIDE_W-1:0]                             iss_vs2_o,
+    output logic             [         LANE_W-1:0]                             iss_vd_o,
+    output logic             [     WORD_SLOTS-1:0]                             iss_active_o,
+    output logic             [     WORD_SLOTS-1:0]                             iss_v0_o,
+    output logic             [     LANE_BYTES-1:0]                             iss_be_o,
+    output logic             [NUM_UNIT_QUEUES-1:0]                             prog_rd_valid_o,
+    output logic             [           ID_W-1:0]                             prog_rd_id_o,
+    output logic             [     STEP_CNT_W-1:0]                             prog_rd_count_o,
+    input  logic             [   NUM_WR_UNITS-1:0]                             unit_wr_valid_i,
+    input  unit_wr_t         [   NUM_WR_UNITS-1:0]                             unit_wr_i,
+    output logic                                                               fdiv_wr_ready_o,
+    input  logic                                                               fdiv_wr_go_i,
+    input  unit_wr_t                                                           fdiv_wr_i
 );
 
   // Banks
@@ -55,6 +66,11 @@ module ev_vrf
   // Operand collector and read stage
   logic x_valid;
   opq_entry_t x_entry;
+  logic [NUM_BANKS-1:0][CAL_SLOTS-1:0] cal_busy;
+  logic [CAL_SLOTS-1:0] cal_v0_busy;
+  logic res_valid;
+  logic [ROW_IDX_W-1:0] res_row;
+  logic [$clog2(CAL_SLOTS)-1:0] res_slot;
 
   ev_opc #(
       .LANE(LANE)
@@ -62,17 +78,24 @@ module ev_vrf
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .uop            (uop),
-      .uop_ctl_i      (uop_ctl_i),
-      .uop_rd_en_i    (uop_rd_en_i),
+      .uop_entry_i    (uop_entry_i),
       .lsu_rd         (lsu_rd),
+      .perm_rd        (perm_rd),
+      .red_rd         (red_rd),
       .rd_addr_o      (rd_addr),
       .rd_data_i      (rd_data),
+      .busy_i         (cal_busy),
+      .v0_busy_i      (cal_v0_busy),
+      .res_valid_o    (res_valid),
+      .res_row_o      (res_row),
+      .res_slot_o     (res_slot),
+      .fdiv_issue_ok_i(fdiv_issue_ok_i),
       .xchg_word_o    (xchg_word_o),
       .x_valid_o      (x_valid),
       .x_entry_o      (x_entry),
-      .prog_rd_valid_o(prog.rd_valid),
-      .prog_rd_id_o   (prog.rd_id),
-      .prog_rd_count_o(prog.rd_count)
+      .prog_rd_valid_o(prog_rd_valid_o),
+      .prog_rd_id_o   (prog_rd_id_o),
+      .prog_rd_count_o(prog_rd_count_o)
   );
 
   // Exchange stage
@@ -84,13 +107,19 @@ module ev_vrf
       .sew_i       (x_entry.uop.sew),
       .widen_i     (x_entry.uop.widen),
       .vs2_wide_i  (x_entry.uop.vs2_wide),
+      .narrow_i    (x_entry.uop.narrow),
+      .ext_i       (x_entry.uop.ext),
+      .step_i      (x_entry.uop.step[2:0]),
       .src_half_i  (x_entry.uop.src_half),
       .use_scalar_i(x_entry.uop.use_scalar),
       .scalar_i    (x_entry.uop.scalar),
-      .opnd_o      (iss_opnd_o)
+      .vs1_o       (iss_vs1_o),
+      .vs2_o       (iss_vs2_o),
+      .vd_o        (iss_vd_o)
   );
 
-  // Mask bits and active elements of the destination word
+  // Mask bits and active elements of the destination word; v0 is data, not a
+  // mask, for the carry, borrow and merge operations
   logic [WORD_IDX_W-1:0] x_word;
   logic [1:0] x_dest_sew;
   logic [WORD_SLOTS-1:0] x_mask;
@@ -123,7 +152,7 @@ module ev_vrf
       .sew_i   (x_dest_sew),
       .vl_i    (x_entry.uop.vl),
       .vstart_i(x_entry.uop.vstart),
-      .vm_i    (x_entry.uop.vm),
+      .vm_i    (x_entry.uop.vm | x_entry.v0_data),
       .mask_i  (x_mask),
       .active_o(iss_active_o),
       .be_o    (iss_be_o)
@@ -131,19 +160,28 @@ module ev_vrf
 
   assign iss_valid_o = x_valid;
   assign iss_entry_o = x_entry;
+  assign iss_v0_o = x_mask;
 
   // Write arbitration
   ev_wr_arb #(
-      .LANE      (LANE),
-      .UNIT_DELAY(FMA_WR_DELAY)
+      .LANE(LANE)
   ) u_wr_arb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .res_valid_i    (x_valid),
-      .res_row_i      (x_entry.uop.vd_row),
+      .res_valid_i    (res_valid),
+      .res_row_i      (res_row),
+      .res_slot_i     (res_slot),
+      .busy_o         (cal_busy),
+      .v0_busy_o      (cal_v0_busy),
       .unit_wr_valid_i(unit_wr_valid_i),
       .unit_wr_i      (unit_wr_i),
       .lsu_wr         (lsu_wr),
+      .perm_wr        (perm_wr),
+      .red_wr         (red_wr),
+      .fdiv_row_i     (fdiv_wr_i.row),
+      .fdiv_ready_o   (fdiv_wr_ready_o),
+      .fdiv_go_i      (fdiv_wr_go_i),
+      .fdiv_wr_i      (fdiv_wr_i),
       .wr_en_o        (wr_en),
       .wr_addr_o      (wr_addr),
       .wr_data_o      (wr_data),
@@ -153,28 +191,5 @@ module ev_vrf
       .v0_word_o      (wr_v0_word),
       .v0_be_o        (wr_v0_be)
   );
-
-  // Write progress and completion, one event per written row
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      prog.wr_valid <= 1'b0;
-      done.valid <= 1'b0;
-    end else begin
-      prog.wr_valid <= unit_wr_valid_i;
-      done.valid <= unit_wr_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (unit_wr_valid_i) begin
-      prog.wr_id <= unit_wr_i.id;
-      prog.wr_count <= STEP_CNT_W'(unit_wr_i.step) + 1'b1;
-      done.id <= unit_wr_i.id;
-      done.last <= unit_wr_i.last;
-      done.fflags <= unit_wr_i.fflags;
-    end
-  end
-
-  assign done.vxsat = 1'b0;
 
 endmodule

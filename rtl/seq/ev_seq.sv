@@ -1,7 +1,8 @@
 // Sequencer of the vector unit. Entry decodes each issued instruction against
 // vtype, vl and vstart and answers it on the response channel, the dispatcher
-// gives queued instructions their IDs and unit queues, and the FMA sequencer
-// splits them into row micro-ops as the scoreboard allows.
+// gives queued instructions their IDs and unit queues, and a sequencer per lane
+// unit splits them into row micro-ops as the scoreboard allows. The sequencers
+// share the lanes' micro-op channel through an arbiter.
 module ev_seq
   import ev_pkg::*;
 (
@@ -20,6 +21,7 @@ module ev_seq
            ev_mem_if.src             chk,
            ev_mem_if.src             ld,
            ev_mem_if.src             st,
+           ev_perm_if.src            perm,
            ev_sb_if.seq              sb,
            ev_uop_if.seq             uop,
     output logic                     idle_o
@@ -30,12 +32,12 @@ module ev_seq
   logic iq_ready;
   seq_instr_t iq_instr;
   logic v0_busy;
-  logic fq_valid;
-  logic fq_ready;
-  seq_uq_entry_t fq_entry;
+  logic [NUM_LANE_UNITS-1:0] lq_valid;
+  logic [NUM_LANE_UNITS-1:0] lq_ready;
+  seq_uq_entry_t [NUM_LANE_UNITS-1:0] lq_entry;
   logic entry_busy;
   logic disp_busy;
-  logic fma_busy;
+  logic [NUM_LANE_UNITS-1:0] lu_busy;
 
   // Decode, entry state and responses
   ev_seq_entry u_entry (
@@ -73,26 +75,46 @@ module ev_seq
       .sb_free_id_i    (sb.free_id),
       .ld              (ld),
       .st              (st),
-      .fq_valid_o      (fq_valid),
-      .fq_ready_i      (fq_ready),
-      .fq_entry_o      (fq_entry),
+      .perm            (perm),
+      .lq_valid_o      (lq_valid),
+      .lq_ready_i      (lq_ready),
+      .lq_entry_o      (lq_entry),
       .v0_busy_o       (v0_busy),
       .busy_o          (disp_busy)
   );
 
-  // FMA micro-ops
-  ev_seq_fma u_fma (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .fq_valid_i(fq_valid),
-      .fq_ready_o(fq_ready),
-      .fq_entry_i(fq_entry),
-      .src_lim_i (sb.src_lim),
-      .dst_lim_i (sb.dst_lim),
-      .uop       (uop),
-      .busy_o    (fma_busy)
+  // Lane unit micro-ops
+  logic [NUM_LANE_UNITS-1:0] lu_valid;
+  lane_uop_t [NUM_LANE_UNITS-1:0] lu_uop;
+  logic [NUM_LANE_UNITS-1:0] lu_fire;
+
+  for (genvar u = 0; u < NUM_LANE_UNITS; u++) begin : g_lu
+    ev_seq_lu #(
+        .UNIT(unit_e'(3'(UNIT_FMA) + 3'(u)))
+    ) u_lu (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .q_valid_i(lq_valid[u]),
+        .q_ready_o(lq_ready[u]),
+        .q_entry_i(lq_entry[u]),
+        .src_lim_i(sb.src_lim),
+        .dst_lim_i(sb.dst_lim),
+        .valid_o  (lu_valid[u]),
+        .fire_i   (lu_fire[u]),
+        .uop_o    (lu_uop[u]),
+        .busy_o   (lu_busy[u])
+    );
+  end
+
+  ev_seq_uop_arb u_uop_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(lu_valid),
+      .uop_i  (lu_uop),
+      .fire_o (lu_fire),
+      .uop    (uop)
   );
 
-  assign idle_o = !entry_busy & !disp_busy & !fma_busy;
+  assign idle_o = !entry_busy & !disp_busy & (lu_busy == '0);
 
 endmodule

@@ -1,1 +1,2 @@
 rtl/seq/ev_seq_chk.sv
+rtl/seq/ev_seq_lu_chk.sv

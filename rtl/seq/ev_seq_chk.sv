@@ -31,20 +31,16 @@ module ev_seq_chk
     input logic                                       uop_valid,
     input logic                                       uop_ready,
     input lane_uop_t                                  uop,
-    input logic                                       uop_reads_vs1,
-    input logic                                       uop_reads_vd,
     input logic                                       idle_o
 );
 
   logic accept;
   logic resp_fire;
   logic chk_fire;
-  logic uop_fire;
 
   assign accept = issue_valid_i & issue_ready_o;
   assign resp_fire = resp_valid & resp_ready;
   assign chk_fire = chk_valid & chk_ready;
-  assign uop_fire = uop_valid & uop_ready;
 
   // Reference state
   logic answer_due_q;
@@ -55,9 +51,6 @@ module ev_seq_chk
   localparam int unsigned LIVE_W = $clog2(NUM_IDS + 1);
 
   logic [LIVE_W-1:0] live_q;
-  logic in_instr_q;
-  logic [ID_W-1:0] uop_id_q;
-  logic [STEP_W-1:0] uop_step_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -67,9 +60,6 @@ module ev_seq_chk
       next_alloc_q <= '0;
       oldest_q <= '0;
       live_q <= '0;
-      in_instr_q <= 1'b0;
-      uop_id_q <= '0;
-      uop_step_q <= '0;
     end else begin
       if (accept && accept_mem) answer_due_q <= 1'b1;
       else if (ans_valid) answer_due_q <= 1'b0;
@@ -81,11 +71,6 @@ module ev_seq_chk
       if (alloc_valid) next_alloc_q <= next_alloc_q + 1'b1;
       if (free_valid) oldest_q <= oldest_q + 1'b1;
       live_q <= live_q + LIVE_W'(alloc_valid) - LIVE_W'(free_valid);
-      if (uop_fire) begin
-        in_instr_q <= !uop.last;
-        uop_id_q   <= uop.id;
-        uop_step_q <= uop.step;
-      end
     end
   end
 
@@ -153,27 +138,8 @@ module ev_seq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    st_valid |-> LIVE_W'(ID_W'(st_instr.id - oldest_q)) < live_q);
 
-  // Micro-ops respect the scoreboard and run in row order
-  a_uop_dst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   uop_valid |-> {1'b0, uop.vd_row} < dst_lim[uop.id]);
-  a_uop_vs1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   uop_valid && uop_reads_vs1 |-> {1'b0, uop.vs1_row} < src_lim[uop.id][SRC_VS1]);
-  a_uop_vs2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   uop_valid |-> {1'b0, uop.vs2_row} < src_lim[uop.id][SRC_VS2]);
-  a_uop_vd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   uop_valid && uop_reads_vd |-> {1'b0, uop.vd_row} < src_lim[uop.id][SRC_VD]);
-  a_uop_v0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   uop_valid && !uop.vm |-> ROW_LIM_W'(ROWS_PER_REG) <= src_lim[uop.id][SRC_V0]);
-  a_uop_next_row :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   uop_fire && in_instr_q |-> uop.id == uop_id_q && uop.step == uop_step_q + 1'b1);
-  a_uop_first_row :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_fire && !in_instr_q |-> uop.step == 0);
+  // Micro-ops belong to live instructions; each sequencer's own checker holds it to
+  // the scoreboard and to row order
   a_uop_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    uop_valid |-> LIVE_W'(ID_W'(uop.id - oldest_q)) < live_q);
@@ -215,7 +181,5 @@ bind ev_seq ev_seq_chk u_ev_seq_chk (
     .uop_valid         (uop.valid),
     .uop_ready         (uop.ready),
     .uop               (uop.uop),
-    .uop_reads_vs1     (!u_fma.cur_q.instr.use_scalar),
-    .uop_reads_vd      (u_fma.cur_q.instr.reads_vd),
     .idle_o            (idle_o)
 );

@@ -35,23 +35,6 @@ module ev_seq_dec
 
   localparam logic [2:0] RM_FIRST_INVALID = 3'd5;
 
-  // log2 of LMUL, -3 to 3
-  function automatic logic signed [3:0] lmul_log(vlmul_e lmul);
-    return signed'({lmul[2], lmul});
-  endfunction
-
-  // registers in a group of EMUL 2^log, at least one
-  function automatic logic [3:0] group_regs(logic signed [3:0] emul_log);
-    logic [3:0] regs;
-    regs = 4'd1;
-    if (emul_log > 0) regs = 4'd1 << emul_log[1:0];
-    return regs;
-  endfunction
-
-  function automatic logic aligned(logic [REG_IDX_W-1:0] vreg, logic [3:0] regs);
-    return (vreg & REG_IDX_W'(regs - 4'd1)) == '0;
-  endfunction
-
   function automatic logic [VL_W-1:0] vlmax(logic [1:0] sew, vlmul_e lmul);
     logic [VL_W-1:0] per_reg;
     per_reg = VL_W'(VLENB) >> sew;
@@ -65,28 +48,6 @@ module ev_seq_dec
     ok = !sew[2] && (lmul != LMUL_RSVD);
     if (lmul[2] && ({1'b0, sew[1:0]} + (3'd0 - lmul) > 3'd3)) ok = 1'b0;
     return ok;
-  endfunction
-
-  // Sources that overlap a wider destination must sit in its upper half
-  function automatic logic narrow_overlap_ok(logic [REG_IDX_W-1:0] src, logic [3:0] src_regs,
-                                             logic [REG_IDX_W-1:0] dst, logic [3:0] dst_regs,
-                                             logic src_frac);
-    logic [REG_IDX_W:0] src_end;
-    logic [REG_IDX_W:0] dst_end;
-    logic overlap;
-    src_end = {1'b0, src} + (REG_IDX_W + 1)'(src_regs);
-    dst_end = {1'b0, dst} + (REG_IDX_W + 1)'(dst_regs);
-    overlap = ({1'b0, src} < dst_end) && ({1'b0, dst} < src_end);
-    return !overlap || (!src_frac && ({1'b0, src} == dst_end - (REG_IDX_W + 1)'(src_regs)));
-  endfunction
-
-  function automatic sb_opnd_t opnd(logic [REG_IDX_W-1:0] vreg, logic [3:0] regs, sb_rate_e rate);
-    sb_opnd_t o;
-    o.valid = 1'b1;
-    o.base  = {vreg, 1'b0};
-    o.rows  = ROW_LIM_W'(regs) << 1;
-    o.rate  = rate;
-    return o;
   endfunction
 
   // Fields
@@ -445,11 +406,49 @@ module ev_seq_dec
     mem_sb.steps = STEP_CNT_W'(mem_group) << 1;
   end
 
+  // Integer, conversion and divide instructions
+  lane_dec_t lane_dec;
+
+  ev_seq_dec_lane u_dec_lane (
+      .insn_i (insn_i),
+      .rs1_i  (rs1_i),
+      .frm_i  (frm_i),
+      .vtype_i(vtype_i),
+      .dec_o  (lane_dec)
+  );
+
+  // Permutation, mask and scalar-move instructions
+  logic perm_known;
+  logic perm_legal;
+  perm_op_e perm_op;
+  vlmul_e perm_vlmul;
+  logic [VL_W-1:0] perm_vl;
+  logic [XLEN-1:0] perm_scalar;
+  logic perm_wr_v0;
+  sb_entry_t perm_sb;
+
+  ev_seq_dec_perm u_dec_perm (
+      .insn_i  (insn_i),
+      .rs1_i   (rs1_i),
+      .frm_i   (frm_i),
+      .vtype_i (vtype_i),
+      .vl_i    (vl_i),
+      .vstart_i(vstart_i),
+      .known_o (perm_known),
+      .legal_o (perm_legal),
+      .op_o    (perm_op),
+      .vlmul_o (perm_vlmul),
+      .vl_o    (perm_vl),
+      .scalar_o(perm_scalar),
+      .wr_v0_o (perm_wr_v0),
+      .sb_o    (perm_sb)
+  );
+
   // Result
   logic is_fma;
   logic is_mem;
 
-  assign is_fma = opcode == OPC_OP_V && (funct3 == F3_OPFVV || funct3 == F3_OPFVF);
+  assign is_fma = opcode == OPC_OP_V && (funct3 == F3_OPFVV || funct3 == F3_OPFVF) && fma_known;
   assign is_mem = opcode == OPC_LOAD_FP || opcode == OPC_STORE_FP;
 
   always_comb begin
@@ -492,17 +491,50 @@ module ev_seq_dec
         dec_o.vstart_we = !csr_read_only && csr_writes;
         dec_o.vstart = csr_new;
       end
+    end else if (perm_known) begin
+      instr.unit = UNIT_PERM;
+      instr.op = perm_op;
+      instr.vlmul = perm_vlmul;
+      instr.vl = perm_vl;
+      instr.opnd_a = perm_scalar;
+      instr.sb = perm_sb;
+      instr.wr_v0 = perm_wr_v0;
+      if (perm_legal) begin
+        dec_o.kind = DEC_VEC;
+        dec_o.vstart_we = 1'b1;
+      end
     end else if (is_fma) begin
       instr.unit = UNIT_FMA;
       instr.op = fma_op;
       instr.widen = fma_widen;
       instr.vs2_wide = fma_vs2_wide;
+      instr.reads_vs1 = funct3 == F3_OPFVV;
+      instr.reads_vs2 = 1'b1;
       instr.reads_vd = fma_reads_vd;
       instr.use_scalar = funct3 == F3_OPFVF;
       instr.opnd_a = fma_scalar;
       instr.sb = fma_sb;
       instr.wr_v0 = vd == '0;
       if (fma_legal) begin
+        dec_o.kind = DEC_VEC;
+        dec_o.vstart_we = 1'b1;
+      end
+    end else if (lane_dec.known) begin
+      instr.unit = lane_dec.unit;
+      instr.op = lane_dec.op;
+      instr.widen = lane_dec.widen;
+      instr.vs2_wide = lane_dec.vs2_wide;
+      instr.narrow = lane_dec.narrow;
+      instr.ext = lane_dec.ext;
+      instr.reads_vs1 = lane_dec.reads_vs1;
+      instr.reads_vs2 = lane_dec.reads_vs2;
+      instr.reads_vd = lane_dec.reads_vd;
+      instr.mask_dst = lane_dec.mask_dst;
+      instr.use_scalar = lane_dec.use_scalar;
+      instr.opnd_a = lane_dec.scalar;
+      instr.sb = lane_dec.sb;
+      instr.wr_v0 = vd == '0;
+      if (lane_dec.legal) begin
         dec_o.kind = DEC_VEC;
         dec_o.vstart_we = 1'b1;
       end

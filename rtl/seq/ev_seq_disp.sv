@@ -1,7 +1,8 @@
 // Instruction queue and dispatch. The head of the 16-entry queue takes the next
 // of 16 in-flight IDs in circular order, is registered with ev_sb and moves into
 // the four-deep queue of its unit, so a busy unit holds up only its own work.
-// Loads and stores leave their unit queues as whole instructions for ev_lsu.
+// Loads and stores leave their unit queues as whole instructions for ev_lsu, the
+// lane units' queues feed their micro-op sequencers.
 module ev_seq_disp
   import ev_pkg::*;
   import ev_seq_pkg::*;
@@ -18,9 +19,10 @@ module ev_seq_disp
     input  logic          [ID_W-1:0] sb_free_id_i,
            ev_mem_if.src             ld,
            ev_mem_if.src             st,
-    output logic                     fq_valid_o,
-    input  logic                     fq_ready_i,
-    output seq_uq_entry_t            fq_entry_o,
+           ev_perm_if.src            perm,
+    output logic          [NUM_LANE_UNITS-1:0] lq_valid_o,
+    input  logic          [NUM_LANE_UNITS-1:0] lq_ready_i,
+    output seq_uq_entry_t [NUM_LANE_UNITS-1:0] lq_entry_o,
     output logic                     v0_busy_o,
     output logic                     busy_o
 );
@@ -62,13 +64,18 @@ module ev_seq_disp
 
   logic ld_push_ready;
   logic st_push_ready;
-  logic fq_push_ready;
+  logic [NUM_LANE_UNITS-1:0] lq_push_ready;
+  logic pq_push_ready;
 
   always_comb begin
     unique case (iq_head.unit)
       UNIT_LOAD: unit_ready = ld_push_ready;
       UNIT_STORE: unit_ready = st_push_ready;
-      UNIT_FMA: unit_ready = fq_push_ready;
+      UNIT_FMA: unit_ready = lq_push_ready[0];
+      UNIT_IALU: unit_ready = lq_push_ready[1];
+      UNIT_CVT: unit_ready = lq_push_ready[2];
+      UNIT_FDIV: unit_ready = lq_push_ready[3];
+      UNIT_PERM: unit_ready = pq_push_ready;
       default: unit_ready = 1'b0;
     endcase
   end
@@ -121,7 +128,7 @@ module ev_seq_disp
   logic st_pop_valid;
   seq_uq_entry_t st_head;
   logic [UQ_CNT_W-1:0] st_count;
-  logic [UQ_CNT_W-1:0] fq_count;
+  logic [NUM_LANE_UNITS-1:0][UQ_CNT_W-1:0] lq_count;
 
   assign uq_entry.id = next_id_q;
   assign uq_entry.instr = iq_head;
@@ -158,21 +165,47 @@ module ev_seq_disp
       .count_o     (st_count)
   );
 
+  for (genvar u = 0; u < NUM_LANE_UNITS; u++) begin : g_lq
+    ev_fifo #(
+        .DEPTH (UQ_DEPTH),
+        .data_t(seq_uq_entry_t)
+    ) u_lq (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_valid_i(dispatch && iq_head.unit == unit_e'(3'(UNIT_FMA) + 3'(u))),
+        .push_ready_o(lq_push_ready[u]),
+        .push_data_i (uq_entry),
+        .pop_valid_o (lq_valid_o[u]),
+        .pop_ready_i (lq_ready_i[u]),
+        .pop_data_o  (lq_entry_o[u]),
+        .count_o     (lq_count[u])
+    );
+  end
+
+  // Permutation queue, whole instructions for ev_perm
+  logic pq_pop_valid;
+  seq_uq_entry_t pq_head;
+  logic [UQ_CNT_W-1:0] pq_count;
+
   ev_fifo #(
       .DEPTH (UQ_DEPTH),
       .data_t(seq_uq_entry_t)
-  ) u_fq (
+  ) u_pq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(dispatch && iq_head.unit == UNIT_FMA),
-      .push_ready_o(fq_push_ready),
+      .push_valid_i(dispatch && iq_head.unit == UNIT_PERM),
+      .push_ready_o(pq_push_ready),
       .push_data_i (uq_entry),
-      .pop_valid_o (fq_valid_o),
-      .pop_ready_i (fq_ready_i),
-      .pop_data_o  (fq_entry_o),
-      .count_o     (fq_count)
+      .pop_valid_o (pq_pop_valid),
+      .pop_ready_i (perm.ready),
+      .pop_data_o  (pq_head),
+      .count_o     (pq_count)
   );
+
+  assign perm.valid = rst_ni & pq_pop_valid;
+  assign perm.instr = seq_perm_instr(pq_head.instr, pq_head.id);
 
   assign ld.valid = rst_ni & ld_pop_valid;
   assign ld.instr = seq_mem_instr(ld_head.instr, ld_head.id);
@@ -181,6 +214,7 @@ module ev_seq_disp
   assign st.instr = seq_mem_instr(st_head.instr, st_head.id);
   assign st.v0_busy = 1'b0;
 
-  assign busy_o = (iq_count != '0) | (ld_count != '0) | (st_count != '0) | (fq_count != '0);
+  assign busy_o = (iq_count != '0) | (ld_count != '0) | (st_count != '0) | (lq_count != '0) |
+      (pq_count != '0);
 
 endmodule

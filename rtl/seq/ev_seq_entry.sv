@@ -103,6 +103,13 @@ module ev_seq_entry
       DEC_VSET, DEC_CSR: resp.entry.kind = RESP_VALUE;
       default: resp.entry.kind = e_mem_q ? RESP_NOFAULT : RESP_ACCEPT;
     endcase
+
+    // vmv.x.s, vfmv.f.s, vcpop.m and vfirst.m answer with their result later
+    if (e_kind_q == DEC_VEC && e_instr_q.unit == UNIT_PERM && perm_op_e'(e_instr_q.op) inside {
+            PERM_MV_X_S, PERM_FMV_F_S, PERM_CPOP, PERM_FIRST}) begin
+      resp.entry.kind = RESP_VALUE;
+      resp.entry.val_pend = 1'b1;
+    end
   end
 
   // Entry register

@@ -10,7 +10,12 @@ package ev_seq_pkg;
     vlmul_e               vlmul;
     logic                 widen;
     logic                 vs2_wide;
+    logic                 narrow;
+    logic [1:0]           ext;
+    logic                 reads_vs1;
+    logic                 reads_vs2;
     logic                 reads_vd;
+    logic                 mask_dst;
     logic                 use_scalar;
     logic                 vm;
     logic [REG_IDX_W-1:0] vd;
@@ -31,6 +36,25 @@ package ev_seq_pkg;
     logic                 wr_v0;
     sb_entry_t            sb;
   } seq_instr_t;
+
+  // Decode of an ev_ialu, ev_cvt or ev_fdiv instruction
+  typedef struct packed {
+    logic                known;
+    logic                legal;
+    unit_e               unit;
+    logic [UOP_OP_W-1:0] op;
+    logic                widen;
+    logic                vs2_wide;
+    logic                narrow;
+    logic [1:0]          ext;
+    logic                reads_vs1;
+    logic                reads_vs2;
+    logic                reads_vd;
+    logic                mask_dst;
+    logic                use_scalar;
+    logic [XLEN-1:0]     scalar;
+    sb_entry_t           sb;
+  } lane_dec_t;
 
   // Unit queue entry
   typedef struct packed {
@@ -57,6 +81,78 @@ package ev_seq_pkg;
     logic [VSTART_W-1:0] vstart;
     seq_instr_t          instr;
   } seq_dec_t;
+
+  // Register groups
+  // log2 of LMUL, -3 to 3
+  function automatic logic signed [3:0] lmul_log(vlmul_e lmul);
+    return signed'({lmul[2], lmul});
+  endfunction
+
+  // registers in a group of EMUL 2^log, at least one
+  function automatic logic [3:0] group_regs(logic signed [3:0] emul_log);
+    logic [3:0] regs;
+    regs = 4'd1;
+    if (emul_log > 0) regs = 4'd1 << emul_log[1:0];
+    return regs;
+  endfunction
+
+  function automatic logic aligned(logic [REG_IDX_W-1:0] vreg, logic [3:0] regs);
+    return (vreg & REG_IDX_W'(regs - 4'd1)) == '0;
+  endfunction
+
+  // Sources that overlap a wider destination must sit in its upper half
+  function automatic logic narrow_overlap_ok(logic [REG_IDX_W-1:0] src, logic [3:0] src_regs,
+                                             logic [REG_IDX_W-1:0] dst, logic [3:0] dst_regs,
+                                             logic src_frac);
+    logic [REG_IDX_W:0] src_end;
+    logic [REG_IDX_W:0] dst_end;
+    logic overlap;
+    src_end = {1'b0, src} + (REG_IDX_W + 1)'(src_regs);
+    dst_end = {1'b0, dst} + (REG_IDX_W + 1)'(dst_regs);
+    overlap = ({1'b0, src} < dst_end) && ({1'b0, dst} < src_end);
+    return !overlap || (!src_frac && ({1'b0, src} == dst_end - (REG_IDX_W + 1)'(src_regs)));
+  endfunction
+
+  function automatic sb_opnd_t opnd(logic [REG_IDX_W-1:0] vreg, logic [3:0] regs, sb_rate_e rate);
+    sb_opnd_t o;
+    o.valid = 1'b1;
+    o.base  = {vreg, 1'b0};
+    o.rows  = ROW_LIM_W'(regs) << 1;
+    o.rate  = rate;
+    return o;
+  endfunction
+
+  // A narrower destination may overlap a source only in the source's lowest register
+  function automatic logic low_overlap_ok(logic [REG_IDX_W-1:0] src, logic [3:0] src_regs,
+                                          logic [REG_IDX_W-1:0] dst, logic [3:0] dst_regs);
+    logic [REG_IDX_W:0] src_end;
+    logic [REG_IDX_W:0] dst_end;
+    logic overlap;
+    src_end = {1'b0, src} + (REG_IDX_W + 1)'(src_regs);
+    dst_end = {1'b0, dst} + (REG_IDX_W + 1)'(dst_regs);
+    overlap = ({1'b0, src} < dst_end) && ({1'b0, dst} < src_end);
+    return !overlap || (src == dst);
+  endfunction
+
+  // Instruction for ev_perm
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the record also holds the fields of the other units, unused here
+  function automatic perm_instr_t seq_perm_instr(seq_instr_t instr, logic [ID_W-1:0] id);
+    perm_instr_t perm;
+    perm.id = id;
+    perm.op = perm_op_e'(instr.op);
+    perm.sew = instr.sew;
+    perm.vlmul = instr.vlmul;
+    perm.vm = instr.vm;
+    perm.vd = instr.vd;
+    perm.vs1 = instr.vs1;
+    perm.vs2 = instr.vs2;
+    perm.vl = instr.vl;
+    perm.vstart = instr.vstart;
+    perm.scalar = instr.opnd_a;
+    return perm;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Memory instruction for the page checker and the pipes
   /* verilator lint_off UNUSEDSIGNAL */

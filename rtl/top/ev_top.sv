@@ -94,17 +94,38 @@ module ev_top
   ev_sb_if sb ();
   ev_uop_if seq_uop ();
   ev_uop_if lane_uop[NUM_LANES] ();
-  ev_prog_if lane_prog[NUM_LANES] ();
+  ev_prog_if fma_prog[NUM_LANES] ();
+  ev_prog_if ialu_prog[NUM_LANES] ();
+  ev_prog_if cvt_prog[NUM_LANES] ();
+  ev_prog_if fdiv_prog[NUM_LANES] ();
   ev_prog_if ld_prog ();
   ev_prog_if st_prog ();
-  ev_done_if lane_done[NUM_LANES] ();
-  ev_done_if lanes_done ();
+  ev_done_if fma_done[NUM_LANES] ();
+  ev_done_if ialu_done[NUM_LANES] ();
+  ev_done_if cvt_done[NUM_LANES] ();
+  ev_done_if fdiv_done[NUM_LANES] ();
+  ev_done_if fma_lanes_done ();
+  ev_done_if ialu_lanes_done ();
+  ev_done_if cvt_lanes_done ();
+  ev_done_if fdiv_lanes_done ();
   ev_done_if ld_done ();
   ev_done_if st_done ();
+  ev_mask_if ialu_lane_mask[NUM_LANES] ();
+  ev_mask_if cvt_lane_mask[NUM_LANES] ();
+  ev_mask_if ialu_mask ();
+  ev_mask_if cvt_mask ();
   ev_vrf_wr_if lsu_wr ();
   ev_vrf_wr_if lane_wr[NUM_LANES] ();
   ev_vrf_rd_if lsu_rd ();
   ev_vrf_rd_if lane_rd[NUM_LANES] ();
+  ev_vrf_wr_if perm_wr ();
+  ev_vrf_wr_if lane_perm_wr[NUM_LANES] ();
+  ev_vrf_rd_if perm_rd ();
+  ev_vrf_rd_if lane_perm_rd[NUM_LANES] ();
+  ev_vrf_wr_if red_wr ();
+  ev_vrf_wr_if lane_red_wr[NUM_LANES] ();
+  ev_vrf_rd_if red_rd ();
+  ev_vrf_rd_if lane_red_rd[NUM_LANES] ();
   ev_v0_if lane_v0[NUM_LANES] ();
   ev_v0_if v0_bcast ();
   ev_mmu_if mmu ();
@@ -114,12 +135,8 @@ module ev_top
   logic lsu_wr_busy;
 
   // Ports of units not built yet stay quiet
-  localparam int unsigned NUM_SPARE = 5;
-  localparam int unsigned SPARE_IALU = 0;
-  localparam int unsigned SPARE_CVT = 1;
-  localparam int unsigned SPARE_FDIV = 2;
-  localparam int unsigned SPARE_PERM = 3;
-  localparam int unsigned SPARE_RED = 4;
+  localparam int unsigned NUM_SPARE = 1;
+  localparam int unsigned SPARE_RED = 0;
 
   ev_prog_if spare_prog[NUM_SPARE] ();
   ev_done_if spare_done[NUM_SPARE] ();
@@ -138,6 +155,41 @@ module ev_top
     assign spare_done[u].vxsat = 1'b0;
   end
 
+  // Permutation unit
+  ev_perm_if perm_instr ();
+  ev_prog_if perm_prog ();
+  ev_done_if perm_done ();
+  ev_val_if perm_val ();
+  logic perm_busy;
+
+  ev_perm u_perm (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .instr        (perm_instr),
+      .alloc_valid_i(sb.alloc_valid),
+      .alloc_id_i   (sb.alloc_id),
+      .alloc_base_i (sb.alloc_entry.dst.base),
+      .sb           (sb),
+      .ialu_mask    (ialu_mask),
+      .cvt_mask     (cvt_mask),
+      .vrf_rd       (perm_rd),
+      .vrf_wr       (perm_wr),
+      .prog         (perm_prog),
+      .done         (perm_done),
+      .val          (perm_val),
+      .busy_o       (perm_busy)
+  );
+
+  // Reduction unit: its row ports are tied off until it is built
+  assign red_wr.valid = 1'b0;
+  assign red_wr.id = '0;
+  assign red_wr.row = '0;
+  assign red_wr.data = '0;
+  assign red_wr.be = '0;
+  assign red_rd.req_valid = 1'b0;
+  assign red_rd.req_id = '0;
+  assign red_rd.req_row = '0;
+
   // Sequencer
   ev_seq u_seq (
       .clk_i             (clk_i),
@@ -155,6 +207,7 @@ module ev_top
       .chk               (chk_mem),
       .ld                (ld_mem),
       .st                (st_mem),
+      .perm              (perm_instr),
       .sb                (sb),
       .uop               (seq_uop),
       .idle_o            (seq_idle)
@@ -165,13 +218,13 @@ module ev_top
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .sb       (sb),
-      .fma_prog (lane_prog[0]),
-      .ialu_prog(spare_prog[SPARE_IALU]),
-      .cvt_prog (spare_prog[SPARE_CVT]),
-      .fdiv_prog(spare_prog[SPARE_FDIV]),
+      .fma_prog (fma_prog[0]),
+      .ialu_prog(ialu_prog[0]),
+      .cvt_prog (cvt_prog[0]),
+      .fdiv_prog(fdiv_prog[0]),
       .ld_prog  (ld_prog),
       .st_prog  (st_prog),
-      .perm_prog(spare_prog[SPARE_PERM]),
+      .perm_prog(perm_prog),
       .red_prog (spare_prog[SPARE_RED])
   );
 
@@ -181,16 +234,17 @@ module ev_top
       .rst_ni        (rst_ni),
       .resp_in       (resp_push),
       .ans           (mem_ans),
+      .val           (perm_val),
       .sb            (sb),
-      .fma_done      (lanes_done),
-      .ialu_done     (spare_done[SPARE_IALU]),
-      .cvt_done      (spare_done[SPARE_CVT]),
-      .fdiv_done     (spare_done[SPARE_FDIV]),
+      .fma_done      (fma_lanes_done),
+      .ialu_done     (ialu_lanes_done),
+      .cvt_done      (cvt_lanes_done),
+      .fdiv_done     (fdiv_lanes_done),
       .ld_done       (ld_done),
       .st_done       (st_done),
-      .perm_done     (spare_done[SPARE_PERM]),
+      .perm_done     (perm_done),
       .red_done      (spare_done[SPARE_RED]),
-      .seq_idle_i    (seq_idle),
+      .seq_idle_i    (seq_idle && !perm_busy),
       .lsu_wr_busy_i (lsu_wr_busy),
       .resp_valid_o  (resp_valid_o),
       .resp_ready_i  (resp_ready_i),
@@ -206,15 +260,25 @@ module ev_top
       .mem_busy_o    (mem_busy_o)
   );
 
-  // Lane fan-out: every lane takes the same micro-op, LSU write and LSU read
+  // Lane fan-out: every lane takes the same micro-op, shared writes and shared reads
   logic [NUM_LANES-1:0] uop_ready;
+  logic [NUM_LANES-1:0][NUM_LANE_UNITS-1:0] uop_unit_ready;
   logic [NUM_LANES-1:0] wr_ready;
   logic [NUM_LANES-1:0] rd_ready;
+  logic [NUM_LANES-1:0] perm_wr_ready;
+  logic [NUM_LANES-1:0] perm_rd_ready;
+  logic [NUM_LANES-1:0] red_wr_ready;
+  logic [NUM_LANES-1:0] red_rd_ready;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_fan
     assign uop_ready[l] = lane_uop[l].ready;
+    assign uop_unit_ready[l] = lane_uop[l].unit_ready;
     assign wr_ready[l] = lane_wr[l].ready;
     assign rd_ready[l] = lane_rd[l].req_ready;
+    assign perm_wr_ready[l] = lane_perm_wr[l].ready;
+    assign perm_rd_ready[l] = lane_perm_rd[l].req_ready;
+    assign red_wr_ready[l] = lane_red_wr[l].ready;
+    assign red_rd_ready[l] = lane_red_rd[l].req_ready;
 
     assign lane_uop[l].valid = seq_uop.valid & (&uop_ready);
     assign lane_uop[l].uop = seq_uop.uop;
@@ -228,36 +292,98 @@ module ev_top
     assign lane_rd[l].req_valid = lsu_rd.req_valid & (&rd_ready);
     assign lane_rd[l].req_id = lsu_rd.req_id;
     assign lane_rd[l].req_row = lsu_rd.req_row;
+
+    assign lane_perm_wr[l].valid = perm_wr.valid & (&perm_wr_ready);
+    assign lane_perm_wr[l].id = perm_wr.id;
+    assign lane_perm_wr[l].row = perm_wr.row;
+    assign lane_perm_wr[l].data = perm_wr.data;
+    assign lane_perm_wr[l].be = perm_wr.be;
+
+    assign lane_perm_rd[l].req_valid = perm_rd.req_valid & (&perm_rd_ready);
+    assign lane_perm_rd[l].req_id = perm_rd.req_id;
+    assign lane_perm_rd[l].req_row = perm_rd.req_row;
+
+    assign lane_red_wr[l].valid = red_wr.valid & (&red_wr_ready);
+    assign lane_red_wr[l].id = red_wr.id;
+    assign lane_red_wr[l].row = red_wr.row;
+    assign lane_red_wr[l].data = red_wr.data;
+    assign lane_red_wr[l].be = red_wr.be;
+
+    assign lane_red_rd[l].req_valid = red_rd.req_valid & (&red_rd_ready);
+    assign lane_red_rd[l].req_id = red_rd.req_id;
+    assign lane_red_rd[l].req_row = red_rd.req_row;
   end
 
   assign seq_uop.ready = &uop_ready;
+  always_comb begin
+    seq_uop.unit_ready = '1;
+    for (int l = 0; l < NUM_LANES; l++) seq_uop.unit_ready &= uop_unit_ready[l];
+  end
   assign lsu_wr.ready = &wr_ready;
   assign lsu_rd.req_ready = &rd_ready;
+  assign perm_wr.ready = &perm_wr_ready;
+  assign perm_rd.req_ready = &perm_rd_ready;
+  assign red_wr.ready = &red_wr_ready;
+  assign red_rd.req_ready = &red_rd_ready;
 
-  // Lane join: lane 0 carries timing, every lane adds its data and flags
-  logic [NUM_LANES-1:0][FFLAGS_W-1:0] lane_fflags;
-  logic [NUM_LANES-1:0] lane_vxsat;
+  // Divides issue only when every lane's divide input register is free, and
+  // their results are written only when every lane has one and a free write port
+  logic [NUM_LANES-1:0] fdiv_in_free;
+  logic [NUM_LANES-1:0] fdiv_wr_valid;
+  logic [NUM_LANES-1:0] fdiv_wr_ready;
+  logic fdiv_issue_ok;
+  logic fdiv_wr_go;
+
+  assign fdiv_issue_ok = &fdiv_in_free;
+  assign fdiv_wr_go = (&fdiv_wr_valid) & (&fdiv_wr_ready);
+
+  // Lane join: lane 0 carries timing, every lane adds its data, flags and mask bits
   logic [NUM_LANES-1:0][LANE_W-1:0] lane_rd_word;
+  logic [NUM_LANES-1:0][LANE_W-1:0] lane_perm_rd_word;
+  logic [NUM_LANES-1:0][LANE_W-1:0] lane_red_rd_word;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_join
-    assign lane_fflags[l] = lane_done[l].fflags;
-    assign lane_vxsat[l] = lane_done[l].vxsat;
     assign lane_rd_word[l] = lane_rd[l].resp_data[l*LANE_W+:LANE_W];
+    assign lane_perm_rd_word[l] = lane_perm_rd[l].resp_data[l*LANE_W+:LANE_W];
+    assign lane_red_rd_word[l] = lane_red_rd[l].resp_data[l*LANE_W+:LANE_W];
   end
 
-  always_comb begin
-    lanes_done.valid = lane_done[0].valid;
-    lanes_done.id = lane_done[0].id;
-    lanes_done.last = lane_done[0].last;
-    lanes_done.fflags = '0;
-    lanes_done.vxsat = |lane_vxsat;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      lanes_done.fflags |= lane_fflags[l];
-    end
-  end
+  ev_lane_join u_fma_join (
+      .lane_done(fma_done),
+      .done     (fma_lanes_done)
+  );
+
+  ev_lane_join u_ialu_join (
+      .lane_done(ialu_done),
+      .done     (ialu_lanes_done)
+  );
+
+  ev_lane_join u_cvt_join (
+      .lane_done(cvt_done),
+      .done     (cvt_lanes_done)
+  );
+
+  ev_lane_join u_fdiv_join (
+      .lane_done(fdiv_done),
+      .done     (fdiv_lanes_done)
+  );
+
+  ev_lane_mask_join u_ialu_mask_join (
+      .lane_mask(ialu_lane_mask),
+      .mask     (ialu_mask)
+  );
+
+  ev_lane_mask_join u_cvt_mask_join (
+      .lane_mask(cvt_lane_mask),
+      .mask     (cvt_mask)
+  );
 
   assign lsu_rd.resp_valid = lane_rd[0].resp_valid;
   assign lsu_rd.resp_data = lane_rd_word;
+  assign perm_rd.resp_valid = lane_perm_rd[0].resp_valid;
+  assign perm_rd.resp_data = lane_perm_rd_word;
+  assign red_rd.resp_valid = lane_red_rd[0].resp_valid;
+  assign red_rd.resp_data = lane_red_rd_word;
 
   // Operand exchange: each lane sees the words every lane read last cycle
   logic [NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words;
@@ -272,17 +398,34 @@ module ev_top
     ev_lane #(
         .LANE(l)
     ) u_lane (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .uop         (lane_uop[l]),
-        .lsu_wr      (lane_wr[l]),
-        .lsu_rd      (lane_rd[l]),
-        .v0_wr       (lane_v0[l]),
-        .v0_bcast    (v0_bcast),
-        .xchg_word_o (xchg_lane_word[l]),
-        .xchg_words_i(xchg_words),
-        .prog        (lane_prog[l]),
-        .done        (lane_done[l])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .uop            (lane_uop[l]),
+        .lsu_wr         (lane_wr[l]),
+        .lsu_rd         (lane_rd[l]),
+        .perm_wr        (lane_perm_wr[l]),
+        .perm_rd        (lane_perm_rd[l]),
+        .red_wr         (lane_red_wr[l]),
+        .red_rd         (lane_red_rd[l]),
+        .v0_wr          (lane_v0[l]),
+        .v0_bcast       (v0_bcast),
+        .xchg_word_o    (xchg_lane_word[l]),
+        .xchg_words_i   (xchg_words),
+        .fma_prog       (fma_prog[l]),
+        .ialu_prog      (ialu_prog[l]),
+        .cvt_prog       (cvt_prog[l]),
+        .fdiv_prog      (fdiv_prog[l]),
+        .fma_done       (fma_done[l]),
+        .ialu_done      (ialu_done[l]),
+        .cvt_done       (cvt_done[l]),
+        .fdiv_done      (fdiv_done[l]),
+        .ialu_mask      (ialu_lane_mask[l]),
+        .cvt_mask       (cvt_lane_mask[l]),
+        .fdiv_in_free_o (fdiv_in_free[l]),
+        .fdiv_issue_ok_i(fdiv_issue_ok),
+        .fdiv_wr_valid_o(fdiv_wr_valid[l]),
+        .fdiv_wr_ready_o(fdiv_wr_ready[l]),
+        .fdiv_wr_go_i   (fdiv_wr_go)
     );
   end
 

@@ -27,6 +27,10 @@ module ev_cmt_tb;
   ev_done_if lane_done ();
   ev_done_if ld_done ();
   ev_done_if st_done ();
+  ev_val_if val ();
+
+  assign val.valid = 1'b0;
+  assign val.value = '0;
 
   // Ports this testbench does not drive
   ev_done_if quiet_done[5] ();
@@ -44,6 +48,7 @@ module ev_cmt_tb;
       .rst_ni        (rst_n),
       .resp_in       (resp_in),
       .ans           (ans),
+      .val           (val),
       .sb            (sb),
       .fma_done      (lane_done),
       .ialu_done     (quiet_done[0]),

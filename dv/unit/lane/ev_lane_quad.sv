@@ -1,4 +1,5 @@
-// Four lanes wired as in ev_top (fan-out, exchange, v0 broadcast) with flat ports
+// Four lanes wired as in ev_top (fan-out, exchange, v0 broadcast, divide lockstep) with
+// flat ports; the FMA's progress and completion leave on the flat ports
 module ev_lane_quad
   import ev_pkg::*;
 (
@@ -36,16 +37,38 @@ module ev_lane_quad
     output logic      [NUM_LANES-1:0]                 done_vxsat_o,
     output logic      [NUM_LANES-1:0]                 uop_lane_ready_o,
     output logic      [NUM_LANES-1:0]                 wr_lane_ready_o,
-    output logic      [NUM_LANES-1:0]                 rd_lane_ready_o
+    output logic      [NUM_LANES-1:0]                 rd_lane_ready_o,
+    output logic                                      ialu_mask_valid_o,
+    output logic      [ROW_BYTES-1:0]                 ialu_mask_bits_o,
+    output logic      [ROW_BYTES-1:0]                 ialu_mask_active_o
 );
 
   ev_uop_if lane_uop[NUM_LANES] ();
   ev_vrf_wr_if lane_wr[NUM_LANES] ();
   ev_vrf_rd_if lane_rd[NUM_LANES] ();
+  ev_vrf_wr_if lane_perm_wr[NUM_LANES] ();
+  ev_vrf_rd_if lane_perm_rd[NUM_LANES] ();
+  ev_vrf_wr_if lane_red_wr[NUM_LANES] ();
+  ev_vrf_rd_if lane_red_rd[NUM_LANES] ();
   ev_v0_if lane_v0[NUM_LANES] ();
   ev_v0_if v0_bcast ();
   ev_prog_if lane_prog[NUM_LANES] ();
+  ev_prog_if ialu_prog[NUM_LANES] ();
+  ev_prog_if cvt_prog[NUM_LANES] ();
+  ev_prog_if fdiv_prog[NUM_LANES] ();
   ev_done_if lane_done[NUM_LANES] ();
+  ev_done_if ialu_done[NUM_LANES] ();
+  ev_done_if cvt_done[NUM_LANES] ();
+  ev_done_if fdiv_done[NUM_LANES] ();
+  ev_mask_if ialu_mask[NUM_LANES] ();
+  ev_mask_if cvt_mask[NUM_LANES] ();
+
+  logic [NUM_LANES-1:0] fdiv_in_free;
+  logic [NUM_LANES-1:0] fdiv_wr_valid;
+  logic [NUM_LANES-1:0] fdiv_wr_ready;
+  logic fdiv_go;
+
+  assign fdiv_go = (&fdiv_wr_valid) & (&fdiv_wr_ready);
 
   logic [NUM_LANES-1:0] uop_ready;
   logic [NUM_LANES-1:0] wr_ready;
@@ -67,6 +90,23 @@ module ev_lane_quad
     assign lane_wr[l].data = wr_data_i;
     assign lane_wr[l].be = wr_be_i;
 
+    assign lane_perm_wr[l].valid = 1'b0;
+    assign lane_perm_wr[l].id = '0;
+    assign lane_perm_wr[l].row = '0;
+    assign lane_perm_wr[l].data = '0;
+    assign lane_perm_wr[l].be = '0;
+    assign lane_perm_rd[l].req_valid = 1'b0;
+    assign lane_perm_rd[l].req_id = '0;
+    assign lane_perm_rd[l].req_row = '0;
+    assign lane_red_wr[l].valid = 1'b0;
+    assign lane_red_wr[l].id = '0;
+    assign lane_red_wr[l].row = '0;
+    assign lane_red_wr[l].data = '0;
+    assign lane_red_wr[l].be = '0;
+    assign lane_red_rd[l].req_valid = 1'b0;
+    assign lane_red_rd[l].req_id = '0;
+    assign lane_red_rd[l].req_row = '0;
+
     assign lane_rd[l].req_valid = rd_req_valid_i & (&rd_ready);
     assign lane_rd[l].req_id = rd_req_id_i;
     assign lane_rd[l].req_row = rd_req_row_i;
@@ -87,17 +127,34 @@ module ev_lane_quad
     ev_lane #(
         .LANE(l)
     ) u_lane (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .uop         (lane_uop[l]),
-        .lsu_wr      (lane_wr[l]),
-        .lsu_rd      (lane_rd[l]),
-        .v0_wr       (lane_v0[l]),
-        .v0_bcast    (v0_bcast),
-        .xchg_word_o (xchg_words[l]),
-        .xchg_words_i(xchg_words),
-        .prog        (lane_prog[l]),
-        .done        (lane_done[l])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .uop            (lane_uop[l]),
+        .lsu_wr         (lane_wr[l]),
+        .lsu_rd         (lane_rd[l]),
+        .perm_wr        (lane_perm_wr[l]),
+        .perm_rd        (lane_perm_rd[l]),
+        .red_wr         (lane_red_wr[l]),
+        .red_rd         (lane_red_rd[l]),
+        .v0_wr          (lane_v0[l]),
+        .v0_bcast       (v0_bcast),
+        .xchg_word_o    (xchg_words[l]),
+        .xchg_words_i   (xchg_words),
+        .fma_prog       (lane_prog[l]),
+        .ialu_prog      (ialu_prog[l]),
+        .cvt_prog       (cvt_prog[l]),
+        .fdiv_prog      (fdiv_prog[l]),
+        .fma_done       (lane_done[l]),
+        .ialu_done      (ialu_done[l]),
+        .cvt_done       (cvt_done[l]),
+        .fdiv_done      (fdiv_done[l]),
+        .ialu_mask      (ialu_mask[l]),
+        .cvt_mask       (cvt_mask[l]),
+        .fdiv_in_free_o (fdiv_in_free[l]),
+        .fdiv_issue_ok_i(&fdiv_in_free),
+        .fdiv_wr_valid_o(fdiv_wr_valid[l]),
+        .fdiv_wr_ready_o(fdiv_wr_ready[l]),
+        .fdiv_wr_go_i   (fdiv_go)
     );
   end
 
@@ -109,6 +166,17 @@ module ev_lane_quad
   assign uop_lane_ready_o = uop_ready;
   assign wr_lane_ready_o = wr_ready;
   assign rd_lane_ready_o = rd_ready;
+
+  ev_mask_if ialu_row_mask ();
+
+  ev_lane_mask_join u_ialu_mask_join (
+      .lane_mask(ialu_mask),
+      .mask     (ialu_row_mask)
+  );
+
+  assign ialu_mask_valid_o  = ialu_row_mask.valid;
+  assign ialu_mask_bits_o   = ialu_row_mask.bits;
+  assign ialu_mask_active_o = ialu_row_mask.active;
 
   ev_v0_bcast u_v0_bcast (
       .clk_i  (clk_i),

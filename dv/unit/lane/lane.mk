@@ -12,16 +12,20 @@ LANE_VFLAGS := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-li
 
 .PHONY: test-lane test-lane-fma
 
-$(LANE_SIM): dv/unit/lane/tb.f $(wildcard dv/unit/lane/*.sv) $(wildcard rtl/lane/*) rtl/ev_pkg.sv
+LANE_UNITS := $(wildcard rtl/ialu/* rtl/cvt/* rtl/fdiv/*)
+
+$(LANE_SIM): dv/unit/lane/tb.f $(wildcard dv/unit/lane/*.sv) $(wildcard rtl/lane/*) $(LANE_UNITS) \
+    rtl/ev_pkg.sv
 	mkdir -p $(LANE_DIR)
 	$(VERILATOR) $(LANE_VFLAGS) -Mdir $(LANE_DIR)/obj -o tb_ev_lane -f dv/unit/lane/tb.f \
 	  > $(LANE_DIR)/build.log 2>&1 || { tail -40 $(LANE_DIR)/build.log; exit 1; }
 
 # the real FMA replaces the behavioral one
 $(LANE_FMA_SIM): dv/unit/lane/tb.f $(wildcard dv/unit/lane/*.sv) $(wildcard rtl/lane/*) \
-    $(wildcard rtl/fma/*) rtl/ev_pkg.sv
+    $(wildcard rtl/fma/*) $(LANE_UNITS) rtl/ev_pkg.sv
 	mkdir -p $(LANE_DIR)
-	sed 's|^dv/unit/lane/ev_fma_beh.sv|-f rtl/fma/ev_fma.f|' dv/unit/lane/tb.f > $(LANE_DIR)/tb_fma.f
+	sed -e 's|^dv/unit/lane/ev_fma_beh.sv|-f rtl/fma/ev_fma.f|' -e '/^rtl\/fma\/ev_lzc.sv/d' \
+	  dv/unit/lane/tb.f > $(LANE_DIR)/tb_fma.f
 	$(VERILATOR) $(LANE_VFLAGS) -Mdir $(LANE_DIR)/obj_fma -o tb_ev_lane -f $(LANE_DIR)/tb_fma.f \
 	  > $(LANE_DIR)/build_fma.log 2>&1 || { tail -40 $(LANE_DIR)/build_fma.log; exit 1; }
 

@@ -5,6 +5,11 @@ rtl/if/ev_vrf_rd_if.sv
 rtl/if/ev_v0_if.sv
 rtl/if/ev_prog_if.sv
 rtl/if/ev_done_if.sv
+rtl/if/ev_mask_if.sv
+rtl/fma/ev_lzc.sv
+-f rtl/ialu/ev_ialu.f
+-f rtl/cvt/ev_cvt.f
+-f rtl/fdiv/ev_fdiv.f
 -f rtl/lane/ev_lane.f
 rtl/lane/ev_opq_chk.sv
 rtl/lane/ev_rd_arb_chk.sv
@@ -12,6 +17,7 @@ rtl/lane/ev_wr_arb_chk.sv
 rtl/lane/ev_lane_chk.sv
 rtl/lane/ev_lane_lockstep_chk.sv
 rtl/top/ev_v0_bcast.sv
+rtl/top/ev_lane_mask_join.sv
 dv/unit/lane/ev_lane_tb_pkg.sv
 dv/unit/lane/ev_fma_beh.sv
 dv/unit/lane/ev_lane_quad.sv

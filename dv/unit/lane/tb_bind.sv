@@ -8,13 +8,58 @@ bind ev_lane_quad ev_lane_lockstep_chk u_ev_lane_lockstep_chk (
     .rd_resp_valid({
       lane_rd[3].resp_valid, lane_rd[2].resp_valid, lane_rd[1].resp_valid, lane_rd[0].resp_valid
     }),
-    .prog_rd_valid(prog_rd_valid_o),
-    .prog_rd_id(prog_rd_id_o),
-    .prog_rd_count(prog_rd_count_o),
-    .prog_wr_valid(prog_wr_valid_o),
-    .prog_wr_id(prog_wr_id_o),
-    .prog_wr_count(prog_wr_count_o),
-    .done_valid(done_valid_o),
-    .done_id(done_id_o),
-    .done_last(done_last_o)
+    .prog_rd_valid({
+      {fdiv_prog[3].rd_valid, fdiv_prog[2].rd_valid, fdiv_prog[1].rd_valid, fdiv_prog[0].rd_valid},
+      {cvt_prog[3].rd_valid, cvt_prog[2].rd_valid, cvt_prog[1].rd_valid, cvt_prog[0].rd_valid},
+      {ialu_prog[3].rd_valid, ialu_prog[2].rd_valid, ialu_prog[1].rd_valid, ialu_prog[0].rd_valid},
+      {lane_prog[3].rd_valid, lane_prog[2].rd_valid, lane_prog[1].rd_valid, lane_prog[0].rd_valid}
+    }),
+    .prog_rd_id({
+      {fdiv_prog[3].rd_id, fdiv_prog[2].rd_id, fdiv_prog[1].rd_id, fdiv_prog[0].rd_id},
+      {cvt_prog[3].rd_id, cvt_prog[2].rd_id, cvt_prog[1].rd_id, cvt_prog[0].rd_id},
+      {ialu_prog[3].rd_id, ialu_prog[2].rd_id, ialu_prog[1].rd_id, ialu_prog[0].rd_id},
+      {lane_prog[3].rd_id, lane_prog[2].rd_id, lane_prog[1].rd_id, lane_prog[0].rd_id}
+    }),
+    .prog_rd_count({
+      {fdiv_prog[3].rd_count, fdiv_prog[2].rd_count, fdiv_prog[1].rd_count, fdiv_prog[0].rd_count},
+      {cvt_prog[3].rd_count, cvt_prog[2].rd_count, cvt_prog[1].rd_count, cvt_prog[0].rd_count},
+      {ialu_prog[3].rd_count, ialu_prog[2].rd_count, ialu_prog[1].rd_count, ialu_prog[0].rd_count},
+      {lane_prog[3].rd_count, lane_prog[2].rd_count, lane_prog[1].rd_count, lane_prog[0].rd_count}
+    }),
+    .prog_wr_valid({
+      {fdiv_prog[3].wr_valid, fdiv_prog[2].wr_valid, fdiv_prog[1].wr_valid, fdiv_prog[0].wr_valid},
+      {cvt_prog[3].wr_valid, cvt_prog[2].wr_valid, cvt_prog[1].wr_valid, cvt_prog[0].wr_valid},
+      {ialu_prog[3].wr_valid, ialu_prog[2].wr_valid, ialu_prog[1].wr_valid, ialu_prog[0].wr_valid},
+      {lane_prog[3].wr_valid, lane_prog[2].wr_valid, lane_prog[1].wr_valid, lane_prog[0].wr_valid}
+    }),
+    .prog_wr_id({
+      {fdiv_prog[3].wr_id, fdiv_prog[2].wr_id, fdiv_prog[1].wr_id, fdiv_prog[0].wr_id},
+      {cvt_prog[3].wr_id, cvt_prog[2].wr_id, cvt_prog[1].wr_id, cvt_prog[0].wr_id},
+      {ialu_prog[3].wr_id, ialu_prog[2].wr_id, ialu_prog[1].wr_id, ialu_prog[0].wr_id},
+      {lane_prog[3].wr_id, lane_prog[2].wr_id, lane_prog[1].wr_id, lane_prog[0].wr_id}
+    }),
+    .prog_wr_count({
+      {fdiv_prog[3].wr_count, fdiv_prog[2].wr_count, fdiv_prog[1].wr_count, fdiv_prog[0].wr_count},
+      {cvt_prog[3].wr_count, cvt_prog[2].wr_count, cvt_prog[1].wr_count, cvt_prog[0].wr_count},
+      {ialu_prog[3].wr_count, ialu_prog[2].wr_count, ialu_prog[1].wr_count, ialu_prog[0].wr_count},
+      {lane_prog[3].wr_count, lane_prog[2].wr_count, lane_prog[1].wr_count, lane_prog[0].wr_count}
+    }),
+    .done_valid({
+      {fdiv_done[3].valid, fdiv_done[2].valid, fdiv_done[1].valid, fdiv_done[0].valid},
+      {cvt_done[3].valid, cvt_done[2].valid, cvt_done[1].valid, cvt_done[0].valid},
+      {ialu_done[3].valid, ialu_done[2].valid, ialu_done[1].valid, ialu_done[0].valid},
+      {lane_done[3].valid, lane_done[2].valid, lane_done[1].valid, lane_done[0].valid}
+    }),
+    .done_id({
+      {fdiv_done[3].id, fdiv_done[2].id, fdiv_done[1].id, fdiv_done[0].id},
+      {cvt_done[3].id, cvt_done[2].id, cvt_done[1].id, cvt_done[0].id},
+      {ialu_done[3].id, ialu_done[2].id, ialu_done[1].id, ialu_done[0].id},
+      {lane_done[3].id, lane_done[2].id, lane_done[1].id, lane_done[0].id}
+    }),
+    .done_last({
+      {fdiv_done[3].last, fdiv_done[2].last, fdiv_done[1].last, fdiv_done[0].last},
+      {cvt_done[3].last, cvt_done[2].last, cvt_done[1].last, cvt_done[0].last},
+      {ialu_done[3].last, ialu_done[2].last, ialu_done[1].last, ialu_done[0].last},
+      {lane_done[3].last, lane_done[2].last, lane_done[1].last, lane_done[0].last}
+    })
 );

@@ -46,43 +46,49 @@ module tb_ev_lane;
   logic [NUM_LANES-1:0] uop_lane_ready;
   logic [NUM_LANES-1:0] wr_lane_ready;
   logic [NUM_LANES-1:0] rd_lane_ready;
+  logic ialu_mask_valid;
+  logic [ROW_BYTES-1:0] ialu_mask_bits;
+  logic [ROW_BYTES-1:0] ialu_mask_active;
 
   ev_lane_quad dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .uop_valid_i     (uop_valid),
-      .uop_ready_o     (uop_ready),
-      .uop_i           (uop_data),
-      .wr_valid_i      (wr_valid),
-      .wr_ready_o      (wr_ready),
-      .wr_id_i         (wr_id),
-      .wr_row_i        (wr_row),
-      .wr_data_i       (wr_data),
-      .wr_be_i         (wr_be),
-      .rd_req_valid_i  (rd_valid),
-      .rd_req_ready_o  (rd_ready),
-      .rd_req_id_i     ('0),
-      .rd_req_row_i    (rd_row),
-      .rd_resp_valid_o (rd_resp_valid),
-      .rd_resp_data_o  (rd_resp_data),
-      .v0_valid_o      (v0_valid),
-      .v0_row_o        (v0_row),
-      .v0_data_o       (v0_data),
-      .v0_be_o         (v0_be),
-      .prog_rd_valid_o (prog_rd_valid),
-      .prog_rd_id_o    (prog_rd_id),
-      .prog_rd_count_o (prog_rd_count),
-      .prog_wr_valid_o (prog_wr_valid),
-      .prog_wr_id_o    (prog_wr_id),
-      .prog_wr_count_o (prog_wr_count),
-      .done_valid_o    (done_valid),
-      .done_id_o       (done_id),
-      .done_last_o     (done_last),
-      .done_fflags_o   (done_fflags),
-      .done_vxsat_o    (done_vxsat),
-      .uop_lane_ready_o(uop_lane_ready),
-      .wr_lane_ready_o (wr_lane_ready),
-      .rd_lane_ready_o (rd_lane_ready)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .uop_valid_i       (uop_valid),
+      .uop_ready_o       (uop_ready),
+      .uop_i             (uop_data),
+      .wr_valid_i        (wr_valid),
+      .wr_ready_o        (wr_ready),
+      .wr_id_i           (wr_id),
+      .wr_row_i          (wr_row),
+      .wr_data_i         (wr_data),
+      .wr_be_i           (wr_be),
+      .rd_req_valid_i    (rd_valid),
+      .rd_req_ready_o    (rd_ready),
+      .rd_req_id_i       ('0),
+      .rd_req_row_i      (rd_row),
+      .rd_resp_valid_o   (rd_resp_valid),
+      .rd_resp_data_o    (rd_resp_data),
+      .v0_valid_o        (v0_valid),
+      .v0_row_o          (v0_row),
+      .v0_data_o         (v0_data),
+      .v0_be_o           (v0_be),
+      .prog_rd_valid_o   (prog_rd_valid),
+      .prog_rd_id_o      (prog_rd_id),
+      .prog_rd_count_o   (prog_rd_count),
+      .prog_wr_valid_o   (prog_wr_valid),
+      .prog_wr_id_o      (prog_wr_id),
+      .prog_wr_count_o   (prog_wr_count),
+      .done_valid_o      (done_valid),
+      .done_id_o         (done_id),
+      .done_last_o       (done_last),
+      .done_fflags_o     (done_fflags),
+      .done_vxsat_o      (done_vxsat),
+      .uop_lane_ready_o  (uop_lane_ready),
+      .wr_lane_ready_o   (wr_lane_ready),
+      .rd_lane_ready_o   (rd_lane_ready),
+      .ialu_mask_valid_o (ialu_mask_valid),
+      .ialu_mask_bits_o  (ialu_mask_bits),
+      .ialu_mask_active_o(ialu_mask_active)
   );
 
   // Register model, one byte array per register
@@ -868,6 +874,150 @@ module tb_ev_lane;
     check_all_rows();
   endtask
 
+
+  // Integer, extension, narrowing, widening, compare and divide micro-ops through
+  // the real ev_ialu and ev_fdiv, mixed with each other on independent registers.
+  // Expected values are computed here from the element definitions.
+  logic [ROW_BYTES-1:0] mask_seen_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ialu_mask_valid) mask_seen_q.push_back(ialu_mask_bits & ialu_mask_active);
+  end
+
+  function automatic lane_uop_t unit_uop(
+      unit_e unit, int unsigned op, int unsigned sew_bytes, int unsigned step, int unsigned steps,
+      int unsigned vd, int unsigned vs1, int unsigned vs2, int kind, int unsigned ext = 0,
+      bit use_scalar = 0, logic [63:0] scalar = '0, logic [ID_W-1:0] id = '0);
+    lane_uop_t u;
+    u = '0;
+    u.id = id;
+    u.last = (step == steps - 1);
+    u.unit = unit;
+    u.op = UOP_OP_W'(op);
+    u.sew = vsew_e'($clog2(sew_bytes));
+    u.widen = (kind == 1);
+    u.narrow = (kind == 2);
+    u.ext = 2'(ext);
+    u.step = STEP_W'(step);
+    u.vd_row = ROW_IDX_W'(2 * vd + ((kind == 3) ? 0 : step));
+    u.vs1_row = ROW_IDX_W'(2 * vs1 + ((kind == 1) ? step / 2 : step));
+    if (kind == 1) u.vs2_row = ROW_IDX_W'(2 * vs2 + step / 2);
+    else if (kind == 2) u.vs2_row = ROW_IDX_W'(2 * vs2 + 2 * step);
+    else u.vs2_row = ROW_IDX_W'(2 * vs2 + (step >> ext));
+    u.src_half = (kind == 1 || ext == 1) && step % 2 == 1;
+    u.use_scalar = use_scalar;
+    u.scalar = scalar;
+    u.vm = 1'b1;
+    u.vl = VL_W'(VLMAX_MAX);
+    u.vstart = '0;
+    u.frm = RM_RNE;
+    return u;
+  endfunction
+
+  task automatic push_unit(unit_e unit, int unsigned op, int unsigned sew_bytes, int unsigned steps,
+                           int unsigned vd, int unsigned vs1, int unsigned vs2, int kind,
+                           int unsigned ext = 0, bit use_scalar = 0, logic [63:0] scalar = '0);
+    for (int unsigned s = 0; s < steps; s++) begin
+      uop_q.push_back(
+          unit_uop(
+          unit, op, sew_bytes, s, steps, vd, vs1, vs2, kind, ext, use_scalar, scalar, next_id));
+    end
+    next_id++;
+  endtask
+
+  task automatic unit_test();
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [ROW_BYTES-1:0] exp_mask[$];
+    logic [ROW_BYTES-1:0] row_mask;
+    $display("unit test at cycle %0d", cycle);
+    uop_rate = 100;
+    wr_rate  = 100;
+    // full byte enables, so every source byte is known
+    for (int unsigned r = 8; r < 28; r++) begin
+      if (r < 16 || r >= 20) begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          logic [ROW_W-1:0] data;
+          for (int unsigned w = 0; w < ROW_W / 32; w++) data[w*32+:32] = $urandom;
+          wr_q.push_back('{row: ROW_IDX_W'(2 * r + h), data: data, be: '1});
+        end
+      end
+    end
+    // exact FP64 operands for the divide, with zero and infinite divisors in some lanes
+    for (int unsigned e = 0; e < 8; e++) begin
+      logic [63:0] x = $realtobits(real'(1 + $urandom % 1000) / 8.0);
+      logic [63:0] y = $realtobits(real'(1 + $urandom % 100) / 4.0);
+      if (e % 5 == 1) y = '0;
+      if (e % 7 == 3) y = 64'h7ff0_0000_0000_0000;
+      wr_q.push_back('{row: ROW_IDX_W'(52 + e / 4), data: ROW_W'(x) << (64 * (e % 4)),
+                     be: ROW_BYTES'(8'hff) << (8 * (e % 4))});
+      wr_q.push_back('{row: ROW_IDX_W'(54 + e / 4), data: ROW_W'(y) << (64 * (e % 4)),
+                     be: ROW_BYTES'(8'hff) << (8 * (e % 4))});
+    end
+    wait_idle();
+
+    // vadd.vv e32 m2, vdivu.vv e32 m1, vzext.vf2 e16 m2, vfdiv.vv e64 m1,
+    // vsext.vf4 e32 m1, vzext.vf8 e64 m2, vnsrl.wv e16 m1, vwaddu.vv e8 m1, vadd.vx e8 m1,
+    // vmseq.vv e16 m1
+    push_unit(UNIT_IALU, IALU_ADD, 4, 4, 2, 8, 10, 0);
+    push_unit(UNIT_FDIV, FDIV_DIVU, 4, 2, 23, 24, 25, 0);
+    push_unit(UNIT_IALU, IALU_ZEXT, 2, 4, 4, 0, 12, 0, 1);
+    push_unit(UNIT_FDIV, FDIV_DIV, 8, 2, 30, 27, 26, 0);
+    push_unit(UNIT_IALU, IALU_SEXT, 4, 2, 6, 0, 13, 0, 2);
+    push_unit(UNIT_IALU, IALU_ZEXT, 8, 4, 16, 0, 14, 0, 3);
+    push_unit(UNIT_IALU, IALU_NSRL, 2, 2, 7, 22, 8, 2);
+    push_unit(UNIT_IALU, IALU_WADDU, 1, 4, 18, 20, 21, 1);
+    push_unit(UNIT_IALU, IALU_ADD, 1, 2, 28, 0, 20, 0, 0, 1, {8{8'h5a}});
+    push_unit(UNIT_IALU, IALU_MSEQ, 2, 2, 1, 20, 21, 3);
+    mask_seen_q.delete();
+
+    // expected values into the model
+    for (int unsigned e = 0; e < 32; e++) begin
+      put_elem(2, e, 4, 64'(32'(get_elem(8, e, 4) + get_elem(10, e, 4))));
+      // vd = vs2 / vs1 with vs2 in v25 and vs1 in v24
+      b = get_elem(24, e % 16, 4);
+      if (e < 16)
+        put_elem(23, e, 4, (b[31:0] == 0) ? 64'hffff_ffff : 64'(get_elem(25, e, 4) / b[31:0]));
+    end
+    for (int unsigned e = 0; e < 64; e++) put_elem(4, e, 2, get_elem(12, e, 1));
+    for (int unsigned e = 0; e < 16; e++) begin
+      a = get_elem(13, e, 1);
+      put_elem(6, e, 4, 64'(32'(signed'(a[7:0]))));
+    end
+    for (int unsigned e = 0; e < 16; e++) put_elem(16, e, 8, get_elem(14, e, 1));
+    for (int unsigned e = 0; e < 32; e++) begin
+      a = get_elem(8, e, 4);
+      b = get_elem(22, e, 2);
+      put_elem(7, e, 2, 64'(16'(a[31:0] >> b[4:0])));
+    end
+    for (int unsigned e = 0; e < 64; e++) begin
+      put_elem(18, e, 2, get_elem(20, e, 1) + get_elem(21, e, 1));
+      put_elem(28, e, 1, 64'(8'(get_elem(20, e, 1) + 8'h5a)));
+    end
+    for (int unsigned e = 0; e < 8; e++) begin
+      real q = $bitstoreal(get_elem(26, e, 8)) / $bitstoreal(get_elem(27, e, 8));
+      put_elem(30, e, 8, $realtobits(q));
+    end
+    for (int unsigned r = 0; r < 2; r++) begin
+      row_mask = '0;
+      for (int unsigned k = 0; k < 16; k++) begin
+        row_mask[k] = get_elem(20, 16 * r + k, 2) == get_elem(21, 16 * r + k, 2);
+      end
+      exp_mask.push_back(row_mask);
+    end
+
+    wait_idle();
+    repeat (300) @(posedge clk);
+    check_all_rows();
+    if (mask_seen_q.size() != 2) fail($sformatf("%0d mask beats, exp 2", mask_seen_q.size()));
+    else begin
+      for (int unsigned r = 0; r < 2; r++) begin
+        if (mask_seen_q[r] !== exp_mask[r])
+          fail($sformatf("mask row %0d %h, exp %h", r, mask_seen_q[r], exp_mask[r]));
+      end
+    end
+  endtask
+
   initial begin
     int unsigned seed = SEED_DEFAULT;
     int unsigned batches = 40;
@@ -884,6 +1034,7 @@ module tb_ev_lane;
     check_all_rows();
 
     throughput_test();
+    unit_test();
     conflict_test();
     v0_chain_test();
     for (int unsigned b = 0; b < batches; b++) begin

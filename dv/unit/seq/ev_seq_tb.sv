@@ -25,6 +25,7 @@ module ev_seq_tb;
   ev_mem_if st ();
   ev_sb_if sb ();
   ev_uop_if uop ();
+  ev_perm_if perm ();
 
   ev_seq dut (
       .clk_i             (clk),
@@ -42,6 +43,7 @@ module ev_seq_tb;
       .chk               (chk),
       .ld                (ld),
       .st                (st),
+      .perm              (perm),
       .sb                (sb),
       .uop               (uop),
       .idle_o            (idle)
@@ -161,8 +163,10 @@ module ev_seq_tb;
   mem_instr_t st_log [$];
   always @(posedge clk) begin
     uop.ready <= rst_n & coin();
-    ld.ready  <= rst_n & coin();
-    st.ready  <= rst_n & coin();
+    uop.unit_ready <= rst_n ? {coin(), coin(), coin(), coin()} : '0;
+    perm.ready <= rst_n & coin();
+    ld.ready <= rst_n & coin();
+    st.ready <= rst_n & coin();
     if (uop.valid && uop.ready) uop_log.push_back(uop.uop);
     if (ld.valid && ld.ready) ld_log.push_back(ld.instr);
     if (st.valid && st.ready) st_log.push_back(st.instr);
@@ -374,6 +378,54 @@ module ev_seq_tb;
     end
   endtask
 
+  function automatic logic [31:0] opv(logic [5:0] f6, logic [2:0] f3, bit vm, int vd, int vs2,
+                                      int vs1);
+    return {f6, vm, 5'(vs2), 5'(vs1), f3, 5'(vd), OPV};
+  endfunction
+
+  // Micro-ops of an ev_ialu, ev_cvt or ev_fdiv instruction. mode 0 plain, 1 widening,
+  // 2 narrowing, 3 mask result; ext is log2 of the vzext/vsext factor
+  task automatic expect_lane_uops(string name, unit_e unit, int rows, int vd, int vs1, int vs2,
+                                  int mode, int ext = 0, logic [XLEN-1:0] scalar = '0,
+                                  bit use_scalar = 0);
+    lane_uop_t u;
+    int n = 0;
+    int exp_vs2;
+    int exp_vd;
+    for (int s = 0; s < rows; s++) begin
+      while (uop_log.size() == 0) begin
+        @(posedge clk);
+        if (++n > 500) begin
+          fail($sformatf("%s: missing micro-op %0d", name, s));
+          return;
+        end
+      end
+      u = uop_log.pop_front();
+      exp_vd = (mode == 3) ? 2 * vd : 2 * vd + s;
+      if (mode == 1) exp_vs2 = 2 * vs2 + s / 2;
+      else if (mode == 2) exp_vs2 = 2 * vs2 + 2 * s;
+      else exp_vs2 = 2 * vs2 + (s >> ext);
+      if (u.unit != unit || int'(u.step) != s || u.last != (s == rows - 1) ||
+          int'(u.vd_row) != exp_vd || int'(u.vs2_row) != exp_vs2 ||
+          (!use_scalar && int'(u.vs1_row) != 2 * vs1 + ((mode == 1) ? s / 2 : s)) ||
+          u.widen != (mode == 1) || u.narrow != (mode == 2) || int'(u.ext) != ext ||
+          u.use_scalar != use_scalar || (use_scalar && u.scalar != scalar))
+        fail($sformatf(
+             "%s: micro-op %0d: unit %s step %0d vd %0d vs1 %0d vs2 %0d narrow %0d ext %0d scalar %h",
+             name,
+             s,
+             u.unit.name(),
+             u.step,
+             u.vd_row,
+             u.vs1_row,
+             u.vs2_row,
+             u.narrow,
+             u.ext,
+             u.scalar
+             ));
+    end
+  endtask
+
   // Reference arithmetic for the random cases, written from the specification
   function automatic int lmul_log2(int lmul_enc);
     return lmul_enc < 4 ? lmul_enc : lmul_enc - 8;
@@ -532,8 +584,107 @@ module ev_seq_tb;
     expect_illegal("vfrsub.vv", opf(VFRSUB, 0, 1, 2, 4, 6));
     expect_illegal("vfadd frm 5", opf(VFADD, 0, 1, 2, 4, 6), 0, 0, 3'd5);
     expect_illegal("vfadd frm 7", opf(VFADD, 0, 1, 2, 4, 6), 0, 0, 3'd7);
-    expect_illegal("vfdiv not built", opf(VFDIV, 0, 1, 2, 4, 6));
-    expect_illegal("vadd.vv not built", {6'b000000, 1'b1, 5'd4, 5'd6, F3_OPIVV, 5'd2, OPV});
+
+    // Integer, conversion and divide instructions at e32 m2
+    drain();
+    uop_log.delete();
+    alloc_entry_log.delete();
+    expect_accept("vadd.vv", opv(6'b000000, F3_OPIVV, 1, 2, 4, 6));
+    expect_lane_uops("vadd.vv", UNIT_IALU, 4, 2, 6, 4, 0);
+    expect_accept("vadd.vi -3", opv(6'b000000, F3_OPIVI, 1, 2, 4, 5'b11101));
+    expect_lane_uops("vadd.vi -3", UNIT_IALU, 4, 2, 0, 4, 0, 0, 64'hffff_fffd_ffff_fffd, 1);
+    expect_accept("vsll.vi 31", opv(6'b100101, F3_OPIVI, 1, 2, 4, 31));
+    expect_lane_uops("vsll.vi 31", UNIT_IALU, 4, 2, 0, 4, 0, 0, 64'h0000_001f_0000_001f, 1);
+    expect_accept("vadd.vx", opv(6'b000000, F3_OPIVX, 1, 2, 4, 1), 64'h1234_5678_9abc_def0);
+    expect_lane_uops("vadd.vx", UNIT_IALU, 4, 2, 0, 4, 0, 0, 64'h9abc_def0_9abc_def0, 1);
+    expect_accept("vwadd.vx", opv(6'b110001, F3_OPMVX, 1, 4, 8, 1), 64'h1234_5678_9abc_def0);
+    expect_lane_uops("vwadd.vx", UNIT_IALU, 8, 4, 0, 8, 1, 0, 64'h0000_0000_9abc_def0, 1);
+    expect_illegal("vwmaccus.vv", opv(6'b111110, F3_OPMVV, 1, 4, 8, 10));
+    expect_accept("vnsrl.wi", opv(6'b101100, F3_OPIVI, 1, 2, 4, 3));
+    expect_lane_uops("vnsrl.wi", UNIT_IALU, 4, 2, 0, 4, 2, 0, 64'h0000_0003_0000_0003, 1);
+    alloc_entry_log.delete();
+    expect_accept("vnsrl.wv vd = vs2", opv(6'b101100, F3_OPIVV, 1, 4, 4, 2));
+    expect_lane_uops("vnsrl.wv vd = vs2", UNIT_IALU, 4, 4, 2, 4, 2);
+    sbe = alloc_entry_log.pop_back();
+    if (sbe.src[SRC_VS2] !=
+        '{valid: 1, base: 8, rows: 8, rate: RATE_DOUBLE}
+        || sbe.src[SRC_VS1] !=
+        '{valid: 1, base: 4, rows: 4, rate: RATE_SAME}
+        || sbe.steps != 4)
+      fail("vnsrl.wv registration");
+    expect_illegal("vnsrl.wi vd in upper half of vs2", opv(6'b101100, F3_OPIVI, 1, 6, 4, 3));
+    expect_accept("vzext.vf2", opv(6'b010010, F3_OPMVV, 1, 2, 4, 5'b00110));
+    expect_lane_uops("vzext.vf2", UNIT_IALU, 4, 2, 6, 4, 0, 1);
+    sbe = alloc_entry_log.pop_back();
+    if (sbe.src[SRC_VS2] !=
+        '{valid: 1, base: 8, rows: 2, rate: RATE_HALF}
+        || sbe.src[SRC_VS1].valid)
+      fail("vzext.vf2 registration");
+    expect_accept("vsext.vf2 in upper half", opv(6'b010010, F3_OPMVV, 1, 2, 3, 5'b00111));
+    expect_lane_uops("vsext.vf2 in upper half", UNIT_IALU, 4, 2, 7, 3, 0, 1);
+    expect_illegal("vzext.vf2 in lower half", opv(6'b010010, F3_OPMVV, 1, 2, 2, 5'b00110));
+    expect_accept("vzext.vf4", opv(6'b010010, F3_OPMVV, 1, 2, 5, 5'b00100));
+    expect_lane_uops("vzext.vf4", UNIT_IALU, 4, 2, 4, 5, 0, 2);
+    sbe = alloc_entry_log.pop_back();
+    if (sbe.src[SRC_VS2] != '{valid: 1, base: 10, rows: 2, rate: RATE_WHOLE})
+      fail("vzext.vf4 registration");
+    expect_illegal("vsext.vf8 at e32", opv(6'b010010, F3_OPMVV, 1, 2, 4, 5'b00011));
+    expect_accept("vmseq.vv", opv(6'b011000, F3_OPIVV, 1, 1, 4, 6));
+    expect_lane_uops("vmseq.vv", UNIT_IALU, 4, 1, 6, 4, 3);
+    sbe = alloc_entry_log.pop_back();
+    if (sbe.dst != '{valid: 1, base: 2, rows: 2, rate: RATE_SAME} || sbe.steps != 4)
+      fail("vmseq.vv registration");
+    expect_accept("vmseq.vv vd = vs2", opv(6'b011000, F3_OPIVV, 1, 4, 4, 6));
+    expect_lane_uops("vmseq.vv vd = vs2", UNIT_IALU, 4, 4, 6, 4, 3);
+    expect_illegal("vmseq.vv vd in vs2", opv(6'b011000, F3_OPIVV, 1, 5, 4, 6));
+    expect_illegal("vmsgt.vv", opv(6'b011111, F3_OPIVV, 1, 1, 4, 6));
+    expect_accept("vmsgt.vx masked into v0", opv(6'b011111, F3_OPIVX, 0, 0, 4, 1), 64'd5);
+    expect_lane_uops("vmsgt.vx masked into v0", UNIT_IALU, 4, 0, 0, 4, 3, 0, 64'd5 << 32 | 64'd5,
+                     1);
+    expect_accept("vadc.vvm", opv(6'b010000, F3_OPIVV, 0, 2, 4, 6));
+    expect_lane_uops("vadc.vvm", UNIT_IALU, 4, 2, 6, 4, 0);
+    expect_illegal("vadc unmasked", opv(6'b010000, F3_OPIVV, 1, 2, 4, 6));
+    expect_illegal("vadc into v0", opv(6'b010000, F3_OPIVV, 0, 0, 4, 6));
+    expect_accept("vmadc.vvm into v0", opv(6'b010001, F3_OPIVV, 0, 0, 4, 6));
+    expect_lane_uops("vmadc.vvm into v0", UNIT_IALU, 4, 0, 6, 4, 3);
+    expect_accept("vmerge.vvm", opv(6'b010111, F3_OPIVV, 0, 2, 4, 6));
+    expect_lane_uops("vmerge.vvm", UNIT_IALU, 4, 2, 6, 4, 0);
+    expect_accept("vmv.v.v", opv(6'b010111, F3_OPIVV, 1, 2, 0, 6));
+    expect_lane_uops("vmv.v.v", UNIT_IALU, 4, 2, 6, 0, 0);
+    expect_illegal("vmv.v.v with vs2", opv(6'b010111, F3_OPIVV, 1, 2, 4, 6));
+    expect_accept("vdiv.vv", opv(6'b100001, F3_OPMVV, 1, 2, 4, 6));
+    expect_lane_uops("vdiv.vv", UNIT_FDIV, 4, 2, 6, 4, 0);
+    expect_accept("vfdiv.vv", opv(6'b100000, F3_OPFVV, 1, 2, 4, 6));
+    expect_lane_uops("vfdiv.vv", UNIT_FDIV, 4, 2, 6, 4, 0);
+    expect_illegal("vfdiv frm 5", opv(6'b100000, F3_OPFVV, 1, 2, 4, 6), 0, 0, 3'd5);
+    expect_illegal("vfrdiv.vv", opv(6'b100001, F3_OPFVV, 1, 2, 4, 6));
+    expect_accept("vfrdiv.vf unboxed", opv(6'b100001, F3_OPFVF, 1, 2, 4, 1), 64'h3f80_0000);
+    expect_lane_uops("vfrdiv.vf unboxed", UNIT_FDIV, 4, 2, 0, 4, 0, 0, 64'h7fc0_0000_7fc0_0000, 1);
+    expect_accept("vfsqrt.v", opv(6'b010011, F3_OPFVV, 1, 2, 4, 0));
+    expect_lane_uops("vfsqrt.v", UNIT_FDIV, 4, 2, 0, 4, 0);
+    expect_illegal("vfsgnj.vf frm 7", opv(6'b001000, F3_OPFVF, 1, 2, 4, 1), 0, 0, 3'd7);
+    expect_accept("vfsgnj.vf", opv(6'b001000, F3_OPFVF, 1, 2, 4, 1), 64'hffff_ffff_bf80_0000);
+    expect_lane_uops("vfsgnj.vf", UNIT_CVT, 4, 2, 0, 4, 0, 0, 64'hbf80_0000_bf80_0000, 1);
+    expect_illegal("vfcvt.x.f.v frm 5", opv(6'b010010, F3_OPFVV, 1, 2, 4, 5'b00001), 0, 0, 3'd5);
+    expect_illegal("vfcvt.rtz.x.f.v frm 5", opv(6'b010010, F3_OPFVV, 1, 2, 4, 5'b00111), 0, 0,
+                   3'd5);
+    expect_accept("vfcvt.rtz.x.f.v", opv(6'b010010, F3_OPFVV, 1, 2, 4, 5'b00111));
+    expect_lane_uops("vfcvt.rtz.x.f.v", UNIT_CVT, 4, 2, 7, 4, 0);
+    expect_accept("vfwcvt.f.f.v", opv(6'b010010, F3_OPFVV, 1, 4, 2, 5'b01100));
+    expect_lane_uops("vfwcvt.f.f.v", UNIT_CVT, 8, 4, 12, 2, 1);
+    expect_accept("vfncvt.f.f.w", opv(6'b010010, F3_OPFVV, 1, 2, 4, 5'b10100));
+    expect_lane_uops("vfncvt.f.f.w", UNIT_CVT, 4, 2, 20, 4, 2);
+    expect_illegal("vfncvt reserved code", opv(6'b010010, F3_OPFVV, 1, 2, 4, 5'b11000));
+    expect_accept("vmfeq.vv", opv(6'b011000, F3_OPFVV, 1, 1, 4, 6));
+    expect_lane_uops("vmfeq.vv", UNIT_CVT, 4, 1, 6, 4, 3);
+    expect_illegal("vmfgt.vv", opv(6'b011101, F3_OPFVV, 1, 1, 4, 6));
+    expect_accept("vfmerge.vfm", opv(6'b010111, F3_OPFVF, 0, 2, 4, 1), 64'hffff_ffff_4000_0000);
+    expect_lane_uops("vfmerge.vfm", UNIT_CVT, 4, 2, 0, 4, 0, 0, 64'h4000_0000_4000_0000, 1);
+    expect_accept("vfmv.v.f", opv(6'b010111, F3_OPFVF, 1, 2, 0, 1), 64'hffff_ffff_4000_0000);
+    expect_lane_uops("vfmv.v.f", UNIT_CVT, 4, 2, 0, 0, 0, 0, 64'h4000_0000_4000_0000, 1);
+    expect_illegal("vfmerge.vvm", opv(6'b010111, F3_OPFVV, 0, 2, 4, 6));
+    drain();
+    alloc_entry_log.delete();
     expect_accept("vfadd frm 4", opf(VFADD, 0, 1, 2, 4, 6), 0, 0, 3'd4);
     expect_uops("vfadd frm 4", 4, 2, 6, 4, 0, 0);
     expect_accept("vfmacc.vv masked", opf(VFMACC, 0, 0, 8, 4, 6));

@@ -22,7 +22,10 @@ target is ASAP7 at 400 MHz, one clock shared with the core.
    +------+------+------+------+ +---------+
    |lane 0|lane 1|lane 2|lane 3|    ^ limits
    |ev_vrf|ev_vrf|ev_vrf|ev_vrf|    |
-   |ev_fma|ev_fma|ev_fma|ev_fma|<---+
+   |fma   |fma   |fma   |fma   |<---+
+   |ialu  |ialu  |ialu  |ialu  |
+   |cvt   |cvt   |cvt   |cvt   |
+   |fdiv  |fdiv  |fdiv  |fdiv  |
    +------+------+------+------+
       ^  operand exchange  |  row reads and writes, v0 broadcast
       |                    v
@@ -40,6 +43,17 @@ target is ASAP7 at 400 MHz, one clock shared with the core.
   four FP16 per cycle), with the widening forms, all five rounding modes and
   exact flags. Normalization uses a three-operand leading-one prediction with
   concurrent correction and a 2-bit-grouped leading-zero counter.
+- Integer, multiply, multiply-add, widening, narrowing and fixed-point
+  instructions (vxrm rounding, saturation reported in vxsat) in every lane,
+  every FP conversion including round-to-odd narrowing, FP sign injection,
+  min/max, classify, merge, move and compares, and an iterative divide and
+  square root (with vfrec7, vfrsqrt7 and integer divide) per lane. Each lane
+  unit has its own operand queue, so a long divide holds up only its own
+  instructions.
+- Slides, vrgather and vrgatherei16, vcompress, mask logic, vcpop and vfirst,
+  vmsbf/vmsif/vmsof, viota, vid, the scalar moves (scalar results answered on the
+  response port) and whole-register moves in the permutation unit, which also
+  writes the mask destinations of the compares, vmadc and vmsbc.
 - Chaining at the granularity of one 256-bit row through a per-row scoreboard.
 - Unit-stride, strided, segment (unit-stride, strided and fault-only-first,
   nf 2 to 8), whole-register, mask and fault-only-first loads and stores with
@@ -101,6 +115,7 @@ and wires.
 | FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 3.76 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.38 over the whole run | `make test` (`fma_loop_16`) |
 | Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
 | Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | not met, indexed accesses are not built and vluxei64 is answered illegal | `make test` (`gather`) |
+| vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | not measured, see known issues | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 146,066 cells (5,408 flip-flops), +751 ps worst slack, from a progress input to a read front | `make synth-sb` |
@@ -114,12 +129,10 @@ and wires.
 Tests listed in `dv/known_failures.list` fail on this design and do not fail
 CI.
 
-- The integer ALU, fixed-point, conversion, divide and square root,
-  reduction and permutation instructions, FP compare, min/max, sign injection,
-  classify, merge and move, and indexed loads and stores (including indexed
+- The reduction instructions and indexed loads and stores (including indexed
   segment accesses) are not built yet. ev_seq answers them illegal. The trace
-  tests `trace_mem_access` and `trace_vset_seq` fail for that reason (they hold
-  indexed and fixed-point instructions), and so does `gather`.
+  test `trace_mem_access` fails for that reason (it holds indexed
+  instructions), and so does `gather`.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.57 and 3.38 FMAs per cycle).
@@ -160,6 +173,14 @@ CI.
   machine, at a load of about 15 and with `JOBS=2`, lint took 21 minutes,
   elaboration 5 and the proofs 5, and the run was stopped during the
   top-level build.
+- The permutation unit runs one instruction at a time and writes its first
+  destination row only after its last source row has been read, so a chain
+  through a slide or gather waits for the whole source group. Its mask writer must keep up with the mask
+  bits of the lane compares, which are never held back. A long run of compares
+  at fractional LMUL from two units while the VRF ports stay busy could overflow
+  its queues, which an assertion in `ev_perm_chk` reports. No test covers that.
+  The unit's timing at 2.5 ns is not measured (the plan stage and the pass
+  stage's minimum search, row select and crossbar are the long paths).
 - The page checker may ask the MMU again for a page it already checked when
   one strided instruction touches more than 16 pages and the micro-TLB evicts
   the page in between.
