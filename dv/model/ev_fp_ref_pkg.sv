@@ -40,6 +40,9 @@ package ev_fp_ref_pkg;
 
   typedef logic [WORK_W-1:0] work_t;
 
+  // Round to odd, a mode of the model only (vfncvt.rod.f.f.w)
+  localparam logic [2:0] RM_ROD = 3'd7;
+
   // Format parameters
   function automatic int fmt_width(fp_fmt_e fmt);
     case (fmt)
@@ -147,12 +150,13 @@ package ev_fp_ref_pkg;
     end
     inexact = round_bit | sticky;
     case (rm)
-      RM_RTZ:  increment = 1'b0;
+      RM_RTZ, RM_ROD: increment = 1'b0;
       RM_RDN:  increment = sign & inexact;
       RM_RUP:  increment = !sign & inexact;
       RM_RMM:  increment = round_bit;
       default: increment = round_bit & (sticky | kept[0]);
     endcase
+    if (rm == RM_ROD) return kept | work_t'(inexact);
     return kept + work_t'(increment);
   endfunction
 
@@ -190,7 +194,7 @@ package ev_fp_ref_pkg;
 
     if (res_exp > emax) begin
       case (rm)
-        RM_RTZ:  to_inf = 1'b0;
+        RM_RTZ, RM_ROD: to_inf = 1'b0;
         RM_RDN:  to_inf = sign;
         RM_RUP:  to_inf = !sign;
         default: to_inf = 1'b1;
@@ -424,6 +428,351 @@ package ev_fp_ref_pkg;
       r.bits |= (s.bits & mask) << (k * w);
       r.flags[k] = s.flags;
     end
+    return r;
+  endfunction
+
+  // Compares, min/max, classify, conversions, divide, square root and the estimates
+
+  localparam int CMP_EQ = 0;
+  localparam int CMP_NE = 1;
+  localparam int CMP_LT = 2;
+  localparam int CMP_LE = 3;
+  localparam int CMP_GT = 4;
+  localparam int CMP_GE = 5;
+
+  function automatic logic [63:0] fmt_mask(fp_fmt_e fmt); /*verilator no_inline_task*/
+    return (fmt == FMT_FP64) ? {64{1'b1}} : ((64'd1 << fmt_width(fmt)) - 1);
+  endfunction
+
+  // Order key of a non-NaN value; both zeros map to 0
+  function automatic longint signed order_key(fp_fmt_e fmt, logic [63:0] bits); /*verilator no_inline_task*/
+    int w = fmt_width(fmt);
+    longint signed magnitude = longint'(bits & ((64'd1 << (w - 1)) - 1));
+    return bits[w-1] ? -magnitude : magnitude;
+  endfunction
+
+  // Result in bits[0]; EQ and NE are quiet, the others signal on every NaN
+  function automatic fp_result_t fp_compare(fp_fmt_e fmt, logic [63:0] a, logic [63:0] b,
+                                            int kind); /*verilator no_inline_task*/
+    fp_unpacked_t x = unpack(fmt, a);
+    fp_unpacked_t y = unpack(fmt, b);
+    longint signed ka;
+    longint signed kb;
+    bit result;
+    fp_result_t r;
+    r = '0;
+    if (x.nan || y.nan) begin
+      r.flags[FLAG_NV] = (kind == CMP_EQ || kind == CMP_NE) ? (x.snan || y.snan) : 1'b1;
+      r.bits = 64'(kind == CMP_NE);
+      return r;
+    end
+    ka = order_key(fmt, a);
+    kb = order_key(fmt, b);
+    case (kind)
+      CMP_EQ:  result = ka == kb;
+      CMP_NE:  result = ka != kb;
+      CMP_LT:  result = ka < kb;
+      CMP_LE:  result = ka <= kb;
+      CMP_GT:  result = ka > kb;
+      default: result = ka >= kb;
+    endcase
+    r.bits = 64'(result);
+    return r;
+  endfunction
+
+  // minimumNumber and maximumNumber; -0 is below +0
+  function automatic fp_result_t fp_minmax(fp_fmt_e fmt, logic [63:0] a, logic [63:0] b,
+                                           bit is_max); /*verilator no_inline_task*/
+    fp_unpacked_t x = unpack(fmt, a);
+    fp_unpacked_t y = unpack(fmt, b);
+    int w = fmt_width(fmt);
+    bit pick_a;
+    fp_result_t r;
+    r = '0;
+    r.flags[FLAG_NV] = x.snan || y.snan;
+    if (x.nan && y.nan) begin
+      r.bits = canonical_nan(fmt);
+      return r;
+    end
+    if (x.nan) begin
+      r.bits = b & fmt_mask(fmt);
+      return r;
+    end
+    if (y.nan) begin
+      r.bits = a & fmt_mask(fmt);
+      return r;
+    end
+    if (x.zero && y.zero) pick_a = is_max ? !a[w-1] : a[w-1];
+    else if (is_max) pick_a = order_key(fmt, a) > order_key(fmt, b);
+    else pick_a = order_key(fmt, a) < order_key(fmt, b);
+    r.bits = (pick_a ? a : b) & fmt_mask(fmt);
+    return r;
+  endfunction
+
+  function automatic logic [9:0] fp_class(fp_fmt_e fmt, logic [63:0] bits); /*verilator no_inline_task*/
+    fp_unpacked_t x = unpack(fmt, bits);
+    logic [9:0] c = '0;
+    bit subnormal = !x.zero && !x.inf && !x.nan && x.sig[fmt_precision(fmt)-1] == 1'b0;
+    if (x.nan) c[x.snan ? 8 : 9] = 1'b1;
+    else if (x.inf) c[x.sign ? 0 : 7] = 1'b1;
+    else if (x.zero) c[x.sign ? 3 : 4] = 1'b1;
+    else if (subnormal) c[x.sign ? 2 : 5] = 1'b1;
+    else c[x.sign ? 1 : 6] = 1'b1;
+    return c;
+  endfunction
+
+  // FP to an integer of int_bits; NaN and overflow clamp and raise NV alone
+  function automatic fp_result_t fp_to_int(fp_fmt_e fmt, logic [63:0] bits, int int_bits,
+                                           bit is_signed, logic [2:0] rm); /*verilator no_inline_task*/
+    fp_unpacked_t x = unpack(fmt, bits);
+    logic [127:0] max_pos = is_signed ? (128'd1 << (int_bits - 1)) - 1 : (128'd1 << int_bits) - 1;
+    logic [127:0] max_neg = is_signed ? (128'd1 << (int_bits - 1)) : 128'd0;
+    logic [127:0] value;
+    logic [63:0] out_mask = (int_bits >= 64) ? {64{1'b1}} : ((64'd1 << int_bits) - 1);
+    work_t magnitude;
+    logic inexact = 1'b0;
+    fp_result_t r;
+    r = '0;
+    if (x.nan || (x.inf && !x.sign)) begin
+      r.bits = 64'(max_pos);
+      r.flags[FLAG_NV] = 1'b1;
+      return r;
+    end
+    if (x.inf) begin
+      r.bits = 64'(-max_neg) & out_mask;
+      r.flags[FLAG_NV] = 1'b1;
+      return r;
+    end
+    if (x.zero) return r;
+    if (x.exp + msb_index(work_t'(x.sig)) > 130) begin
+      magnitude = work_t'(1) << 140;
+    end else if (x.exp >= 0) begin
+      magnitude = work_t'(x.sig) << x.exp;
+    end else begin
+      magnitude = round_shift(work_t'(x.sig), -x.exp, x.sign, rm, inexact);
+    end
+    if ((!x.sign && magnitude > work_t'(max_pos)) || (x.sign && magnitude > work_t'(max_neg))) begin
+      r.bits = x.sign ? (64'(-max_neg) & out_mask) : 64'(max_pos);
+      r.flags[FLAG_NV] = 1'b1;
+      return r;
+    end
+    value = x.sign ? -magnitude[127:0] : magnitude[127:0];
+    r.bits = 64'(value) & out_mask;
+    r.flags[FLAG_NX] = inexact;
+    return r;
+  endfunction
+
+  function automatic fp_result_t int_to_fp(fp_fmt_e fmt, logic [63:0] value, int int_bits,
+                                           bit is_signed, logic [2:0] rm); /*verilator no_inline_task*/
+    logic [63:0] v = (int_bits >= 64) ? value : value & ((64'd1 << int_bits) - 1);
+    bit sign = is_signed && v[int_bits-1];
+    logic [63:0] magnitude;
+    fp_result_t r;
+    r = '0;
+    magnitude = sign ? ((~v + 64'd1) & ((int_bits >= 64) ? {64{1'b1}} : ((64'd1 << int_bits) - 1))) : v;
+    if (sign && int_bits == 64 && v == 64'h8000_0000_0000_0000) magnitude = v;
+    if (magnitude == 0) return r;
+    return round_pack(fmt, sign, work_t'(magnitude), 0, rm);
+  endfunction
+
+  // Any FP format to any other, rounded once
+  function automatic fp_result_t fp_convert(fp_fmt_e from, fp_fmt_e to, logic [63:0] bits,
+                                            logic [2:0] rm); /*verilator no_inline_task*/
+    fp_unpacked_t x = unpack(from, bits);
+    fp_result_t r;
+    r = '0;
+    if (x.nan) begin
+      r.bits = canonical_nan(to);
+      r.flags[FLAG_NV] = x.snan;
+    end else if (x.inf) begin
+      r.bits = pack(to, x.sign, 2 * fmt_bias(to) + 1, 64'd0);
+    end else if (x.zero) begin
+      r.bits = pack(to, x.sign, 0, 64'd0);
+    end else begin
+      r = round_pack(to, x.sign, work_t'(x.sig), x.exp, rm);
+    end
+    return r;
+  endfunction
+
+  function automatic fp_result_t fp_div(fp_fmt_e fmt, logic [63:0] a, logic [63:0] b,
+                                        logic [2:0] rm); /*verilator no_inline_task*/
+    fp_unpacked_t x = unpack(fmt, a);
+    fp_unpacked_t y = unpack(fmt, b);
+    logic sign = x.sign ^ y.sign;
+    work_t dividend;
+    work_t quotient;
+    work_t remainder;
+    fp_result_t r;
+    r = '0;
+    if (x.nan || y.nan || (x.inf && y.inf) || (x.zero && y.zero)) begin
+      r.bits = canonical_nan(fmt);
+      r.flags[FLAG_NV] = x.snan || y.snan || !(x.nan || y.nan);
+      return r;
+    end
+    if (x.inf || y.zero) begin
+      r.bits = pack(fmt, sign, 2 * fmt_bias(fmt) + 1, 64'd0);
+      r.flags[FLAG_DZ] = y.zero && !x.inf;
+      return r;
+    end
+    if (x.zero || y.inf) begin
+      r.bits = pack(fmt, sign, 0, 64'd0);
+      return r;
+    end
+    dividend = work_t'(x.sig) << 130;
+    quotient = dividend / work_t'(y.sig);
+    remainder = dividend - quotient * work_t'(y.sig);
+    return round_pack(fmt, sign, (quotient << 1) | work_t'(remainder != 0), x.exp - y.exp - 131,
+                      rm);
+  endfunction
+
+  function automatic work_t isqrt(work_t value, output bit exact); /*verilator no_inline_task*/
+    work_t root = '0;
+    work_t rest = value;
+    work_t bit_value = work_t'(1) << (WORK_W - 2);
+    while (bit_value > value) bit_value >>= 2;
+    while (bit_value != 0) begin
+      if (rest >= root + bit_value) begin
+        rest -= root + bit_value;
+        root = (root >> 1) + bit_value;
+      end else begin
+        root >>= 1;
+      end
+      bit_value >>= 2;
+    end
+    exact = (rest == 0);
+    return root;
+  endfunction
+
+  function automatic fp_result_t fp_sqrt(fp_fmt_e fmt, logic [63:0] a, logic [2:0] rm); /*verilator no_inline_task*/
+    fp_unpacked_t x = unpack(fmt, a);
+    work_t root;
+    bit exact;
+    logic [127:0] sig;
+    int exp;
+    fp_result_t r;
+    r = '0;
+    if (x.nan || (x.sign && !x.zero)) begin
+      r.bits = canonical_nan(fmt);
+      r.flags[FLAG_NV] = x.snan || !x.nan;
+      return r;
+    end
+    if (x.zero || x.inf) begin
+      r.bits = a & fmt_mask(fmt);
+      return r;
+    end
+    sig = x.sig;
+    exp = x.exp;
+    if (exp % 2 != 0) begin
+      sig = sig << 1;
+      exp = exp - 1;
+    end
+    root = isqrt(work_t'(sig) << 200, exact);
+    return round_pack(fmt, 1'b0, (root << 1) | work_t'(!exact), (exp - 200) / 2 - 1, rm);
+  endfunction
+
+  // Seven-bit estimate tables of the specification, from the midpoint of each input interval
+  function automatic int rec7_entry(int index); /*verilator no_inline_task*/
+    int den = 257 + 2 * index;
+    int num = 65536 - 128 * den;
+    return (2 * num + den) / (2 * den);
+  endfunction
+
+  function automatic int rsqrt7_entry(int exp_lsb, int index); /*verilator no_inline_task*/
+    real m = (exp_lsb != 0 ? 0.25 : 0.5) * (1.0 + (real'(index) + 0.5) / 64.0);
+    return int'($floor(128.0 * (1.0 / $sqrt(m) - 1.0) + 0.5));
+  endfunction
+
+  // Normalized exponent and fraction of a finite nonzero input, as the estimates define them
+  function automatic void estimate_input(fp_fmt_e fmt, logic [63:0] bits, output int exp,
+                                         output logic [63:0] frac); /*verilator no_inline_task*/
+    int p = fmt_precision(fmt);
+    logic [63:0] field = bits & ((64'd1 << (p - 1)) - 1);
+    int biased = int'((bits >> (p - 1)) & ((64'd1 << fmt_exp_bits(fmt)) - 1));
+    int zeros = 0;
+    if (biased != 0) begin
+      exp = biased;
+      frac = field;
+      return;
+    end
+    while (!field[p-2-zeros]) zeros++;
+    exp = -zeros;
+    frac = (field << (1 - exp)) & ((64'd1 << (p - 1)) - 1);
+  endfunction
+
+  function automatic fp_result_t fp_rec7(fp_fmt_e fmt, logic [63:0] a, logic [2:0] rm); /*verilator no_inline_task*/
+    fp_unpacked_t x = unpack(fmt, a);
+    int p = fmt_precision(fmt);
+    int bias = fmt_bias(fmt);
+    int exp;
+    int out_exp;
+    logic [63:0] frac;
+    logic [63:0] out_frac;
+    fp_result_t r;
+    r = '0;
+    if (x.nan) begin
+      r.bits = canonical_nan(fmt);
+      r.flags[FLAG_NV] = x.snan;
+      return r;
+    end
+    if (x.inf) begin
+      r.bits = pack(fmt, x.sign, 0, 64'd0);
+      return r;
+    end
+    if (x.zero) begin
+      r.bits = pack(fmt, x.sign, 2 * bias + 1, 64'd0);
+      r.flags[FLAG_DZ] = 1'b1;
+      return r;
+    end
+    estimate_input(fmt, a, exp, frac);
+    out_exp = 2 * bias - 1 - exp;
+    if (out_exp > 2 * bias) begin
+      bit to_inf;
+      case (rm)
+        RM_RTZ:  to_inf = 1'b0;
+        RM_RDN:  to_inf = x.sign;
+        RM_RUP:  to_inf = !x.sign;
+        default: to_inf = 1'b1;
+      endcase
+      r.bits = to_inf ? pack(fmt, x.sign, 2 * bias + 1, 64'd0) :
+                        pack(fmt, x.sign, 2 * bias, {64{1'b1}});
+      r.flags[FLAG_OF] = 1'b1;
+      r.flags[FLAG_NX] = 1'b1;
+      return r;
+    end
+    out_frac = 64'(rec7_entry(int'(frac >> (p - 8)))) << (p - 8);
+    if (out_exp <= 0) begin
+      out_frac = ((64'd1 << (p - 1)) | out_frac) >> (1 - out_exp);
+      out_exp = 0;
+    end
+    r.bits = pack(fmt, x.sign, out_exp, out_frac);
+    return r;
+  endfunction
+
+  function automatic fp_result_t fp_rsqrt7(fp_fmt_e fmt, logic [63:0] a); /*verilator no_inline_task*/
+    fp_unpacked_t x = unpack(fmt, a);
+    int p = fmt_precision(fmt);
+    int bias = fmt_bias(fmt);
+    int exp;
+    logic [63:0] frac;
+    fp_result_t r;
+    r = '0;
+    if (x.nan || (x.sign && !x.zero)) begin
+      r.bits = canonical_nan(fmt);
+      r.flags[FLAG_NV] = x.snan || !x.nan;
+      return r;
+    end
+    if (x.zero) begin
+      r.bits = pack(fmt, x.sign, 2 * bias + 1, 64'd0);
+      r.flags[FLAG_DZ] = 1'b1;
+      return r;
+    end
+    if (x.inf) begin
+      r.bits = 64'd0;
+      return r;
+    end
+    estimate_input(fmt, a, exp, frac);
+    r.bits = pack(fmt, 1'b0, (3 * bias - 1 - exp) / 2,
+                  64'(rsqrt7_entry(exp & 1, int'(frac >> (p - 7)))) << (p - 8));
     return r;
   endfunction
 

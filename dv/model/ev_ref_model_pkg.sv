@@ -12,6 +12,7 @@ package ev_ref_model_pkg;
   int unsigned vstart;
   logic [4:0] fflags;
   bit fflags_unknown;
+  bit vxsat;
 
   // Facts about the last executed instruction, for the tests
   bit last_is_mem;
@@ -31,6 +32,7 @@ package ev_ref_model_pkg;
   function automatic void clear_flags();
     fflags = 0;
     fflags_unknown = 0;
+    vxsat = 0;
   endfunction
 
   function automatic bit vill();
@@ -449,6 +451,875 @@ package ev_ref_model_pkg;
         (insn[14:12] inside {3'b000, 3'b101, 3'b110, 3'b111});
   endfunction
 
+  // Integer helpers on raw element values
+  function automatic logic [63:0] trunc(logic [127:0] value, int bits); /*verilator no_inline_task*/
+    return (bits >= 64) ? value[63:0] : value[63:0] & ((64'd1 << bits) - 1);
+  endfunction
+
+  function automatic logic [127:0] sext(logic [63:0] value, int bits); /*verilator no_inline_task*/
+    logic [127:0] x = 128'(trunc(128'(value), bits));
+    if (x[bits-1]) x |= ~((128'd1 << bits) - 1);
+    return x;
+  endfunction
+
+  function automatic logic [127:0] zext(logic [63:0] value, int bits); /*verilator no_inline_task*/
+    return 128'(trunc(128'(value), bits));
+  endfunction
+
+  // (value >> shift) plus the rounding increment of vxrm; arith keeps the sign
+  function automatic logic [127:0] fx_round(logic [127:0] value, int shift, logic [1:0] mode,
+                                            bit arith); /*verilator no_inline_task*/
+    logic [127:0] kept;
+    logic [127:0] below;
+    bit increment;
+    if (shift == 0) return value;
+    kept = arith ? 128'($signed(value) >>> shift) : value >> shift;
+    below = value & ((128'd1 << shift) - 1);
+    case (mode)
+      2'd0: increment = value[shift-1];
+      2'd1:
+      increment = value[shift-1] && ((below & ((128'd1 << (shift - 1)) - 1)) != 0 || value[shift]);
+      2'd2: increment = 0;
+      default: increment = !value[shift] && below != 0;
+    endcase
+    return kept + 128'(increment);
+  endfunction
+
+  function automatic bit slt(logic [127:0] a, logic [127:0] b); /*verilator no_inline_task*/
+    return $signed(a) < $signed(b);
+  endfunction
+
+  // One element of an integer or fixed-point instruction: a is vs2, b is vs1 or the scalar, c is
+  // vd; s is SEW and the result has the destination width
+  function automatic logic [63:0] int_elem(string op, logic [63:0] a, logic [63:0] b,
+                                           logic [63:0] c, bit carry, int s, logic [1:0] mode,
+                                           output bit sat); /*verilator no_inline_task*/
+    logic [127:0] x;
+    logic [127:0] lo;
+    logic [127:0] hi;
+    int sh = int'(b & 64'(s - 1));
+    int sh2 = int'(b & 64'(2 * s - 1));
+    sat = 0;
+    case (op)
+      "vadd": return trunc(zext(a, s) + zext(b, s), s);
+      "vsub": return trunc(zext(a, s) - zext(b, s), s);
+      "vrsub": return trunc(zext(b, s) - zext(a, s), s);
+      "vand": return trunc(128'(a & b), s);
+      "vor": return trunc(128'(a | b), s);
+      "vxor": return trunc(128'(a ^ b), s);
+      "vsll": return trunc(zext(a, s) << sh, s);
+      "vsrl": return trunc(zext(a, s) >> sh, s);
+      "vsra": return trunc(128'($signed(sext(a, s)) >>> sh), s);
+      "vminu": return (zext(a, s) < zext(b, s)) ? trunc(128'(a), s) : trunc(128'(b), s);
+      "vmin": return slt(sext(a, s), sext(b, s)) ? trunc(128'(a), s) : trunc(128'(b), s);
+      "vmaxu": return (zext(a, s) > zext(b, s)) ? trunc(128'(a), s) : trunc(128'(b), s);
+      "vmax": return slt(sext(b, s), sext(a, s)) ? trunc(128'(a), s) : trunc(128'(b), s);
+      "vmerge": return carry ? trunc(128'(b), s) : trunc(128'(a), s);
+      "vmv.v": return trunc(128'(b), s);
+      "vadc": return trunc(zext(a, s) + zext(b, s) + 128'(carry), s);
+      "vsbc": return trunc(zext(a, s) - zext(b, s) - 128'(carry), s);
+      "vmadc": return 64'((zext(a, s) + zext(b, s) + 128'(carry)) >> s != 0);
+      "vmsbc": return 64'(zext(a, s) < zext(b, s) + 128'(carry));
+      "vmseq": return 64'(zext(a, s) == zext(b, s));
+      "vmsne": return 64'(zext(a, s) != zext(b, s));
+      "vmsltu": return 64'(zext(a, s) < zext(b, s));
+      "vmslt": return 64'(slt(sext(a, s), sext(b, s)));
+      "vmsleu": return 64'(zext(a, s) <= zext(b, s));
+      "vmsle": return 64'(!slt(sext(b, s), sext(a, s)));
+      "vmsgtu": return 64'(zext(a, s) > zext(b, s));
+      "vmsgt": return 64'(slt(sext(b, s), sext(a, s)));
+      // a holds the narrow source element of the extension; b is its width
+      "vzext": return trunc(zext(a, int'(b)), s);
+      "vsext": return trunc(sext(a, int'(b)), s);
+      "vwaddu": return trunc(zext(a, s) + zext(b, s), 2 * s);
+      "vwadd": return trunc(sext(a, s) + sext(b, s), 2 * s);
+      "vwsubu": return trunc(zext(a, s) - zext(b, s), 2 * s);
+      "vwsub": return trunc(sext(a, s) - sext(b, s), 2 * s);
+      "vwaddu.w": return trunc(zext(a, 2 * s) + zext(b, s), 2 * s);
+      "vwadd.w": return trunc(zext(a, 2 * s) + sext(b, s), 2 * s);
+      "vwsubu.w": return trunc(zext(a, 2 * s) - zext(b, s), 2 * s);
+      "vwsub.w": return trunc(zext(a, 2 * s) - sext(b, s), 2 * s);
+      "vnsrl": return trunc(zext(a, 2 * s) >> sh2, s);
+      "vnsra": return trunc(128'($signed(sext(a, 2 * s)) >>> sh2), s);
+      "vmul": return trunc(zext(a, s) * zext(b, s), s);
+      "vmulh": return trunc((sext(a, s) * sext(b, s)) >> s, s);
+      "vmulhu": return trunc((zext(a, s) * zext(b, s)) >> s, s);
+      "vmulhsu": return trunc((sext(a, s) * zext(b, s)) >> s, s);
+      "vwmul": return trunc(sext(a, s) * sext(b, s), 2 * s);
+      "vwmulu": return trunc(zext(a, s) * zext(b, s), 2 * s);
+      "vwmulsu": return trunc(sext(a, s) * zext(b, s), 2 * s);
+      "vmacc": return trunc(zext(c, s) + zext(b, s) * zext(a, s), s);
+      "vnmsac": return trunc(zext(c, s) - zext(b, s) * zext(a, s), s);
+      "vmadd": return trunc(zext(b, s) * zext(c, s) + zext(a, s), s);
+      "vnmsub": return trunc(zext(a, s) - zext(b, s) * zext(c, s), s);
+      "vwmacc": return trunc(zext(c, 2 * s) + sext(b, s) * sext(a, s), 2 * s);
+      "vwmaccu": return trunc(zext(c, 2 * s) + zext(b, s) * zext(a, s), 2 * s);
+      "vwmaccsu": return trunc(zext(c, 2 * s) + sext(b, s) * zext(a, s), 2 * s);
+      "vwmaccus": return trunc(zext(c, 2 * s) + zext(b, s) * sext(a, s), 2 * s);
+      "vsaddu": begin
+        x = zext(a, s) + zext(b, s);
+        sat = (x >> s) != 0;
+        return sat ? trunc({128{1'b1}}, s) : trunc(x, s);
+      end
+      "vsadd", "vssub": begin
+        x = (op == "vsadd") ? sext(a, s) + sext(b, s) : sext(a, s) - sext(b, s);
+        hi = (128'd1 << (s - 1)) - 1;
+        lo = ~hi;
+        sat = slt(hi, x) || slt(x, lo);
+        return trunc(slt(hi, x) ? hi : slt(x, lo) ? lo : x, s);
+      end
+      "vssubu": begin
+        sat = zext(a, s) < zext(b, s);
+        return sat ? 64'd0 : trunc(zext(a, s) - zext(b, s), s);
+      end
+      "vaaddu": return trunc(fx_round(zext(a, s) + zext(b, s), 1, mode, 0), s);
+      "vaadd": return trunc(fx_round(sext(a, s) + sext(b, s), 1, mode, 1), s);
+      "vasubu": return trunc(fx_round(zext(a, s) - zext(b, s), 1, mode, 1), s);
+      "vasub": return trunc(fx_round(sext(a, s) - sext(b, s), 1, mode, 1), s);
+      "vsmul": begin
+        hi = (128'd1 << (s - 1)) - 1;
+        lo = ~hi;
+        x = fx_round(sext(a, s) * sext(b, s), s - 1, mode, 1);
+        sat = slt(hi, x) || slt(x, lo);
+        return trunc(slt(hi, x) ? hi : slt(x, lo) ? lo : x, s);
+      end
+      "vssrl": return trunc(fx_round(zext(a, s), sh, mode, 0), s);
+      "vssra": return trunc(fx_round(sext(a, s), sh, mode, 1), s);
+      "vnclipu": begin
+        x = fx_round(zext(a, 2 * s), sh2, mode, 0);
+        sat = (x >> s) != 0;
+        return sat ? trunc({128{1'b1}}, s) : trunc(x, s);
+      end
+      "vnclip": begin
+        hi = (128'd1 << (s - 1)) - 1;
+        lo = ~hi;
+        x = fx_round(sext(a, 2 * s), sh2, mode, 1);
+        sat = slt(hi, x) || slt(x, lo);
+        return trunc(slt(hi, x) ? hi : slt(x, lo) ? lo : x, s);
+      end
+      "vdivu": return (zext(b, s) == 0) ? trunc({128{1'b1}}, s) : trunc(zext(a, s) / zext(b, s), s);
+      "vremu": return (zext(b, s) == 0) ? trunc(128'(a), s) : trunc(zext(a, s) % zext(b, s), s);
+      "vdiv": begin
+        if (zext(b, s) == 0) return trunc({128{1'b1}}, s);
+        return trunc(128'($signed(sext(a, s)) / $signed(sext(b, s))), s);
+      end
+      "vrem": begin
+        if (zext(b, s) == 0) return trunc(128'(a), s);
+        return trunc(128'($signed(sext(a, s)) % $signed(sext(b, s))), s);
+      end
+      default: begin
+        $display("model: no integer operation %s", op);
+        return 0;
+      end
+    endcase
+  endfunction
+
+  function automatic ev_pkg::fp_fmt_e fmt_of(int bits); /*verilator no_inline_task*/
+    return (bits == 16) ? ev_pkg::FMT_FP16 : (bits == 32) ? ev_pkg::FMT_FP32 : ev_pkg::FMT_FP64;
+  endfunction
+
+  // One element of an FP instruction outside the FMA: a is vs2, b is vs1 or the scalar; s is
+  // SEW (the narrow width of widening and narrowing conversions)
+  function automatic fp_result_t fp_elem(string op, logic [63:0] a, logic [63:0] b, bit carry,
+                                         int s, logic [2:0] rm); /*verilator no_inline_task*/
+    ev_pkg::fp_fmt_e f = fmt_of(s);
+    ev_pkg::fp_fmt_e f2 = fmt_of(2 * s);
+    logic [63:0] sign_bit = 64'd1 << (s - 1);
+    fp_result_t r;
+    r = '0;
+    case (op)
+      "vfsgnj": r.bits = (a & ~sign_bit) | (b & sign_bit);
+      "vfsgnjn": r.bits = (a & ~sign_bit) | (~b & sign_bit);
+      "vfsgnjx": r.bits = a ^ (b & sign_bit);
+      "vfmin": r = fp_minmax(f, a, b, 0);
+      "vfmax": r = fp_minmax(f, a, b, 1);
+      "vfclass": r.bits = 64'(fp_class(f, a));
+      "vfmerge": r.bits = carry ? b : a;
+      "vfmv.v.f": r.bits = b;
+      "vmfeq": r = fp_compare(f, a, b, CMP_EQ);
+      "vmfne": r = fp_compare(f, a, b, CMP_NE);
+      "vmflt": r = fp_compare(f, a, b, CMP_LT);
+      "vmfle": r = fp_compare(f, a, b, CMP_LE);
+      "vmfgt": r = fp_compare(f, a, b, CMP_GT);
+      "vmfge": r = fp_compare(f, a, b, CMP_GE);
+      "vfdiv": r = fp_div(f, a, b, rm);
+      "vfrdiv": r = fp_div(f, b, a, rm);
+      "vfsqrt": r = fp_sqrt(f, a, rm);
+      "vfrec7": r = fp_rec7(f, a, rm);
+      "vfrsqrt7": r = fp_rsqrt7(f, a);
+      "vfcvt.xu.f": r = fp_to_int(f, a, s, 0, rm);
+      "vfcvt.x.f": r = fp_to_int(f, a, s, 1, rm);
+      "vfcvt.rtz.xu.f": r = fp_to_int(f, a, s, 0, FRM_RTZ);
+      "vfcvt.rtz.x.f": r = fp_to_int(f, a, s, 1, FRM_RTZ);
+      "vfcvt.f.xu": r = int_to_fp(f, a, s, 0, rm);
+      "vfcvt.f.x": r = int_to_fp(f, a, s, 1, rm);
+      "vfwcvt.xu.f": r = fp_to_int(f, a, 2 * s, 0, rm);
+      "vfwcvt.x.f": r = fp_to_int(f, a, 2 * s, 1, rm);
+      "vfwcvt.rtz.xu.f": r = fp_to_int(f, a, 2 * s, 0, FRM_RTZ);
+      "vfwcvt.rtz.x.f": r = fp_to_int(f, a, 2 * s, 1, FRM_RTZ);
+      "vfwcvt.f.xu": r = int_to_fp(f2, a, s, 0, rm);
+      "vfwcvt.f.x": r = int_to_fp(f2, a, s, 1, rm);
+      "vfwcvt.f.f": r = fp_convert(f, f2, a, rm);
+      "vfncvt.xu.f": r = fp_to_int(f2, a, s, 0, rm);
+      "vfncvt.x.f": r = fp_to_int(f2, a, s, 1, rm);
+      "vfncvt.rtz.xu.f": r = fp_to_int(f2, a, s, 0, FRM_RTZ);
+      "vfncvt.rtz.x.f": r = fp_to_int(f2, a, s, 1, FRM_RTZ);
+      "vfncvt.f.xu": r = int_to_fp(f, a, 2 * s, 0, rm);
+      "vfncvt.f.x": r = int_to_fp(f, a, 2 * s, 1, rm);
+      "vfncvt.f.f": r = fp_convert(f2, f, a, rm);
+      "vfncvt.rod.f.f": r = fp_convert(f2, f, a, RM_ROD);
+      default: $display("model: no FP operation %s", op);
+    endcase
+    return r;
+  endfunction
+
+  // Decoded form of an OP-V instruction outside the FMA
+  typedef struct {
+    string op;
+    // 0 vector, 1 scalar, 2 signed immediate, 3 unsigned immediate
+    int src;
+    bit fp;
+    // destination and vs2 widths in units of SEW/8 bytes: dst_x2 2*SEW, vs2_x2 2*SEW
+    bit dst_x2;
+    bit vs2_x2;
+    bit mask_dst;
+    bit reads_vd;
+    bit uses_carry;
+    bit rounding;
+    bit saturating;
+    bit narrow_conv;
+  } opv_t;
+
+  // op is one of the space-separated names
+  function automatic bit in_list(string op, string names); /*verilator no_inline_task*/
+    int start = 0;
+    for (int i = 0; i <= names.len(); i++) begin
+      if (i == names.len() || names[i] == " ") begin
+        if (i > start && names.substr(start, i - 1) == op) return 1;
+        start = i + 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Name of the instruction from funct3, funct6 and the unary selector fields; empty when the
+  // encoding is reserved or belongs to a unit this model does not cover
+  function automatic string opv_name(logic [2:0] funct3, logic [5:0] funct6, int vs1, int vs2,
+                                     bit vm); /*verilator no_inline_task*/
+    bit v = funct3 == 3'b000;
+    bit x = funct3 == 3'b100;
+    bit i = funct3 == 3'b011;
+    bit mv = funct3 == 3'b010;
+    bit mx = funct3 == 3'b110;
+    bit fv = funct3 == 3'b001;
+    bit ff = funct3 == 3'b101;
+    if (v || x || i) begin
+      case (funct6)
+        6'b000000: return "vadd";
+        6'b000010: return i ? "" : "vsub";
+        6'b000011: return v ? "" : "vrsub";
+        6'b000100: return i ? "" : "vminu";
+        6'b000101: return i ? "" : "vmin";
+        6'b000110: return i ? "" : "vmaxu";
+        6'b000111: return i ? "" : "vmax";
+        6'b001001: return "vand";
+        6'b001010: return "vor";
+        6'b001011: return "vxor";
+        6'b001100: return "vrgather";
+        6'b001110: return v ? "vrgatherei16" : "vslideup";
+        6'b001111: return v ? "" : "vslidedown";
+        6'b010000: return vm ? "" : "vadc";
+        6'b010001: return "vmadc";
+        6'b010010: return (i || vm) ? "" : "vsbc";
+        6'b010011: return i ? "" : "vmsbc";
+        6'b010111: return vm ? ((vs2 == 0) ? "vmv.v" : "") : "vmerge";
+        6'b011000: return "vmseq";
+        6'b011001: return "vmsne";
+        6'b011010: return i ? "" : "vmsltu";
+        6'b011011: return i ? "" : "vmslt";
+        6'b011100: return "vmsleu";
+        6'b011101: return "vmsle";
+        6'b011110: return v ? "" : "vmsgtu";
+        6'b011111: return v ? "" : "vmsgt";
+        6'b100000: return "vsaddu";
+        6'b100001: return "vsadd";
+        6'b100010: return i ? "" : "vssubu";
+        6'b100011: return i ? "" : "vssub";
+        6'b100101: return "vsll";
+        6'b100111: return i ? "vmvnr" : "vsmul";
+        6'b101000: return "vsrl";
+        6'b101001: return "vsra";
+        6'b101010: return "vssrl";
+        6'b101011: return "vssra";
+        6'b101100: return "vnsrl";
+        6'b101101: return "vnsra";
+        6'b101110: return "vnclipu";
+        6'b101111: return "vnclip";
+        default: return "";
+      endcase
+    end
+    if (mv || mx) begin
+      case (funct6)
+        6'b001000: return "vaaddu";
+        6'b001001: return "vaadd";
+        6'b001010: return "vasubu";
+        6'b001011: return "vasub";
+        6'b001110: return mx ? "vslide1up" : "";
+        6'b001111: return mx ? "vslide1down" : "";
+        6'b010000: begin
+          if (mx) return (vs2 == 0) ? "vmv.s.x" : "";
+          case (vs1)
+            0: return "vmv.x.s";
+            16: return "vcpop";
+            17: return "vfirst";
+            default: return "";
+          endcase
+        end
+        6'b010010: begin
+          if (mx) return "";
+          case (vs1)
+            2: return "vzext.vf8";
+            3: return "vsext.vf8";
+            4: return "vzext.vf4";
+            5: return "vsext.vf4";
+            6: return "vzext.vf2";
+            7: return "vsext.vf2";
+            default: return "";
+          endcase
+        end
+        6'b010100: begin
+          if (mx) return "";
+          case (vs1)
+            1: return "vmsbf";
+            2: return "vmsof";
+            3: return "vmsif";
+            16: return "viota";
+            17: return "vid";
+            default: return "";
+          endcase
+        end
+        6'b010111: return mx ? "" : "vcompress";
+        6'b011000: return mx ? "" : "vmandn";
+        6'b011001: return mx ? "" : "vmand";
+        6'b011010: return mx ? "" : "vmor";
+        6'b011011: return mx ? "" : "vmxor";
+        6'b011100: return mx ? "" : "vmorn";
+        6'b011101: return mx ? "" : "vmnand";
+        6'b011110: return mx ? "" : "vmnor";
+        6'b011111: return mx ? "" : "vmxnor";
+        6'b100000: return "vdivu";
+        6'b100001: return "vdiv";
+        6'b100010: return "vremu";
+        6'b100011: return "vrem";
+        6'b100100: return "vmulhu";
+        6'b100101: return "vmul";
+        6'b100110: return "vmulhsu";
+        6'b100111: return "vmulh";
+        6'b101001: return "vmadd";
+        6'b101011: return "vnmsub";
+        6'b101101: return "vmacc";
+        6'b101111: return "vnmsac";
+        6'b110000: return "vwaddu";
+        6'b110001: return "vwadd";
+        6'b110010: return "vwsubu";
+        6'b110011: return "vwsub";
+        6'b110100: return "vwaddu.w";
+        6'b110101: return "vwadd.w";
+        6'b110110: return "vwsubu.w";
+        6'b110111: return "vwsub.w";
+        6'b111000: return "vwmulu";
+        6'b111010: return "vwmulsu";
+        6'b111011: return "vwmul";
+        6'b111100: return "vwmaccu";
+        6'b111101: return "vwmacc";
+        6'b111110: return mx ? "vwmaccus" : "";
+        6'b111111: return "vwmaccsu";
+        default: return "";
+      endcase
+    end
+    if (fv || ff) begin
+      case (funct6)
+        6'b000100: return "vfmin";
+        6'b000110: return "vfmax";
+        6'b001000: return "vfsgnj";
+        6'b001001: return "vfsgnjn";
+        6'b001010: return "vfsgnjx";
+        6'b001110: return ff ? "vfslide1up" : "";
+        6'b001111: return ff ? "vfslide1down" : "";
+        6'b010000: begin
+          if (ff) return (vs2 == 0) ? "vfmv.s.f" : "";
+          return (vs1 == 0) ? "vfmv.f.s" : "";
+        end
+        6'b010010: begin
+          if (ff) return "";
+          case (vs1)
+            0: return "vfcvt.xu.f";
+            1: return "vfcvt.x.f";
+            2: return "vfcvt.f.xu";
+            3: return "vfcvt.f.x";
+            6: return "vfcvt.rtz.xu.f";
+            7: return "vfcvt.rtz.x.f";
+            8: return "vfwcvt.xu.f";
+            9: return "vfwcvt.x.f";
+            10: return "vfwcvt.f.xu";
+            11: return "vfwcvt.f.x";
+            12: return "vfwcvt.f.f";
+            14: return "vfwcvt.rtz.xu.f";
+            15: return "vfwcvt.rtz.x.f";
+            16: return "vfncvt.xu.f";
+            17: return "vfncvt.x.f";
+            18: return "vfncvt.f.xu";
+            19: return "vfncvt.f.x";
+            20: return "vfncvt.f.f";
+            21: return "vfncvt.rod.f.f";
+            22: return "vfncvt.rtz.xu.f";
+            23: return "vfncvt.rtz.x.f";
+            default: return "";
+          endcase
+        end
+        6'b010011: begin
+          if (ff) return "";
+          case (vs1)
+            0: return "vfsqrt";
+            4: return "vfrsqrt7";
+            5: return "vfrec7";
+            16: return "vfclass";
+            default: return "";
+          endcase
+        end
+        6'b010111: return ff ? (vm ? ((vs2 == 0) ? "vfmv.v.f" : "") : "vfmerge") : "";
+        6'b011000: return "vmfeq";
+        6'b011001: return "vmfle";
+        6'b011011: return "vmflt";
+        6'b011100: return "vmfne";
+        6'b011101: return ff ? "vmfgt" : "";
+        6'b011111: return ff ? "vmfge" : "";
+        6'b100000: return "vfdiv";
+        6'b100001: return ff ? "vfrdiv" : "";
+        default: return "";
+      endcase
+    end
+    return "";
+  endfunction
+
+  // FP instructions that round with frm, so that an frm of 5 to 7 makes them illegal
+  function automatic bit uses_frm(string op); /*verilator no_inline_task*/
+    return in_list(op, {"vfdiv vfrdiv vfsqrt vfrec7 vfcvt.xu.f vfcvt.x.f vfcvt.f.xu vfcvt.f.x ",
+                        "vfwcvt.xu.f vfwcvt.x.f vfwcvt.f.xu vfwcvt.f.x vfwcvt.f.f vfncvt.xu.f ",
+                        "vfncvt.x.f vfncvt.f.xu vfncvt.f.x vfncvt.f.f"});
+  endfunction
+
+  // Instructions whose frm legality the specification leaves open; the tests do not offer them
+  // with an frm of 5 to 7
+  function automatic bit frm_open(string op); /*verilator no_inline_task*/
+    return in_list(op, {"vfwcvt.f.xu vfwcvt.f.x vfwcvt.f.f vfrec7 vfcvt.rtz.xu.f vfcvt.rtz.x.f ",
+                        "vfwcvt.rtz.xu.f vfwcvt.rtz.x.f vfncvt.rtz.xu.f vfncvt.rtz.x.f ",
+                        "vfncvt.rod.f.f"});
+  endfunction
+
+  function automatic bit mask_bit_of(int reg_index, int index);
+    return vrf[reg_index][index/8][index%8];
+  endfunction
+
+  function automatic void set_mask_bit(int reg_index, int index, bit value, bit known);
+    vrf[reg_index][index/8][index%8] = value;
+    if (!known) vrf_known[reg_index][index/8] = 0;
+  endfunction
+
+  function automatic bit mask_bit_known(int reg_index, int index);
+    return vrf_known[reg_index][index/8];
+  endfunction
+
+  // Scalar response of vmv.x.s, vfmv.f.s, vcpop.m and vfirst.m
+  function automatic resp_t value_resp(logic [63:0] value); /*verilator no_inline_task*/
+    resp_t r;
+    r = '0;
+    r.kind = RESP_VALUE;
+    r.value = value;
+    return r;
+  endfunction
+
+  function automatic resp_t accept_resp(); /*verilator no_inline_task*/
+    resp_t r;
+    r = '0;
+    r.kind = RESP_ACCEPT;
+    return r;
+  endfunction
+
+  // Every OP-V instruction other than vset* and the FMA family
+  function automatic resp_t exec_opv(logic [31:0] insn, logic [63:0] rs1_value, logic [2:0] frm,
+                                     logic [1:0] vxrm);
+    logic [2:0] funct3 = insn[14:12];
+    logic [5:0] funct6 = insn[31:26];
+    bit vm = insn[25];
+    int vd = int'(insn[11:7]);
+    int vs1 = int'(insn[19:15]);
+    int vs2 = int'(insn[24:20]);
+    bit is_fp = funct3 == 3'b001 || funct3 == 3'b101;
+    bit is_scalar = funct3 == 3'b100 || funct3 == 3'b110 || funct3 == 3'b101;
+    bit is_imm = funct3 == 3'b011;
+    string op = opv_name(funct3, funct6, vs1, vs2, vm);
+    int s;
+    int l8;
+    int vlmax;
+    logic [63:0] scalar;
+    if (op == "") return illegal(insn);
+
+    // whole-register moves ignore vl but, in this design, not vill
+    if (op == "vmvnr") begin
+      int nreg = vs1 + 1;
+      int eb = sew() / 8;
+      int evl;
+      if (vill() || !(vs1 inside {0, 1, 3, 7}) || !vm) return illegal(insn);
+      if (vd % nreg != 0 || vs2 % nreg != 0) return illegal(insn);
+      evl = nreg * VLENB / eb;
+      if (vd != vs2) begin
+        for (int i = int'(vstart); i < evl; i++) begin
+          bit known;
+          logic [63:0] value = get_elem(vs2, i, eb, known);
+          set_elem(vd, i, eb, value, known);
+        end
+      end
+      vstart = 0;
+      return accept_resp();
+    end
+
+    if (vill()) return illegal(insn);
+    s = sew();
+    l8 = lmul8();
+    vlmax = vlmax_of(s, l8);
+
+    // scalar operand at SEW: x truncated, f NaN-boxed, immediates sign- or zero-extended
+    if (is_fp) begin
+      scalar = rs1_value;
+      if (s < 64 && (rs1_value >> s) != ((64'd1 << (64 - s)) - 1))
+        scalar = (s == 16) ? 64'h7E00 : 64'h7FC0_0000;
+    end else if (is_imm) begin
+      if (in_list(op, {"vsll vsrl vsra vssrl vssra vnsrl vnsra vnclipu vnclip vslideup vslidedown ",
+                       "vrgather"}))
+        scalar = 64'(vs1);
+      else scalar = 64'(longint'(signed'(5'(vs1))));
+    end else begin
+      scalar = rs1_value;
+    end
+
+    // FP SEW and frm
+    if (is_fp) begin
+      bit int8_ok = in_list(op, {"vfwcvt.f.xu vfwcvt.f.x vfncvt.xu.f vfncvt.x.f vfncvt.rtz.xu.f ",
+                                 "vfncvt.rtz.x.f"});
+      if (s == 8 && !int8_ok) return illegal(insn);
+      if (uses_frm(op) && frm > 3'd4) return illegal(insn);
+    end
+
+    if (in_list(op, "vmv.x.s vfmv.f.s")) begin
+      bit known;
+      logic [63:0] value;
+      if (!vm) return illegal(insn);
+      value = get_elem(vs2, 0, s / 8, known);
+      if (op == "vmv.x.s") value = 64'(sext(value, s));
+      else if (s < 64) value |= ~((64'd1 << s) - 1);
+      vstart = 0;
+      return value_resp(value);
+    end
+
+    if (in_list(op, "vcpop vfirst")) begin
+      longint count = 0;
+      longint first = -1;
+      if (vstart != 0) return illegal(insn);
+      for (int i = 0; i < int'(vl); i++) begin
+        if (!vm && !mask_bit(i)) continue;
+        if (mask_bit_of(vs2, i)) begin
+          count++;
+          if (first < 0) first = i;
+        end
+      end
+      return value_resp((op == "vcpop") ? 64'(count) : 64'(first));
+    end
+
+    // mask-register logical instructions
+    if (in_list(op, "vmandn vmand vmor vmxor vmorn vmnand vmnor vmxnor")) begin
+      if (!vm) return illegal(insn);
+      for (int i = int'(vstart); i < int'(vl); i++) begin
+        bit a = mask_bit_of(vs2, i);
+        bit b = mask_bit_of(vs1, i);
+        bit known = mask_bit_known(vs2, i) && mask_bit_known(vs1, i);
+        bit value;
+        case (op)
+          "vmandn": value = a & !b;
+          "vmand": value = a & b;
+          "vmor": value = a | b;
+          "vmxor": value = a ^ b;
+          "vmorn": value = a | !b;
+          "vmnand": value = !(a & b);
+          "vmnor": value = !(a | b);
+          default: value = !(a ^ b);
+        endcase
+        set_mask_bit(vd, i, value, known);
+      end
+      vstart = 0;
+      return accept_resp();
+    end
+
+    if (in_list(op, "vmsbf vmsif vmsof")) begin
+      bit seen = 0;
+      if (vstart != 0) return illegal(insn);
+      if (vd == vs2 || (!vm && vd == 0)) return illegal(insn);
+      for (int i = 0; i < int'(vl); i++) begin
+        bit a;
+        bit value;
+        if (!vm && !mask_bit(i)) continue;
+        a = mask_bit_of(vs2, i);
+        case (op)
+          "vmsbf": value = !seen && !a;
+          "vmsif": value = !seen;
+          default: value = !seen && a;
+        endcase
+        if (a) seen = 1;
+        set_mask_bit(vd, i, value, 1);
+      end
+      return accept_resp();
+    end
+
+    return exec_vector(insn, op, vm, vd, vs1, vs2, is_fp, !is_scalar && !is_imm, scalar, frm,
+                       vxrm);
+  endfunction
+
+  // Sources are read from a copy taken before the instruction writes
+  byte unsigned src_vrf[32][VLENB];
+  bit src_known[32][VLENB];
+
+  function automatic logic [63:0] src_elem(int base, int index, int eew_bytes, output bit known);
+    logic [63:0] value = 0;
+    known = 1;
+    for (int k = 0; k < eew_bytes; k++) begin
+      int offset = index * eew_bytes + k;
+      value |= 64'(src_vrf[(base+offset/VLENB)%32][offset%VLENB]) << (8 * k);
+      known &= src_known[(base+offset/VLENB)%32][offset%VLENB];
+    end
+    return value;
+  endfunction
+
+  function automatic bit src_mask(int reg_index, int index);
+    return src_vrf[reg_index][index/8][index%8];
+  endfunction
+
+  function automatic int ext_factor(string op); /*verilator no_inline_task*/
+    if (in_list(op, "vzext.vf2 vsext.vf2")) return 2;
+    if (in_list(op, "vzext.vf4 vsext.vf4")) return 4;
+    if (in_list(op, "vzext.vf8 vsext.vf8")) return 8;
+    return 1;
+  endfunction
+
+  function automatic resp_t exec_vector(logic [31:0] insn, string op, bit vm, int vd, int vs1,
+                                        int vs2, bit is_fp, bit vector_src,
+                                        logic [63:0] scalar, logic [2:0] frm, logic [1:0] vxrm);
+    int s = sew();
+    int l8 = lmul8();
+    int vlmax = vlmax_of(s, l8);
+    int nb = s / 8;
+    int factor = ext_factor(op);
+    bit widen = in_list(op, {"vwaddu vwadd vwsubu vwsub vwaddu.w vwadd.w vwsubu.w vwsub.w vwmul ",
+                             "vwmulu vwmulsu vwmacc vwmaccu vwmaccsu vwmaccus vfwcvt.xu.f ",
+                             "vfwcvt.x.f vfwcvt.f.xu vfwcvt.f.x vfwcvt.f.f vfwcvt.rtz.xu.f ",
+                             "vfwcvt.rtz.x.f"});
+    bit wide_vs2 = in_list(op, "vwaddu.w vwadd.w vwsubu.w vwsub.w");
+    bit narrow = in_list(op, {"vnsrl vnsra vnclipu vnclip vfncvt.xu.f vfncvt.x.f vfncvt.f.xu ",
+                              "vfncvt.f.x vfncvt.f.f vfncvt.rod.f.f vfncvt.rtz.xu.f ",
+                              "vfncvt.rtz.x.f"});
+    bit mask_dst = in_list(op, {"vmadc vmsbc vmseq vmsne vmsltu vmslt vmsleu vmsle vmsgtu vmsgt ",
+                                "vmfeq vmfne vmflt vmfle vmfgt vmfge"});
+    bit carry = in_list(op, "vadc vsbc vmerge vfmerge") ||
+        (in_list(op, "vmadc vmsbc") && !vm);
+    bit unary_vs1 = in_list(op, {"vfcvt.xu.f vfcvt.x.f vfcvt.f.xu vfcvt.f.x vfcvt.rtz.xu.f ",
+                                 "vfcvt.rtz.x.f vfwcvt.xu.f vfwcvt.x.f vfwcvt.f.xu vfwcvt.f.x ",
+                                 "vfwcvt.f.f vfwcvt.rtz.xu.f vfwcvt.rtz.x.f vfncvt.xu.f ",
+                                 "vfncvt.x.f vfncvt.f.xu vfncvt.f.x vfncvt.f.f vfncvt.rod.f.f ",
+                                 "vfncvt.rtz.xu.f vfncvt.rtz.x.f vfsqrt vfrsqrt7 vfrec7 vfclass ",
+                                 "vzext.vf2 vsext.vf2 vzext.vf4 vsext.vf4 vzext.vf8 vsext.vf8 ",
+                                 "vmsbf vmsif vmsof viota vid"});
+    bit no_vs2 = in_list(op, "vmv.v vfmv.v.f vmv.s.x vfmv.s.f vid");
+    bit reads_vd = in_list(op, "vmacc vnmsac vmadd vnmsub vwmacc vwmaccu vwmaccsu vwmaccus");
+    bit perm = in_list(op, {"vslideup vslidedown vslide1up vslide1down vfslide1up vfslide1down ",
+                            "vrgather vrgatherei16 vcompress viota vid vmv.s.x vfmv.s.f"});
+    int dst_l8 = widen ? 2 * l8 : l8;
+    int vs2_l8 = (narrow || wide_vs2) ? 2 * l8 : l8 / factor;
+    int vs2_eew = (narrow || wide_vs2) ? 2 * s : s / factor;
+    int vs1_l8 = (op == "vrgatherei16") ? 16 * l8 / s : l8;
+    int dn = regs_of(dst_l8);
+    int db = widen ? 2 * nb : nb;
+    bit vs1_vec = vector_src && !unary_vs1 && op != "vcompress";
+    bit vs2_vec = !no_vs2 && !in_list(op, "vmsbf vmsif vmsof viota vcompress");
+    bit masked = !vm && !carry;
+
+    // shapes the configuration cannot hold
+    if ((widen || narrow) && (s == 64 || 2 * l8 > 64)) return illegal(insn);
+    if (factor > 1 && vs2_eew < 8) return illegal(insn);
+    if (op == "vrgatherei16" && (vs1_l8 > 64 || vs1_l8 < 1)) return illegal(insn);
+
+    // group alignment
+    if (!mask_dst && !in_list(op, "vmv.s.x vfmv.s.f") && vd % dn != 0) return illegal(insn);
+    if (vs2_vec && vs2 % regs_of(vs2_l8) != 0) return illegal(insn);
+    if (vs1_vec && vs1 % regs_of(vs1_l8) != 0) return illegal(insn);
+    if (in_list(op, "vmv.s.x vfmv.s.f") && !vm) return illegal(insn);
+
+    // v0 and overlaps
+    if ((masked || carry) && !mask_dst && vd == 0) return illegal(insn);
+    if (widen || factor > 1) begin
+      int sn = regs_of(widen ? l8 : vs2_l8);
+      int src_l8 = widen ? l8 : vs2_l8;
+      if (!wide_vs2 && groups_overlap(vd, dn, vs2, sn) && (src_l8 < 8 || vs2 != vd + dn - sn))
+        return illegal(insn);
+      if (vs1_vec && groups_overlap(vd, dn, vs1, sn) && (src_l8 < 8 || vs1 != vd + dn - sn))
+        return illegal(insn);
+    end
+    if (narrow && groups_overlap(vd, dn, vs2, regs_of(vs2_l8)) && vd != vs2) return illegal(insn);
+    if (mask_dst) begin
+      if (groups_overlap(vd, 1, vs2, regs_of(l8)) && vd != vs2) return illegal(insn);
+      if (vs1_vec && groups_overlap(vd, 1, vs1, regs_of(l8)) && vd != vs1) return illegal(insn);
+    end
+    if (in_list(op, "vslideup vslide1up vfslide1up vrgather vrgatherei16 vcompress") &&
+        groups_overlap(vd, dn, vs2, regs_of(l8)))
+      return illegal(insn);
+    if (in_list(op, "vrgather vrgatherei16") && vs1_vec &&
+        groups_overlap(vd, dn, vs1, regs_of(vs1_l8)))
+      return illegal(insn);
+    if (op == "vcompress" && (!vm || groups_overlap(vd, dn, vs1, 1))) return illegal(insn);
+    if (op == "viota" && groups_overlap(vd, dn, vs2, 1)) return illegal(insn);
+    if (in_list(op, "vcompress viota") && vstart != 0) return illegal(insn);
+
+    if (op == "vid" && vs2 != 0) return illegal(insn);
+
+    src_vrf = vrf;
+    src_known = vrf_known;
+    if (perm) exec_perm(op, vm, vd, vs1, vs2, vector_src, scalar, vlmax);
+    else begin
+      for (int i = int'(vstart); i < int'(vl); i++) begin
+        bit active = carry || vm || mask_bit(i);
+        bit known = 1;
+        bit k;
+        bit sat = 0;
+        logic [63:0] a = 0;
+        logic [63:0] b = scalar;
+        logic [63:0] c = 0;
+        logic [63:0] result;
+        fp_result_t fr;
+        if ((carry || !vm) && !mask_known(i)) begin
+          if (mask_dst) set_mask_bit(vd, i, 0, 0);
+          else set_elem(vd, i, db, 0, 0);
+          if (is_fp) fflags_unknown = 1;
+          continue;
+        end
+        if (!active) continue;
+        if (vs2_vec) begin
+          a = src_elem(vs2, i, vs2_eew / 8, k);
+          known &= k;
+        end
+        if (vs1_vec) begin
+          b = src_elem(vs1, i, nb, k);
+          known &= k;
+        end
+        if (reads_vd) begin
+          c = src_elem(vd, i, db, k);
+          known &= k;
+        end
+        if (factor > 1) b = 64'(vs2_eew);
+        if (is_fp) begin
+          fr = fp_elem(op, a, b, mask_bit(i), s, frm);
+          result = fr.bits;
+          if (known) fflags |= fr.flags;
+          else fflags_unknown = 1;
+        end else begin
+          string name = op;
+          if (factor > 1) name = op.substr(0, 4);
+          result = int_elem(name, a, b, c, mask_bit(i), s, vxrm, sat);
+          if (sat && known) vxsat = 1;
+          else if (!known && in_list(op, "vsaddu vsadd vssubu vssub vsmul vnclipu vnclip"))
+            fflags_unknown = 1;
+        end
+        if (mask_dst) set_mask_bit(vd, i, result[0], known);
+        else set_elem(vd, i, db, result, known);
+      end
+    end
+    vstart = 0;
+    return accept_resp();
+  endfunction
+
+  // Slides, gathers, compress, iota, id and the scalar moves into element 0
+  function automatic void exec_perm(string op, bit vm, int vd, int vs1, int vs2, bit vector_src,
+                                    logic [63:0] scalar, int vlmax);
+    int s = sew();
+    int nb = s / 8;
+    logic [63:0] sew_mask = (s == 64) ? {64{1'b1}} : ((64'd1 << s) - 1);
+    logic [63:0] value;
+    bit known;
+    case (op)
+      "vmv.s.x", "vfmv.s.f": begin
+        if (vstart < vl) set_elem(vd, 0, nb, scalar & sew_mask, 1);
+      end
+      "vcompress": begin
+        int j = 0;
+        for (int i = 0; i < int'(vl); i++) begin
+          if (!src_mask(vs1, i)) continue;
+          value = src_elem(vs2, i, nb, known);
+          set_elem(vd, j, nb, value, known && src_known[vs1][i/8]);
+          j++;
+        end
+      end
+      "viota": begin
+        longint sum = 0;
+        for (int i = 0; i < int'(vl); i++) begin
+          if (!vm && !mask_bit(i)) continue;
+          set_elem(vd, i, nb, 64'(sum) & sew_mask, 1);
+          if (src_mask(vs2, i)) sum++;
+        end
+      end
+      default: begin
+        for (int i = int'(vstart); i < int'(vl); i++) begin
+          logic [63:0] index;
+          if (!vm && !mask_bit(i)) continue;
+          known = 1;
+          case (op)
+            "vid": value = 64'(i) & sew_mask;
+            "vslideup": begin
+              if (scalar > 64'(i)) continue;
+              value = src_elem(vs2, i - int'(scalar), nb, known);
+            end
+            "vslidedown": begin
+              if (scalar >= 64'(vlmax) || 64'(i) + scalar >= 64'(vlmax)) value = 0;
+              else value = src_elem(vs2, i + int'(scalar), nb, known);
+            end
+            "vslide1up", "vfslide1up": begin
+              if (i == 0) value = scalar & sew_mask;
+              else value = src_elem(vs2, i - 1, nb, known);
+            end
+            "vslide1down", "vfslide1down": begin
+              if (i == int'(vl) - 1) value = scalar & sew_mask;
+              else value = src_elem(vs2, i + 1, nb, known);
+            end
+            default: begin
+              bit index_known = 1;
+              if (op == "vrgatherei16") index = src_elem(vs1, i, 2, index_known);
+              else if (vector_src) index = src_elem(vs1, i, nb, index_known);
+              else index = scalar;
+              if (index >= 64'(vlmax)) value = 0;
+              else value = src_elem(vs2, int'(index), nb, known);
+              known &= index_known;
+            end
+          endcase
+          set_elem(vd, i, nb, value, known);
+        end
+      end
+    endcase
+  endfunction
+
+  function automatic bit is_fma_insn(logic [31:0] insn); /*verilator no_inline_task*/
+    bit scalar = (insn[14:12] == F3_OPFVF);
+    if (insn[14:12] != F3_OPFVV && !scalar) return 0;
+    for (int k = 0; k < NUM_FMA_OPS; k++)
+    if (fma_funct6(fma_op_e'(k)) == insn[31:26] && (scalar || fma_has_vv(fma_op_e'(k)))) return 1;
+    return 0;
+  endfunction
+
   // One instruction, as accepted on the issue port
   function automatic resp_t execute(logic [31:0] insn, logic [63:0] rs1_value,
                                     logic [63:0] rs2_value, logic [2:0] frm, logic [1:0] vxrm);
@@ -457,8 +1328,8 @@ package ev_ref_model_pkg;
     last_is_mem = is_mem_insn(insn);
     last_is_store = last_is_mem && insn[6:0] == OPC_STOREFP;
     if (insn[6:0] == OPC_OPV && insn[14:12] == F3_OPCFG) r = exec_vset(insn, rs1_value, rs2_value);
-    else if (insn[6:0] == OPC_OPV && (insn[14:12] == F3_OPFVV || insn[14:12] == F3_OPFVF))
-      r = exec_fma(insn, rs1_value, frm);
+    else if (insn[6:0] == OPC_OPV && is_fma_insn(insn)) r = exec_fma(insn, rs1_value, frm);
+    else if (insn[6:0] == OPC_OPV) r = exec_opv(insn, rs1_value, frm, vxrm);
     else if (last_is_mem) r = exec_mem(insn, rs1_value, rs2_value);
     else if (insn[6:0] == OPC_SYSTEM) r = exec_csr(insn, rs1_value);
     else r = illegal(insn);

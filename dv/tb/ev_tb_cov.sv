@@ -38,6 +38,41 @@ module ev_tb_cov
   localparam int CL_STORE_WHOLE = 13;
   localparam int CL_STORE_MASK = 14;
   localparam int CL_OTHER = 15;
+  localparam int CL_IALU = 16;
+  localparam int CL_IWIDE = 17;
+  localparam int CL_FIXED = 18;
+  localparam int CL_CVT = 19;
+  localparam int CL_FDIV = 20;
+  localparam int CL_PERM = 21;
+  localparam int CL_MASK = 22;
+  localparam int CL_SCALAR = 23;
+
+  // Class of an instruction of the integer, conversion, divide and permutation units
+  function automatic int unit_class_of(logic [31:0] insn);
+    string name = ev_ref_model_pkg::opv_name(insn[14:12], insn[31:26], int'(insn[19:15]),
+                                             int'(insn[24:20]), insn[25]);
+    if (name == "") return CL_OTHER;
+    if (ev_ref_model_pkg::in_list(name, "vmv.x.s vfmv.f.s vcpop vfirst vmv.s.x vfmv.s.f"))
+      return CL_SCALAR;
+    if (ev_ref_model_pkg::in_list(name, {"vmand vmnand vmandn vmxor vmor vmnor vmorn vmxnor ",
+                                         "vmsbf vmsif vmsof"}))
+      return CL_MASK;
+    if (ev_ref_model_pkg::in_list(name, {"vslideup vslidedown vslide1up vslide1down vfslide1up ",
+                                         "vfslide1down vrgather vrgatherei16 vcompress viota ",
+                                         "vid vmvnr"}))
+      return CL_PERM;
+    if (ev_ref_model_pkg::in_list(name, "vfdiv vfrdiv vfsqrt vfrec7 vfrsqrt7 vdivu vdiv vremu vrem"))
+      return CL_FDIV;
+    if (ev_ref_model_pkg::in_list(name, {"vsaddu vsadd vssubu vssub vaaddu vaadd vasubu vasub ",
+                                         "vsmul vssrl vssra vnclipu vnclip"}))
+      return CL_FIXED;
+    if (insn[14:12] == F3_OPFVV || insn[14:12] == F3_OPFVF) return CL_CVT;
+    if (name.substr(0, 1) == "vw" ||
+        ev_ref_model_pkg::in_list(name, {"vnsrl vnsra vzext.vf2 vsext.vf2 vzext.vf4 vsext.vf4 ",
+                                         "vzext.vf8 vsext.vf8"}))
+      return CL_IWIDE;
+    return CL_IALU;
+  endfunction
 
   function automatic int fp_op_of(logic [31:0] insn);
     for (int k = 0; k < NUM_FMA_OPS; k++) if (fma_funct6(fma_op_e'(k)) == insn[31:26]) return k;
@@ -53,7 +88,7 @@ module ev_tb_cov
     if (insn[6:0] == OPC_SYSTEM) return CL_CSR;
     if (insn[6:0] == OPC_OPV && (insn[14:12] == F3_OPFVV || insn[14:12] == F3_OPFVF)) begin
       op = fp_op_of(insn);
-      if (op < 0) return CL_OTHER;
+      if (op < 0 || (insn[14:12] == F3_OPFVV && op == OP_FRSUB)) return unit_class_of(insn);
       if (fma_reads_vd(fma_op_e'(op))) return fma_is_widening(fma_op_e'(op)) ? CL_WFMA : CL_FMA;
       return fma_is_widening(fma_op_e'(op)) ? CL_WFARITH : CL_FARITH;
     end
@@ -66,6 +101,7 @@ module ev_tb_cov
       if (umop == 5'b10000 && !store) return CL_LOAD_FF;
       if (umop == 0) return store ? CL_STORE_UNIT : CL_LOAD_UNIT;
     end
+    if (insn[6:0] == OPC_OPV) return unit_class_of(insn);
     return CL_OTHER;
   endfunction
 
@@ -90,6 +126,14 @@ module ev_tb_cov
       bins store_whole = {CL_STORE_WHOLE};
       bins store_mask = {CL_STORE_MASK};
       bins other = {CL_OTHER};
+      bins ialu = {CL_IALU};
+      bins iwide = {CL_IWIDE};
+      bins fixed = {CL_FIXED};
+      bins cvt = {CL_CVT};
+      bins fdiv = {CL_FDIV};
+      bins perm = {CL_PERM};
+      bins mask = {CL_MASK};
+      bins scalar = {CL_SCALAR};
     }
     cp_sew: coverpoint sew {bins e8 = {8}; bins e16 = {16}; bins e32 = {32}; bins e64 = {64};}
     cp_lmul: coverpoint lmul_code {
@@ -179,7 +223,7 @@ module ev_tb_cov
     int cls = class_of(insn);
     bit vill = ev_ref_model_pkg::vill();
     bit has_vm = cls inside {[CL_FMA : CL_WFARITH], CL_LOAD_UNIT, CL_LOAD_STRIDED, CL_LOAD_FF,
-                             CL_STORE_UNIT, CL_STORE_STRIDED};
+                             CL_STORE_UNIT, CL_STORE_STRIDED, [CL_IALU : CL_SCALAR]};
     insn_cov.sample(cls, vill ? 0 : ev_ref_model_pkg::sew(),
                     vill ? -1 : int'(ev_ref_model_pkg::vtype[2:0]), has_vm && !insn[25],
                     ev_ref_model_pkg::vstart != 0);

@@ -187,12 +187,16 @@
     if (!ev_ref_model_pkg::fflags_unknown && u_issue.fflags_seen != ev_ref_model_pkg::fflags)
       tb_error($sformatf("%s: fflags expected 0x%02h, seen 0x%02h", where,
                          ev_ref_model_pkg::fflags, u_issue.fflags_seen));
+    if (!ev_ref_model_pkg::fflags_unknown && (u_issue.vxsat_seen != 0) != ev_ref_model_pkg::vxsat)
+      tb_error($sformatf("%s: vxsat expected %0d, seen %0d pulses", where,
+                         ev_ref_model_pkg::vxsat, u_issue.vxsat_seen));
   endtask
 
   // The core clears its fflags after drained
   task automatic clear_flags_after_drained();
     wait_drained();
     u_issue.fflags_seen = 0;
+    u_issue.vxsat_seen = 0;
     ev_ref_model_pkg::clear_flags();
   endtask
 
@@ -222,7 +226,6 @@
     if (bus_error_seen && !expect_bus_error)
       tb_error($sformatf("bus_error_o rose without an injected error (address 0x%0h)",
                          bus_error_addr_seen));
-    if (u_issue.vxsat_seen != 0) tb_error("vxsat_valid_o pulsed without a fixed-point instruction");
   endtask
 
   // Switch the bus models to quiet, fast settings

@@ -1017,6 +1017,7 @@
   endtask
 
   `include "ev_trace_replay.svh"
+  `include "ev_unit_tests.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -1056,6 +1057,16 @@
       "reset": test_reset();
       "page_sizes": test_page_sizes();
       "trace": test_trace();
+      "fixed_point": test_fixed_point();
+      "int_extremes": test_int_extremes();
+      "fp_convert": test_fp_convert();
+      "perm": test_perm();
+      "gather_rate": test_gather_rate();
+      "reset_units": test_reset_units();
+      "random_units_step": random_units(150, MODE_STEP, 1);
+      "random_units_b2b": random_units(600, MODE_B2B, 1);
+      "random_units_memwait": random_units(600, MODE_MEMWAIT, 1);
+      "random_units_long": random_units(4000, MODE_B2B, 1);
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -14,3 +14,26 @@ traces: $(TRACE_CASES) dv/tests/cases/ev_test.inc dv/tests/gen_traces.py
 	done
 	$(PYTHON) dv/tests/gen_traces.py --cases dv/tests/cases --out dv/tests/traces \
 	  --build $(BUILD)/traces
+
+# The reference model alone against every committed trace
+MODEL_TRACE_BIN := $(BUILD)/model_trace/obj/ev_model_trace
+MODEL_TRACE_SRC := rtl/ev_pkg.sv dv/tb/ev_tb_pkg.sv dv/model/ev_ref_mem_pkg.sv \
+  dv/model/ev_fp_ref_pkg.sv dv/model/ev_ref_model_pkg.sv dv/tb/ev_model_trace.sv
+
+.PHONY: model-traces
+
+$(MODEL_TRACE_BIN): $(MODEL_TRACE_SRC)
+	mkdir -p $(BUILD)/model_trace
+	verilator --binary -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module ev_model_trace -Mdir $(BUILD)/model_trace/obj -o ev_model_trace \
+	  $(MODEL_TRACE_SRC) > $(BUILD)/model_trace/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/model_trace/build.log; exit 1; }
+
+# mem_access holds segment and indexed accesses, which the model does not execute
+model-traces: $(MODEL_TRACE_BIN)
+	@status=0; for t in $(filter-out %/mem_access.trace,$(wildcard dv/tests/traces/*.trace)); do \
+	  flags=; case $$t in *fp_cvt_div*) flags=+EXACT_FLAGS;; esac; \
+	  out=$$($(MODEL_TRACE_BIN) +TRACE=$$t $$flags); \
+	  echo "$$out" | grep -E '^(PASS|FAIL|\[)'; \
+	  echo "$$out" | grep -q '^PASS' || status=1; \
+	done; exit $$status
