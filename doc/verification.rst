@@ -252,7 +252,7 @@ perm                    at every SEW and LMUL 1, 8, 1/2 and 2: slides by 0, 1, 2
                         ``vcompress``); ``vfmv.s.f`` of unboxed values; mask scans
                         with no set bit and mask destinations under ta and tu;
                         whole-register moves, misaligned and under vill
-gather_rate             eight ``vrgather.vv`` at SEW 64, LMUL 8 with every index in
+vrgather_rate             eight ``vrgather.vv`` at SEW 64, LMUL 8 with every index in
                         its own row; fails below 0.75 elements per cycle from the
                         first acceptance to drained
 reset_units             reset with a ``vfdiv``, a ``vrgather``, a ``vdivu`` and a

@@ -902,15 +902,7 @@ package ev_ref_model_pkg;
     return "";
   endfunction
 
-  // FP instructions that round with frm, so that an frm of 5 to 7 makes them illegal
-  function automatic bit uses_frm(string op); /*verilator no_inline_task*/
-    return in_list(op, {"vfdiv vfrdiv vfsqrt vfrec7 vfcvt.xu.f vfcvt.x.f vfcvt.f.xu vfcvt.f.x ",
-                        "vfwcvt.xu.f vfwcvt.x.f vfwcvt.f.xu vfwcvt.f.x vfwcvt.f.f vfncvt.xu.f ",
-                        "vfncvt.x.f vfncvt.f.xu vfncvt.f.x vfncvt.f.f"});
-  endfunction
-
-  // Instructions whose frm legality the specification leaves open; the tests do not offer them
-  // with an frm of 5 to 7
+  // Instructions the random FP test offers with a valid frm only
   function automatic bit frm_open(string op); /*verilator no_inline_task*/
     return in_list(op, {"vfwcvt.f.xu vfwcvt.f.x vfwcvt.f.f vfrec7 vfcvt.rtz.xu.f vfcvt.rtz.x.f ",
                         "vfwcvt.rtz.xu.f vfwcvt.rtz.x.f vfncvt.rtz.xu.f vfncvt.rtz.x.f ",
@@ -1008,7 +1000,8 @@ package ev_ref_model_pkg;
       bit int8_ok = in_list(op, {"vfwcvt.f.xu vfwcvt.f.x vfncvt.xu.f vfncvt.x.f vfncvt.rtz.xu.f ",
                                  "vfncvt.rtz.x.f"});
       if (s == 8 && !int8_ok) return illegal(insn);
-      if (uses_frm(op) && frm > 3'd4) return illegal(insn);
+      // RVV 1.0 reserves every vector FP instruction under an invalid frm
+      if (frm > 3'd4) return illegal(insn);
     end
 
     if (in_list(op, "vmv.x.s vfmv.f.s")) begin

@@ -1061,7 +1061,7 @@
       "int_extremes": test_int_extremes();
       "fp_convert": test_fp_convert();
       "perm": test_perm();
-      "gather_rate": test_gather_rate();
+      "vrgather_rate": test_vrgather_rate();
       "reset_units": test_reset_units();
       "random_units_step": random_units(150, MODE_STEP, 1);
       "random_units_b2b": random_units(600, MODE_B2B, 1);

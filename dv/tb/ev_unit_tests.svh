@@ -617,7 +617,7 @@
   endtask
 
   // vrgather.vv at SEW 64, LMUL 8 with every index inside its own row, eight in a row
-  task automatic test_gather_rate();
+  task automatic test_vrgather_rate();
     logic [63:0] indices[$];
     longint start;
     real rate;
@@ -634,10 +634,10 @@
     end
     wait_drained();
     rate = 512.0 / real'(longint'(cycle) - start);
-    tb_info($sformatf("gather_rate: 8 x vrgather.vv, 512 elements in %0d cycles, %.2f elements per cycle (target 0.75)",
+    tb_info($sformatf("vrgather_rate: 8 x vrgather.vv, 512 elements in %0d cycles, %.2f elements per cycle (target 0.75)",
                       longint'(cycle) - start, rate));
     if (rate < 0.75)
-      tb_error($sformatf("gather_rate: %.2f elements per cycle, below 0.75", rate));
+      tb_error($sformatf("vrgather_rate: %.2f elements per cycle, below 0.75", rate));
   endtask
 
   // Random instruction of the lane units and ev_perm at the current vtype, on the register
