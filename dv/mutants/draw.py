@@ -28,6 +28,10 @@ UNITS = {
     "fma": ("rtl/fma/ev_fma.f", "make -f dv/unit/fma/fma.mk test-fma"),
     "lane": ("rtl/lane/ev_lane.f", "make -f dv/unit/lane/lane.mk test-lane"),
     "lsu": ("rtl/lsu/ev_lsu_pipe.f", "make -f dv/unit/lsu/lsu.mk test-lsu"),
+    "ialu": ("rtl/ialu/ev_ialu.f", "make -f dv/unit/ialu/ialu.mk test-ialu"),
+    "cvt": ("rtl/cvt/ev_cvt.f", "make -f dv/unit/cvt/cvt.mk test-cvt"),
+    "fdiv": ("rtl/fdiv/ev_fdiv.f", "make -f dv/unit/fdiv/fdiv.mk test-fdiv"),
+    "perm": ("rtl/perm/ev_perm.f", "make -f dv/unit/perm/perm.mk test-perm"),
 }
 
 # A line is control when one of its signal names (any name with a lower-case letter)
