@@ -3,7 +3,8 @@ Design review
 
 The architecture plan was reviewed before any RTL was written, by working
 concrete cases through it. A second review of the plan later added cases R13 to
-R18. Every finding below changed the plan or the design, and each one is
+R18, and a review of the lane units, the permutation unit and the segment
+accesses added R19 and R20. Every finding below changed the plan or the design, and each one is
 covered by the named top-level test (``make test``, ``dv/tests/top.list``) or
 run. The status of each test is in the README's known issues.
 
@@ -142,3 +143,23 @@ run. The status of each test is in the README's known issues.
      - The checker keeps every translation of an instruction for its pipe,
        up to 512 pages, and the pipes never translate again.
      - ``stale_translation``
+   * - R19
+     - Three compares at LMUL 1 behind a masked vfmacc at LMUL 8 that holds
+       v0: the first compare writes v0, so its mask row waits in the mask
+       assembly queue, the second fills the two-row queue and the third row
+       is dropped. Its destination is never written and the unit hangs once
+       the IDs run out.
+     - critical
+     - The lane sequencer starts a compare only when both rows of its mask
+       destination may be written. Port starvation alone can still fill the
+       queue (see the README's known issues).
+     - ``mask_blocked``
+   * - R20
+     - A pending ``vmv.x.s`` behind a long vfdiv fills the four-entry
+       response queue after three younger instructions, so entry closes and
+       the no-fault answer of a younger load waits for the value, against the
+       three-cycle answer of the specification.
+     - minor
+     - The specification now states the queue depth and that answers wait
+       behind a pending value.
+     - none, the case is documented, not tested

@@ -639,9 +639,11 @@ unit reports the read progress and flags of a compare with ``last`` clear.
 The lane units cannot hold back their mask bits, so the mask writer goes first
 on both VRF ports and on the progress and done ports. The engine waits for free
 cycles. Each assembly queue holds two rows, and ``ev_perm_chk`` asserts that an
-assembly never pushes into a full queue. A stream of compares at fractional LMUL
-from both units with the VRF ports mostly busy could break that, which the unit
-testbench does not cover.
+assembly never pushes into a full queue. The lane sequencer starts a compare
+only when both rows of its mask destination may be written, so an older writer
+or reader of that register never holds a row in the queue. A stream of compares
+at fractional LMUL from both units with the VRF ports mostly busy could still
+fill a queue, which no test covers.
 
 VRF reads of the engine and the mask writer share one tag queue of eight
 entries, which caps the reads in flight and routes each response, in order, to

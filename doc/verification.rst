@@ -252,12 +252,14 @@ perm                    at every SEW and LMUL 1, 8, 1/2 and 2: slides by 0, 1, 2
                         ``vcompress``); ``vfmv.s.f`` of unboxed values; mask scans
                         with no set bit and mask destinations under ta and tu;
                         whole-register moves, misaligned and under vill
-vrgather_rate             eight ``vrgather.vv`` at SEW 64, LMUL 8 with every index in
+vrgather_rate           eight ``vrgather.vv`` at SEW 64, LMUL 8 with every index in
                         its own row; fails below 0.75 elements per cycle from the
                         first acceptance to drained
 reset_units             reset with a ``vfdiv``, a ``vrgather``, a ``vdivu`` and a
                         ``vsmul`` at LMUL 8 in flight, an instruction in the first cycle
                         after reset, then one instruction of each new unit
+mask_blocked            compares whose mask destination is held by an older masked
+                        vfmacc (v0) or written by an older vfdiv, four in a row
 random_units_*          random streams (step, back-to-back and memory-wait) of every
                         instruction above on rotating register groups with random
                         vxrm and frm, mixed with FMA, memory, vset* and vstart writes

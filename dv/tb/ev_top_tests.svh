@@ -1063,6 +1063,7 @@
       "perm": test_perm();
       "vrgather_rate": test_vrgather_rate();
       "reset_units": test_reset_units();
+      "mask_blocked": test_mask_blocked();
       "random_units_step": random_units(150, MODE_STEP, 1);
       "random_units_b2b": random_units(600, MODE_B2B, 1);
       "random_units_memwait": random_units(600, MODE_MEMWAIT, 1);

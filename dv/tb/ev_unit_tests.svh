@@ -792,6 +792,31 @@
 
   // Reset while divides, a gather and fixed-point work are in flight, then an instruction of
   // each new unit in the first cycle after reset
+  // Compares whose mask destination is still held by an older instruction: a masked
+  // vfmacc at LMUL 8 holds v0, a vfdiv is the older writer of v1
+  task automatic test_mask_blocked();
+    init_registers();
+    u_issue.mode = MODE_B2B;
+    vsetvli(64, 3, -1);
+    set_mask(0, rnd_mask(50));
+    u_issue.issue(enc_fma_vv(OP_FMACC, 8, 16, 24, 0));
+    vsetvli(64, 0, -1);
+    op_vx("vmslt", 0, 4, 64'd3);
+    op_vi("vmsne", 1, 5, 0);
+    op_vx("vmseq", 2, 6, 64'd1);
+    op_vv("vmsltu", 3, 6, 7);
+    wait_drained();
+    dump_and_check("compares behind a masked vfmacc that holds v0");
+    vsetvli(64, 0, -1);
+    op_vv("vfdiv", 1, 8, 16);
+    op_vx("vmslt", 1, 4, 64'd3);
+    op_vi("vmsne", 2, 5, 0);
+    op_vx("vmseq", 3, 6, 64'd1);
+    op_vv("vmsleu", 4, 6, 7);
+    wait_drained();
+    dump_and_check("compares behind a vfdiv that writes the first mask destination");
+  endtask
+
   task automatic test_reset_units();
     int waited = 0;
     longint rise;

@@ -67,6 +67,11 @@ module ev_seq_lu
   always_comb begin
     rows_ok = 1'b1;
     if (!instr.mask_dst && !({1'b0, vd_row} < dst_lim)) rows_ok = 1'b0;
+    // The mask assembly cannot hold mask bits back, so a compare starts only once both
+    // rows of its mask destination may be written
+    if (instr.mask_dst && !({1'b0, vd_row} + ROW_LIM_W'(ROWS_PER_REG - 1) < dst_lim)) begin
+      rows_ok = 1'b0;
+    end
     if (instr.reads_vs1 && !({1'b0, vs1_row} < src_lim[SRC_VS1])) rows_ok = 1'b0;
     if (instr.reads_vs2 && !({1'b0, vs2_last} < src_lim[SRC_VS2])) rows_ok = 1'b0;
     if (instr.reads_vd && !({1'b0, vd_row} < src_lim[SRC_VD])) rows_ok = 1'b0;
