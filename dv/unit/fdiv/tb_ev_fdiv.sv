@@ -89,6 +89,30 @@ module tb_ev_fdiv;
     return mask;
   endfunction
 
+  // Early out: a divide word whose every active slot has a NaN, infinite or zero
+  // operand must finish in the early-out latency of the specification
+  localparam int unsigned EARLY_LATENCY = 5;
+
+  function automatic bit fp_special(logic [63:0] word, vsew_e sew, int k);
+    int width = 8 << sew;
+    int exp_w = (sew == SEW_16) ? 5 : (sew == SEW_32) ? 8 : 11;
+    logic [63:0] elem = (word >> (k * width)) & ((width == 64) ? '1 : ((64'd1 << width) - 1));
+    logic [63:0] exp_mask = ((64'd1 << exp_w) - 1) << (width - 1 - exp_w);
+    logic [63:0] body = elem & ~(64'd1 << (width - 1));
+    return ((elem & exp_mask) == exp_mask) || (body == '0);
+  endfunction
+
+  function automatic bit all_special(vector_t v);
+    bit any = 0;
+    if (!(v.op inside {FDIV_DIV, FDIV_RDIV}) || v.sew == SEW_8) return 0;
+    for (int k = 0; k < (8 >> v.sew); k++) begin
+      if (!v.active[k]) continue;
+      any = 1;
+      if (!fp_special(v.vs1, v.sew, k) && !fp_special(v.vs2, v.sew, k)) return 0;
+    end
+    return any;
+  endfunction
+
   // Backpressure and checker; the testbench drives and samples on the falling edge
   always @(negedge clk) begin
     out_ready = $urandom_range(99, 0) < ready_percent;
@@ -102,6 +126,11 @@ module tb_ev_fdiv;
       if (!latency_min.exists(key) || took < latency_min[key]) latency_min[key] = took;
       if (!latency_max.exists(key) || took > latency_max[key]) latency_max[key] = took;
       latency_taken = 1;
+      if (all_special(pending[0]) && took > EARLY_LATENCY) begin
+        failed++;
+        $display("MISMATCH line %0d %s: special operands took %0d cycles, early out is %0d",
+                 pending[0].line, pending[0].name, took, EARLY_LATENCY);
+      end
     end
     if (rst_n && out_valid && out_ready) latency_taken = 0;
     if (rst_n && out_valid && out_ready) begin
