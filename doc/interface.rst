@@ -83,7 +83,8 @@ Entry closes, that is ``issue_ready_o`` stays low,
 * from the cycle after an instruction is found illegal, or a memory instruction
   is answered with a fault, until the cycle after ``issue_trap_taken_i`` is
   seen high,
-* while the instruction queue or the response queue is full.
+* while the instruction queue (16 entries) or the response queue (4 entries)
+  is full.
 
 A trim answer does not need ``issue_trap_taken_i``. The core pulses
 ``issue_trap_taken_i`` only after it has taken a fault or illegal response from
@@ -126,7 +127,8 @@ RESP_TRIM    5     a fault-only-first load whose first faulting element is above
 
 A unit-stride access whose pages hit in the micro-TLB is answered at most three
 cycles after the cycle it was accepted (measured by ``make test``, test
-``answer_latency``).
+``answer_latency``), unless the response of an older ``vmv.x.s``,
+``vfmv.f.s``, ``vcpop.m`` or ``vfirst.m`` is still waiting for its value.
 
 Throughput is measured by ``make test`` with the memory model at 40-cycle
 latency and no backpressure, over a steady-state window that leaves out the
@@ -344,7 +346,11 @@ buffers before it writes the first destination row, so ``vslidedown`` and
 
 A scalar result is answered RESP_VALUE with the result in ``resp_value_o``. The
 response is sent once the value is computed, and the responses of younger
-instructions wait behind it. Entry does not wait for it.
+instructions wait behind it. Entry does not wait for the value itself, but the
+response queue holds four responses, so entry closes when three younger
+instructions have been accepted behind a pending value. Their answers, the
+no-fault answer of a memory access included, reach the port only after the
+value.
 
 =============== ================================================================
 instruction     ``resp_value_o``
