@@ -87,7 +87,7 @@ listed above it.
 
 ``make -f dv/mutants/mutants.mk mutants`` runs every row. ``mutants-ci`` runs
 the rows of the units listed in ``dv/mutants/ci_units.txt``, which names the
-units whose own tests pass. All seven units are listed now.
+units whose own tests pass. Every unit with rows is listed now.
 
 Results
 -------
@@ -148,6 +148,30 @@ into a queue and its line in ``ev_lsu_rd.sv`` went away, so 29 rows remain. A
 later draw adds rows to bring the count back to 30. ``run.py`` follows a line
 that only moved, taking the occurrence nearest to the drawn line where its
 text occurs more than once.
+
+The second draw (seed 2) added M031 to M038, two rows each for ev_ialu,
+ev_cvt, ev_fdiv and ev_perm, four of them control. The table was committed
+before they were run. M021 left the table because its line in ``ev_opc.sv``
+went away when the lane took four units, so 37 rows remain.
+
+====== ======= ======= ======================== ============================ ===================================
+row    unit    class   operator                 line                         outcome
+====== ======= ======= ======================== ============================ ===================================
+M031   ialu    control force_zero               ``ev_ialu.sv:53``            killed, ``ev_ialu_chk`` assertion
+M032   ialu    data    force_one                ``ev_ialu_alu.sv:446``       killed, result mismatch
+M033   cvt     control constant_off_by_one      ``ev_cvt.sv:240``            killed, ``ev_cvt_chk`` assertion
+M034   cvt     data    swap_add_sub             ``ev_cvt_conv.sv:170``       killed, result mismatch
+M035   fdiv    control swap_logical_and_or      ``ev_fdiv.sv:60``            killed, result mismatch
+M036   fdiv    data    swap_logical_and_or      ``ev_fdiv_fp.sv:168``        survived, then killed (below)
+M037   perm    control constant_off_by_one      ``ev_perm_mwr.sv:167``       killed, scalar value check
+M038   perm    data    force_zero               ``ev_perm_rows.sv:292``      killed, register data check
+====== ======= ======= ======================== ============================ ===================================
+
+M036 drops the early out of a divide word with a NaN operand. The result is
+still right, only late, so it survived the first run. The ev_fdiv testbench now
+fails a divide word whose every active slot has a NaN, infinite or zero operand
+when it takes longer than the early-out latency of five cycles, and the row was
+run again and killed.
 
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~
