@@ -754,7 +754,11 @@
       return;
     end
     form = forms[rnd_range(0, forms.size() - 1)];
-    if (name inside {"vmv.v", "vfmv.v.f", "vmv.s.x", "vfmv.s.f"}) vs2 = 0;
+    // these encodings exist only unmasked with vs2 = 0
+    if (name inside {"vmv.v", "vfmv.v.f", "vmv.s.x", "vfmv.s.f"}) begin
+      vs2 = 0;
+      vm  = 1;
+    end
     u_issue.frm = rnd_frm();
     u_issue.vxrm = 2'(rnd_range(0, 3));
     case (form)
@@ -790,8 +794,6 @@
     u_issue.mode = MODE_STEP;
   endtask
 
-  // Reset while divides, a gather and fixed-point work are in flight, then an instruction of
-  // each new unit in the first cycle after reset
   // Compares whose mask destination is still held by an older instruction: a masked
   // vfmacc at LMUL 8 holds v0, a vfdiv is the older writer of v1
   task automatic test_mask_blocked();
@@ -817,6 +819,8 @@
     dump_and_check("compares behind a vfdiv that writes the first mask destination");
   endtask
 
+  // Reset while divides, a gather and fixed-point work are in flight, then an instruction of
+  // each new unit in the first cycle after reset
   task automatic test_reset_units();
     int waited = 0;
     longint rise;
