@@ -7,7 +7,7 @@ element-group chaining, precise memory traps and a 256-bit AXI4 port. The
 target is ASAP7 at 400 MHz, one clock shared with the core.
 
 ```
-             issue port                      response port, fflags, drained
+             issue port                      response port, fflags, vxsat, drained
                  |                                      ^
                  v                                      |
    +-------------------------+   answers   +-------------------------+
@@ -15,16 +15,17 @@ target is ASAP7 at 400 MHz, one clock shared with the core.
    | decode, vtype/vl/vstart |             | responses, retirement,  |
    | 16-entry queue, IDs,    |<------+     | flags, drained          |
    | unit queues, sequencers |       |     +-------------------------+
-   +-------------------------+       |                ^ done
-      |            |        \        |                |
-      | micro-ops  | loads/  \  +---------+           |
-      v            | stores   ->| ev_sb   |<-- progress from every unit
-   +------+------+------+------+ +---------+
-   |lane 0|lane 1|lane 2|lane 3|    ^ limits
-   |ev_vrf|ev_vrf|ev_vrf|ev_vrf|    |
-   |fma   |fma   |fma   |fma   |<---+
-   |ialu  |ialu  |ialu  |ialu  |
-   |cvt   |cvt   |cvt   |cvt   |
+   +-------------------------+       |          ^ done    ^ scalar values
+      |                  |     +---------+      |         |
+      | micro-ops        +---->| ev_sb   |<-- progress from every unit
+      v                        +---------+   (ev_perm and ev_lsu take whole
+                                              instructions from ev_seq)
+   +------+------+------+------+   +-------------------------------+
+   |lane 0|lane 1|lane 2|lane 3|<->| ev_perm: slides, gathers,     |
+   |ev_vrf|ev_vrf|ev_vrf|ev_vrf|   | compress, mask logic, mask    |
+   |fma   |fma   |fma   |fma   |-->| assembly, scalar moves        |
+   |ialu  |ialu  |ialu  |ialu  |   +-------------------------------+
+   |cvt   |cvt   |cvt   |cvt   |  mask bits
    |fdiv  |fdiv  |fdiv  |fdiv  |
    +------+------+------+------+
       ^  operand exchange  |  row reads and writes, v0 broadcast
@@ -111,11 +112,14 @@ and wires.
 | figure | target | measured | make target |
 |---|---|---|---|
 | FMA accuracy, 39 format and operation combinations | 0 mismatches in 1,000,000 triples each | 0 mismatches in 39,000,000 triples | `make accuracy` |
+| ev_cvt accuracy, 96 format and operation combinations | 0 mismatches in 1,000,000 inputs each | 0 mismatches in 96,000,000 inputs | `make accuracy` (`accuracy-cvt`) |
+| ev_fdiv accuracy, vfdiv, vfrdiv and vfsqrt at FP16, FP32 and FP64 | 0 mismatches in 1,000,000 inputs each | 0 mismatches in 9,000,000 inputs; vfrec7 and vfrsqrt7 0 mismatches in 200,000 each at FP32 and FP64 and over every FP16 input | `make accuracy` (`accuracy-fdiv`), `make test` (`fdiv_unit`) |
 | FMA-loop throughput, 64-byte aligned arrays | 3.6 FMAs per cycle | 4.00 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.57 over the whole run | `make test` (`fma_loop_64`) |
 | FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 3.76 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.38 over the whole run | `make test` (`fma_loop_16`) |
 | Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
 | Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | not met, indexed accesses are not built and vluxei64 is answered illegal | `make test` (`gather`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
+| vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | not measured, see known issues | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 146,066 cells (5,408 flip-flops), +751 ps worst slack, from a progress input to a read front | `make synth-sb` |
@@ -132,17 +136,39 @@ CI.
 - The reduction instructions and indexed loads and stores (including indexed
   segment accesses) are not built yet. ev_seq answers them illegal. The trace
   test `trace_mem_access` fails for that reason (it holds indexed
-  instructions), and so does `gather`.
+  instructions), and so does `gather`, so the gather target is not met.
+- `random_units_b2b` stopped on a testbench error (its generator offered a
+  masked `vfmv.v.f`, which has no encoding). The generator is fixed, and the
+  test has not been run again since.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.57 and 3.38 FMAs per cycle).
-- The gather target is not met, because indexed accesses are not built
-  (`gather` fails, vluxei64 is answered illegal).
 - Segment accesses are checked against the LSU unit testbench's own model
   (`make -f dv/unit/lsu/lsu.mk test-lsu`, test `segment`). The top-level
   reference model does not cover them yet, so no top-level test runs them.
-  They move one field per transfer, about one field per cycle.
-- No mutant rows have been drawn yet for the segment logic of ev_lsu.
+  They move one field per transfer, about one field per cycle. No mutant rows
+  have been drawn for the segment logic yet.
+- The permutation unit runs one instruction at a time and writes its first
+  destination row only after its last source row has been read, so a chain
+  through a slide or gather waits for the whole source group. Its mask writer
+  cannot hold back the mask bits of the lane compares. A compare now starts
+  only when its mask destination may be written (`mask_blocked`), but a long
+  run of compares at fractional LMUL from two units while the VRF ports stay
+  busy could still overflow its two-row queues, which an assertion in
+  `ev_perm_chk` reports. No test covers that.
+- A pending `vmv.x.s`, `vfmv.f.s`, `vcpop.m` or `vfirst.m` holds the responses
+  of younger instructions, and entry closes when the four-entry response
+  queue fills behind it (see the specification). No test measures this.
+- ev_fdiv gives every element slot its own recurrence (160 bits in all)
+  instead of one 64-bit datapath segmented across the slots, and uses full
+  carry-propagate subtractions. The ev_ialu multiplier is a plain AND array
+  without Booth recoding. Both cost area. vzext and vsext by 4 and 8 register
+  their source at whole-group rate, so a younger writer of that source waits
+  until they retire.
+- Timing of ev_ialu, ev_cvt, ev_fdiv, ev_perm and the new lane structure has
+  no make target yet. Ad hoc slow-corner runs of the three lane units alone
+  showed positive slack, but those figures are not quoted here because no
+  committed target measured them.
 - ev_sb keeps a masked 16-way minimum tree per source slot and destination of
   every ID (144 trees for 80 limits), because its interface hands every unit
   the limits of all 16 IDs each cycle. It synthesizes to 146,066 cells
@@ -150,37 +176,24 @@ CI.
   that interface changes.
 - The whole design is not timed yet. The one run of `make synth` (Yosys with
   the slang front end, ABC mapping to ASAP7, OpenSTA at the slow corner with
-  500 ps of input and output delay on every port) was stopped by the
-  out-of-memory killer after 81 minutes, during ABC mapping, on a machine
-  whose memory was taken by other jobs. Its log gives mapped logic cells
-  (flip-flops apart) for the units it reached: ev_fma 39,800 and ev_vrf 40,500
-  per lane, ev_lsu_wr 41,100, ev_lsu_rd 29,400, ev_lsu_itab 11,400 per pipe,
-  ev_lsu_ag 9,000 per pipe, ev_lsu_chk 9,500 and ev_utlb 5,600. The lane
-  fan-out path (every lane's micro-op valid from the ready of all four) is not
-  timed in the whole design yet either.
-- The LSU comes to about 167,000 cells in that run (about 142,000 logic cells,
-  counting each pipe's unmapped module as its mapped twin, and 24,660
-  flip-flops), well below the earlier estimate of 337,000, because the two
-  512-entry translation buffers now map through `ev_ram_1r1w` to eight
-  fakeregfile macros. The largest parts are the write pipe (41,100 logic cells
-  and 7,325 flip-flops, the flip-flops mostly in its eight-row store buffer
-  and two 40-entry transfer queues), the read pipe (29,400 and 4,899) and the
-  two instruction tables (11,400 and 3,954 each). These figures predate the
-  registered `r_ready` path and the row queue of the read pipe.
+  500 ps of input and output delay on every port), on the design before the
+  new lane units, was stopped by the out-of-memory killer after 81 minutes,
+  during ABC mapping, on a machine whose memory was taken by other jobs. Its
+  log gives mapped logic cells (flip-flops apart) for the units it reached:
+  ev_fma 39,800 and ev_vrf 40,500 per lane, ev_lsu_wr 41,100, ev_lsu_rd
+  29,400, ev_lsu_itab 11,400 per pipe, ev_lsu_ag 9,000 per pipe, ev_lsu_chk
+  9,500 and ev_utlb 5,600. The LSU came to about 167,000 cells (24,660
+  flip-flops) with the two 512-entry translation buffers in eight fakeregfile
+  macros. The lane fan-out path (every lane's micro-op valid from the ready of
+  all four) was timed only in a separate harness of four operand queues
+  (404 ps), not in the whole design.
 - `make pnr` does not exist yet.
-- The CI time on an idle eight-core machine is not measured since `make ci`
-  took over the mutants and runs every stage in parallel. On the shared
-  machine, at a load of about 15 and with `JOBS=2`, lint took 21 minutes,
-  elaboration 5 and the proofs 5, and the run was stopped during the
-  top-level build.
-- The permutation unit runs one instruction at a time and writes its first
-  destination row only after its last source row has been read, so a chain
-  through a slide or gather waits for the whole source group. Its mask writer must keep up with the mask
-  bits of the lane compares, which are never held back. A long run of compares
-  at fractional LMUL from two units while the VRF ports stay busy could overflow
-  its queues, which an assertion in `ev_perm_chk` reports. No test covers that.
-  The unit's timing at 2.5 ns is not measured (the plan stage and the pass
-  stage's minimum search, row select and crossbar are the long paths).
+- The CI run is over its budget. A clean `.ci/run` on this eight-core machine,
+  with other builds running beside it, took about 28 minutes before the new
+  lane units and permutation unit were merged. The top-level testbench build
+  alone takes about 23 minutes now, most of it compiling one 12 MB C++ file
+  of the model in one thread, and Verilator lint 2 to 12 minutes depending on
+  load.
 - The page checker may ask the MMU again for a page it already checked when
   one strided instruction touches more than 16 pages and the micro-TLB evicts
   the page in between.
@@ -194,5 +207,6 @@ CI.
   plan asks for.
 - Coverage is collected (`make dvtop-coverage`) but no figure is enforced and
   CI does not run it.
-- The mutant table was committed after its first run had started. The table
-  the runs used is byte for byte the committed one.
+- The rows of the first mutant draw were committed after their first run had
+  started. The table those runs used is byte for byte the committed one. The
+  rows of the second draw were committed before they ran.
