@@ -137,9 +137,6 @@ CI.
   segment accesses) are not built yet. ev_seq answers them illegal. The trace
   test `trace_mem_access` fails for that reason (it holds indexed
   instructions), and so does `gather`, so the gather target is not met.
-- `random_units_b2b` stopped on a testbench error (its generator offered a
-  masked `vfmv.v.f`, which has no encoding). The generator is fixed, and the
-  test has not been run again since.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.57 and 3.38 FMAs per cycle).
@@ -188,12 +185,10 @@ CI.
   all four) was timed only in a separate harness of four operand queues
   (404 ps), not in the whole design.
 - `make pnr` does not exist yet.
-- The CI run is over its budget. A clean `.ci/run` on this eight-core machine,
-  with other builds running beside it, took about 28 minutes before the new
-  lane units and permutation unit were merged. The top-level testbench build
-  alone takes about 23 minutes now, most of it compiling one 12 MB C++ file
-  of the model in one thread, and Verilator lint 2 to 12 minutes depending on
-  load.
+- The CI run is over its budget. In a clean `.ci/run` on this eight-core
+  machine the checks and the top-level testbench build took 18 minutes, most
+  of the build compiling one 12 MB C++ file in one thread, and the top-level
+  tests another 4 minutes, of which `trace_int_fixed` alone takes 3 to 6.
 - The page checker may ask the MMU again for a page it already checked when
   one strided instruction touches more than 16 pages and the micro-TLB evicts
   the page in between.
