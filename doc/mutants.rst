@@ -173,6 +173,12 @@ fails a divide word whose every active slot has a NaN, infinite or zero operand
 when it takes longer than the early-out latency of five cycles, and the row was
 run again and killed.
 
+After the lane took four units, M020 (``ev_opq.sv``, the operand queue's
+ready forced high) survived in the full CI run, because the lane unit test no
+longer filled an operand queue. The unit test now sends eight divide micro-ops
+back to back, which fills the FDIV queue, and the row was run again against
+it.
+
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -961,6 +961,8 @@ module tb_ev_lane;
     // vmseq.vv e16 m1
     push_unit(UNIT_IALU, IALU_ADD, 4, 4, 2, 8, 10, 0);
     push_unit(UNIT_FDIV, FDIV_DIVU, 4, 2, 23, 24, 25, 0);
+    // the same divide three times more, back to back, fills the FDIV operand queue
+    for (int unsigned k = 0; k < 3; k++) push_unit(UNIT_FDIV, FDIV_DIVU, 4, 2, 23, 24, 25, 0);
     push_unit(UNIT_IALU, IALU_ZEXT, 2, 4, 4, 0, 12, 0, 1);
     push_unit(UNIT_FDIV, FDIV_DIV, 8, 2, 30, 27, 26, 0);
     push_unit(UNIT_IALU, IALU_SEXT, 4, 2, 6, 0, 13, 0, 2);

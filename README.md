@@ -124,7 +124,7 @@ and wires.
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | not measured, see known issues | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 146,066 cells (5,408 flip-flops), +751 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | Flip-flops per unit (lane counts once) | none | FMA 2,577, register file 5,756, rest of lane 232, LSU 24,660 with 8 fakeregfile macros for the translation buffers, ev_sb 5,408, ev_seq 6,321, ev_cmt 734 | `make synth` (log of the stopped run) |
-| lint, elaboration and tests in CI, 8 cores | about 10 minutes | not measured on an idle machine, see known issues | `.ci/run` |
+| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 22 minutes to the last top-level test, 37 minutes with the mutants (missed) | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 
