@@ -176,8 +176,8 @@ run again and killed.
 After the lane took four units, M020 (``ev_opq.sv``, the operand queue's
 ready forced high) survived in the full CI run, because the lane unit test no
 longer filled an operand queue. The unit test now sends eight divide micro-ops
-back to back, which fills the FDIV queue, and the row was run again against
-it.
+back to back, which fills the FDIV queue, and the row run again against
+it was killed by the ``ev_opq_chk`` assertion.
 
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~
