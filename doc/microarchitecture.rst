@@ -150,6 +150,21 @@ The limits of an ID that is not live read zero, and they stay zero in the
 cycle after its ``alloc_valid``, so a unit can never run ahead of its own
 registration.
 
+Inside ``ev_sb_core`` the live IDs are kept in age order. Entry 0 holds the
+oldest ID (``head``), and every entry moves down by one when the oldest is
+freed. An entry holds the ranges of its ID, its fronts (the lowest row it has
+not yet written, and per source slot the lowest row it has not yet read) and
+three masks, set at allocation, that mark the older entries whose ranges
+overlap its own for RAW, WAR and WAW. Each cycle the limits of entry ``p`` are
+the minima of the masked fronts of entries 0 to ``p-1`` only, so the minimum
+trees have one leaf per pair of an entry and an older one (120 pairs at 16
+IDs). ``src_lim`` is one tree per source slot. ``dst_lim`` takes the WAW tree
+and one WAR tree per slot into registers first and their minimum in a second
+stage, so it follows the fronts one cycle later than ``src_lim``. The minima
+are turned from age order into ID order in front of the output registers. For
+example, with ID 14 the oldest, ID 1 sits in entry 3, and its ``src_lim`` is
+taken over entries 0 to 2 (IDs 14, 15 and 0).
+
 Register file and lanes
 -----------------------
 

@@ -364,10 +364,11 @@ producer, slot and row chosen freely at the start. The properties say that no
 row is allowed to a reader before every older writer has written it, and to a
 writer before every older reader has read it and every older writer has
 written it. ``sb_hazard_induction`` proves them without a bound by 2-step
-induction. For that the checker also asserts invariants of the core state,
-that every front matches the shadow counts, every mask of a live pair matches
-its overlap and age, and every registered limit is at or below the masked
-minimum of the current fronts. ``sb_hazard_bmc`` is the bounded run of the same
+induction. For that the checker also asserts invariants of the core state. The
+core's oldest entry holds the shadow's oldest ID, every entry holds the ranges
+and fronts that the shadow gives its ID, every mask of a live pair matches its
+overlap, and every registered limit or partial minimum is at or below the
+masked minimum of the current fronts. ``sb_hazard_bmc`` is the bounded run of the same
 properties to depth 9. Simulation checks the same invariants at the full size
 in the scoreboard unit test and in every top-level test.
 

@@ -34,7 +34,8 @@ module ev_sb_chk #(
     input logic [   NUM_IDS-1:0][   NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim_o,
     input logic [   NUM_IDS-1:0][ ROW_LIM_W-1:0]                dst_lim_o,
 
-    // core state named by the invariants
+    // core state named by the invariants, per entry in age order
+    input logic [   ID_W-1:0]                                head_q,
     input logic [NUM_IDS-1:0]                                live_q,
     input logic [NUM_IDS-1:0]                                dst_valid_q,
     input logic [NUM_IDS-1:0][     EXT_W-1:0]                dst_base_q,
@@ -155,10 +156,11 @@ module ev_sb_chk #(
   endfunction
 
   // Invariants of the core state against the shadow model. They make the
-  // hazard properties inductive: every front equals the one the shadow counts
-  // give, every mask of a live pair equals its overlap and age, and every
-  // registered limit or partial minimum is at or below the masked minimum of
-  // the current fronts, which only grow while the masks hold.
+  // hazard properties inductive: the oldest entry is the shadow's head, every
+  // entry holds the ranges and fronts that the shadow gives its ID, every
+  // mask of a live pair equals its overlap, and every registered limit or
+  // partial minimum is at or below the masked minimum of the current fronts,
+  // which only grow while the masks hold. Entry p holds ID head + p.
   localparam logic [ROW_LIM_W-1:0] NO_LIMIT = ROW_LIM_W'(NUM_ROWS);
 
   typedef logic [ROW_LIM_W-1:0] lim_t;
@@ -175,8 +177,8 @@ module ev_sb_chk #(
 
   always_comb begin
     ext_t front;
-    logic [ID_W-1:0] age_i;
-    logic [ID_W-1:0] age_j;
+    logic [ID_W-1:0] id_p;
+    logic [ID_W-1:0] id_q;
     logic pair;
     lim_t raw_min;
     lim_t waw_min;
@@ -200,64 +202,75 @@ module ev_sb_chk #(
           exp_rd_front[j][s] = clip(front, src_base[j][s] + src_rows[j][s]);
         end
       end
-      front_ok[j] = (live_q[j] == live[j]) && (wr_front_q[j] == exp_wr_front[j]) &&
-          (rd_front_q[j] == exp_rd_front[j]);
+    end
+
+    for (int p = 0; p < NUM_IDS; p++) begin
+      id_p = head + ID_W'(p);
+      front_ok[p] = (live_q[p] == live[id_p]) && (wr_front_q[p] == exp_wr_front[id_p]) &&
+          (rd_front_q[p] == exp_rd_front[id_p]);
 
       // a live entry holds the shadow's ranges, and its counts stay in them
-      if (live[j]) begin
-        front_ok[j] = front_ok[j] && (dst_valid_q[j] == dst_valid[j]) &&
-            (dst_base_q[j] == dst_base[j]) && (dst_end_q[j] == dst_base[j] + dst_rows[j]) &&
-            (src_valid_q[j] == src_valid[j]) && (src_rate_q[j] == src_rate[j]) &&
-            (EXT_W'(steps_q[j]) == steps[j]) && (steps[j] <= EXT_W'(MAX_STEPS)) &&
-            (rd_cnt[j] <= steps[j]) && (dst_base[j] < NONE) &&
-            (dst_rows[j] < EXT_W'(2 ** ROW_LIM_W)) &&
-            (!dst_valid[j] || (wr_cnt[j] <= dst_rows[j] && dst_base[j] + dst_rows[j] <= NONE));
+      if (live[id_p]) begin
+        front_ok[p] = front_ok[p] && (dst_valid_q[p] == dst_valid[id_p]) &&
+            (dst_base_q[p] == dst_base[id_p]) &&
+            (dst_end_q[p] == dst_base[id_p] + dst_rows[id_p]) &&
+            (src_valid_q[p] == src_valid[id_p]) && (src_rate_q[p] == src_rate[id_p]) &&
+            (EXT_W'(steps_q[p]) == steps[id_p]) && (steps[id_p] <= EXT_W'(MAX_STEPS)) &&
+            (rd_cnt[id_p] <= steps[id_p]) && (dst_base[id_p] < NONE) &&
+            (dst_rows[id_p] < EXT_W'(2 ** ROW_LIM_W)) &&
+            (!dst_valid[id_p] ||
+             (wr_cnt[id_p] <= dst_rows[id_p] && dst_base[id_p] + dst_rows[id_p] <= NONE));
         for (int s = 0; s < NUM_SRC; s++) begin
-          front_ok[j] = front_ok[j] && (src_base_q[j][s] == src_base[j][s]) &&
-              (src_end_q[j][s] == src_base[j][s] + src_rows[j][s]) &&
-              (src_base[j][s] < NONE) && (src_rows[j][s] < EXT_W'(2 ** ROW_LIM_W)) &&
-              (!src_valid[j][s] || src_base[j][s] + src_rows[j][s] <= NONE);
+          front_ok[p] = front_ok[p] && (src_base_q[p][s] == src_base[id_p][s]) &&
+              (src_end_q[p][s] == src_base[id_p][s] + src_rows[id_p][s]) &&
+              (src_base[id_p][s] < NONE) && (src_rows[id_p][s] < EXT_W'(2 ** ROW_LIM_W)) &&
+              (!src_valid[id_p][s] || src_base[id_p][s] + src_rows[id_p][s] <= NONE);
         end
+      end else begin
+        // a free entry carries nothing into the limit pipeline
+        front_ok[p] = front_ok[p] && (waw_min_q[p] == '0) && (war_min_q[p] == '0);
       end
     end
 
-    for (int i = 0; i < NUM_IDS; i++) begin
-      mask_ok[i] = 1'b1;
-      age_i = ID_W'(i) - head;
-      dst_min = NO_LIMIT;
-      stage_ok[i] = 1'b1;
+    // Only the entries below a consumer gate it
+    for (int p = 0; p < NUM_IDS; p++) begin
+      id_p = head + ID_W'(p);
+      mask_ok[p] = 1'b1;
+      stage_ok[p] = 1'b1;
       waw_min = NO_LIMIT;
-      for (int j = 0; j < NUM_IDS; j++) begin
-        age_j = ID_W'(j) - head;
-        pair  = live[i] && live[j] && (age_j < age_i);
-        if (live[i] && live[j]) begin
-          mask_ok[i] = mask_ok[i] && (waw_mask_q[i][j] == (pair && dst_valid[i] && dst_valid[j] &&
-              overlap(dst_base[i], dst_rows[i], dst_base[j], dst_rows[j])));
+      for (int q = 0; q < p; q++) begin
+        id_q = head + ID_W'(q);
+        pair = live[id_p] && live[id_q];
+        if (pair) begin
+          mask_ok[p] = mask_ok[p] && (waw_mask_q[p][q] == (dst_valid[id_p] && dst_valid[id_q] &&
+              overlap(dst_base[id_p], dst_rows[id_p], dst_base[id_q], dst_rows[id_q])));
         end
-        if (waw_mask_q[i][j] && wr_front_q[j] < waw_min) waw_min = wr_front_q[j];
+        if (waw_mask_q[p][q] && wr_front_q[q] < waw_min) waw_min = wr_front_q[q];
       end
-      stage_ok[i] = stage_ok[i] && (waw_min_q[i] <= waw_min);
+      stage_ok[p] = stage_ok[p] && (waw_min_q[p] <= waw_min);
       dst_min = waw_min;
       for (int s = 0; s < NUM_SRC; s++) begin
         raw_min = NO_LIMIT;
         war_min = NO_LIMIT;
-        for (int j = 0; j < NUM_IDS; j++) begin
-          age_j = ID_W'(j) - head;
-          pair  = live[i] && live[j] && (age_j < age_i);
-          if (live[i] && live[j]) begin
-            mask_ok[i] = mask_ok[i] &&
-                (raw_mask_q[i][s][j] == (pair && src_valid[i][s] && dst_valid[j] &&
-                 overlap(src_base[i][s], src_rows[i][s], dst_base[j], dst_rows[j]))) && (
-                war_mask_q[i][s][j] == (pair && dst_valid[i] && src_valid[j][s] && overlap(
-                                        dst_base[i], dst_rows[i], src_base[j][s], src_rows[j][s])));
+        for (int q = 0; q < p; q++) begin
+          id_q = head + ID_W'(q);
+          pair = live[id_p] && live[id_q];
+          if (pair) begin
+            mask_ok[p] = mask_ok[p] &&
+                (raw_mask_q[p][s][q] == (src_valid[id_p][s] && dst_valid[id_q] && overlap(
+                src_base[id_p][s], src_rows[id_p][s], dst_base[id_q], dst_rows[id_q]))) &&
+                (war_mask_q[p][s][q] ==
+                 (dst_valid[id_p] && src_valid[id_q][s] &&
+                  overlap(dst_base[id_p], dst_rows[id_p], src_base[id_q][s], src_rows[id_q][s])));
           end
-          if (raw_mask_q[i][s][j] && wr_front_q[j] < raw_min) raw_min = wr_front_q[j];
-          if (war_mask_q[i][s][j] && rd_front_q[j][s] < war_min) war_min = rd_front_q[j][s];
+          if (raw_mask_q[p][s][q] && wr_front_q[q] < raw_min) raw_min = wr_front_q[q];
+          if (war_mask_q[p][s][q] && rd_front_q[q][s] < war_min) war_min = rd_front_q[q][s];
         end
-        stage_ok[i] = stage_ok[i] && (src_lim_o[i][s] <= raw_min) && (war_min_q[i][s] <= war_min);
+        stage_ok[p] = stage_ok[p] && (src_lim_o[id_p][s] <= raw_min) &&
+            (war_min_q[p][s] <= war_min);
         if (war_min < dst_min) dst_min = war_min;
       end
-      stage_ok[i] = stage_ok[i] && (dst_lim_o[i] <= dst_min);
+      stage_ok[p] = stage_ok[p] && (dst_lim_o[id_p] <= dst_min);
     end
   end
 
@@ -283,6 +296,10 @@ module ev_sb_chk #(
 
   a_live_contiguous :
   assert property (@(posedge clk_i) !rst_ni || order_ok);
+
+  // The core's oldest entry is the shadow's head
+  a_head_matches :
+  assert property (@(posedge clk_i) !rst_ni || head_q == head);
 
 `ifndef FORMAL
   // Lowest row each producer has not yet written or read. The row search
@@ -539,6 +556,7 @@ bind ev_sb_core ev_sb_chk #(
     .wr_count_i       (wr_count_i),
     .src_lim_o        (src_lim_o),
     .dst_lim_o        (dst_lim_o),
+    .head_q           (head_q),
     .live_q           (live_q),
     .dst_valid_q      (dst_valid_q),
     .dst_base_q       (dst_base_q),

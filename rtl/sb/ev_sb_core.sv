@@ -1,8 +1,11 @@
 // Chaining scoreboard over flat ports, sized by parameters so that the hazard
-// proof can run it small. Each live ID keeps its operand ranges and, per
-// producer, the lowest row it still blocks (its front). The older and
-// overlapping producers that gate an ID are fixed at allocation and kept as
-// masks, so each cycle only masks fronts and reduces them with a min tree.
+// proof can run it small. Live IDs are kept in age order, entry 0 the oldest,
+// and the entries move down by one when the oldest is freed. Each entry holds
+// its operand ranges, the lowest row it still blocks per operand (its fronts)
+// and, fixed at allocation, which older entries gate it. An entry's limits
+// are minima over the masked fronts of the entries below it only, so the trees
+// hold one leaf per older pair, and they are turned from age order back to
+// IDs in front of the output registers.
 module ev_sb_core #(
     parameter int unsigned NUM_IDS = 16,
     parameter int unsigned NUM_SRC = 4,
@@ -53,51 +56,58 @@ module ev_sb_core #(
   typedef logic [ROW_LIM_W-1:0] lim_t;
   typedef logic [EXT_W-1:0] ext_t;
 
-  // Minimum of four as two levels of compare and select. A one-hot select
-  // over all six compares is one level shorter but twice the comparators, and
-  // the 16-way tree meets the clock with margin without it.
+  // Ranges move down at their own widths. Moved at EXT_W, the constant upper
+  // bits would pass from entry to entry and synthesis would keep their flops.
+  localparam int unsigned END_W = ROW_LIM_W + 1;
+
+  typedef logic [ROW_IDX_W-1:0] base_t;
+  typedef logic [END_W-1:0] end_t;
+
   function automatic lim_t min2(lim_t a, lim_t b);
     return (a <= b) ? a : b;
   endfunction
 
-  function automatic lim_t min4(lim_t a, lim_t b, lim_t c, lim_t d);
-    return min2(min2(a, b), min2(c, d));
-  endfunction
+  // Minimum over the first count leaves as a binary tree. The count is a
+  // constant at every call, so the leaves above it and the compares they
+  // would feed are removed by synthesis.
+  localparam int unsigned TREE_LEAVES = (NUM_IDS <= 4) ? 4 : (NUM_IDS <= 8) ? 8 :
+      (NUM_IDS <= 16) ? 16 : 32;
 
-  // Minimum trees padded to a power of four
-  localparam int unsigned ID_LEAVES = (NUM_IDS <= 4) ? 4 : (NUM_IDS <= 16) ? 16 : 64;
-  localparam int unsigned DST_TERMS = NUM_SRC + 1;
-  localparam int unsigned DST_LEAVES = (DST_TERMS <= 4) ? 4 : (DST_TERMS <= 16) ? 16 : 64;
-
-  function automatic lim_t min_ids(lim_t [NUM_IDS-1:0] value);
-    lim_t [ID_LEAVES-1:0] level;
-    level = '1;
-    for (int j = 0; j < NUM_IDS; j++) level[j] = value[j];
-    for (int width = ID_LEAVES; width > 1; width = width / 4) begin
-      for (int k = 0; k < width / 4; k++) begin
-        level[k] = min4(level[4*k], level[4*k+1], level[4*k+2], level[4*k+3]);
+  function automatic lim_t min_first(lim_t [NUM_IDS-1:0] value, int unsigned count);
+    lim_t [TREE_LEAVES-1:0] level;
+    logic [TREE_LEAVES-1:0] present;
+    level   = {TREE_LEAVES{NO_LIMIT}};
+    present = '0;
+    for (int q = 0; q < NUM_IDS; q++) begin
+      level[q]   = value[q];
+      present[q] = 32'(q) < count;
+    end
+    for (int width = TREE_LEAVES; width > 1; width = width / 2) begin
+      for (int k = 0; k < width / 2; k++) begin
+        if (present[2*k] && present[2*k+1]) level[k] = min2(level[2*k], level[2*k+1]);
+        else if (present[2*k]) level[k] = level[2*k];
+        else level[k] = level[2*k+1];
+        present[k] = present[2*k] || present[2*k+1];
       end
     end
-    return level[0];
+    return present[0] ? level[0] : NO_LIMIT;
   endfunction
+
+  localparam int unsigned DST_TERMS = NUM_SRC + 1;
 
   function automatic lim_t min_dst(lim_t [DST_TERMS-1:0] value);
-    lim_t [DST_LEAVES-1:0] level;
-    level = '1;
-    for (int j = 0; j < DST_TERMS; j++) level[j] = value[j];
-    for (int width = DST_LEAVES; width > 1; width = width / 4) begin
-      for (int k = 0; k < width / 4; k++) begin
-        level[k] = min4(level[4*k], level[4*k+1], level[4*k+2], level[4*k+3]);
-      end
-    end
-    return level[0];
+    lim_t result;
+    result = value[0];
+    for (int t = 1; t < DST_TERMS; t++) result = min2(result, value[t]);
+    return result;
   endfunction
 
   function automatic logic overlap(ext_t base_a, ext_t end_a, ext_t base_b, ext_t end_b);
     return (base_a < end_a) && (base_b < end_b) && (base_a < end_b) && (base_b < end_a);
   endfunction
 
-  // Registered state per ID
+  // Registered state per entry, in age order
+  logic [ID_W-1:0] head_q;
   logic [NUM_IDS-1:0] live_q;
   logic [NUM_IDS-1:0] dst_valid_q;
   ext_t [NUM_IDS-1:0] dst_base_q;
@@ -108,36 +118,44 @@ module ev_sb_core #(
   logic [NUM_IDS-1:0][NUM_SRC-1:0][1:0] src_rate_q;
   logic [NUM_IDS-1:0][STEP_CNT_W-1:0] steps_q;
 
-  // Fronts: the lowest row each producer still blocks, NO_LIMIT when none
+  // Fronts: the lowest row each entry still blocks, NO_LIMIT when none
   lim_t [NUM_IDS-1:0] wr_front_q;
   lim_t [NUM_IDS-1:0][NUM_SRC-1:0] rd_front_q;
 
-  // Gating masks, fixed at allocation: [consumer][slot][producer]
+  // Gating masks, fixed at allocation: [consumer][slot][older entry]. Only
+  // bits below the consumer's own entry are ever set.
   logic [NUM_IDS-1:0][NUM_SRC-1:0][NUM_IDS-1:0] raw_mask_q;
   logic [NUM_IDS-1:0][NUM_IDS-1:0] waw_mask_q;
   logic [NUM_IDS-1:0][NUM_SRC-1:0][NUM_IDS-1:0] war_mask_q;
 
-  // Reduction pipeline
+  // Reduction pipeline, per entry for the first stage, per ID at the outputs
   lim_t [NUM_IDS-1:0] waw_min_q;
   lim_t [NUM_IDS-1:0][NUM_SRC-1:0] war_min_q;
   lim_t [NUM_IDS-1:0][NUM_SRC-1:0] src_lim_q;
   lim_t [NUM_IDS-1:0] dst_lim_q;
 
-  // Allocation decode
+  // Entry of the allocation and of every progress port
+  logic shift;
+  logic [ID_W-1:0] alloc_entry;
   logic [NUM_IDS-1:0] alloc_hit;
-  logic [NUM_IDS-1:0] free_hit;
   logic [NUM_IDS-1:0] older;
+  logic [NUM_IDS-1:0][ID_W-1:0] entry_id;
   ext_t alloc_dst_base;
   ext_t alloc_dst_end;
   ext_t [NUM_SRC-1:0] alloc_src_base;
   ext_t [NUM_SRC-1:0] alloc_src_end;
 
+  // Only the oldest ID is ever freed, so a free moves every entry down by one
+  assign shift = free_valid_i;
+  assign alloc_entry = alloc_id_i - head_q;
+
   always_comb begin
     for (int j = 0; j < NUM_IDS; j++) begin
-      alloc_hit[j] = alloc_valid_i && (alloc_id_i == ID_W'(j));
-      free_hit[j]  = free_valid_i && (free_id_i == ID_W'(j));
+      entry_id[j]  = head_q + ID_W'(j);
+      alloc_hit[j] = alloc_valid_i && (alloc_entry == ID_W'(j));
     end
-    older = live_q & ~free_hit;
+    older = live_q;
+    older[0] = live_q[0] && !shift;
     alloc_dst_base = EXT_W'(alloc_dst_base_i);
     alloc_dst_end = EXT_W'(alloc_dst_base_i) + EXT_W'(alloc_dst_rows_i);
     for (int s = 0; s < NUM_SRC; s++) begin
@@ -146,7 +164,7 @@ module ev_sb_core #(
     end
   end
 
-  // Masks of the new ID against every older live ID
+  // Masks of the new entry against every older live entry
   logic [NUM_SRC-1:0][NUM_IDS-1:0] new_raw_mask;
   logic [NUM_IDS-1:0] new_waw_mask;
   logic [NUM_SRC-1:0][NUM_IDS-1:0] new_war_mask;
@@ -177,11 +195,11 @@ module ev_sb_core #(
       rd_count[j] = '0;
       wr_count[j] = '0;
       for (int p = NUM_PROG - 1; p >= 0; p--) begin
-        if (rd_valid_i[p] && (rd_id_i[p] == ID_W'(j))) begin
+        if (rd_valid_i[p] && (rd_id_i[p] == entry_id[j])) begin
           rd_hit[j]   = 1'b1;
           rd_count[j] = rd_count_i[p];
         end
-        if (wr_valid_i[p] && (wr_id_i[p] == ID_W'(j))) begin
+        if (wr_valid_i[p] && (wr_id_i[p] == entry_id[j])) begin
           wr_hit[j]   = 1'b1;
           wr_count[j] = wr_count_i[p];
         end
@@ -218,9 +236,102 @@ module ev_sb_core #(
     end
   end
 
+  // Entries after registration, release and progress, before the move down.
+  // Entry NUM_IDS is the empty entry that moves into the top one.
+  logic [NUM_IDS:0] live_upd;
+  logic [NUM_IDS:0] dst_valid_upd;
+  base_t [NUM_IDS:0] dst_base_upd;
+  end_t [NUM_IDS:0] dst_end_upd;
+  logic [NUM_IDS:0][NUM_SRC-1:0] src_valid_upd;
+  base_t [NUM_IDS:0][NUM_SRC-1:0] src_base_upd;
+  end_t [NUM_IDS:0][NUM_SRC-1:0] src_end_upd;
+  logic [NUM_IDS:0][NUM_SRC-1:0][1:0] src_rate_upd;
+  logic [NUM_IDS:0][STEP_CNT_W-1:0] steps_upd;
+  lim_t [NUM_IDS:0] wr_front_upd;
+  lim_t [NUM_IDS:0][NUM_SRC-1:0] rd_front_upd;
+  logic [NUM_IDS:0][NUM_SRC-1:0][NUM_IDS:0] raw_mask_upd;
+  logic [NUM_IDS:0][NUM_IDS:0] waw_mask_upd;
+  logic [NUM_IDS:0][NUM_SRC-1:0][NUM_IDS:0] war_mask_upd;
+
+  always_comb begin
+    live_upd      = '0;
+    dst_valid_upd = '0;
+    dst_base_upd  = '0;
+    dst_end_upd   = '0;
+    src_valid_upd = '0;
+    src_base_upd  = '0;
+    src_end_upd   = '0;
+    src_rate_upd  = '0;
+    steps_upd     = '0;
+    wr_front_upd  = {(NUM_IDS + 1) {NO_LIMIT}};
+    rd_front_upd  = {((NUM_IDS + 1) * NUM_SRC) {NO_LIMIT}};
+    raw_mask_upd  = '0;
+    waw_mask_upd  = '0;
+    war_mask_upd  = '0;
+
+    for (int j = 0; j < NUM_IDS; j++) begin
+      live_upd[j] = live_q[j];
+      dst_valid_upd[j] = dst_valid_q[j];
+      dst_base_upd[j] = base_t'(dst_base_q[j]);
+      dst_end_upd[j] = end_t'(dst_end_q[j]);
+      src_valid_upd[j] = src_valid_q[j];
+      for (int s = 0; s < NUM_SRC; s++) begin
+        src_base_upd[j][s] = base_t'(src_base_q[j][s]);
+        src_end_upd[j][s]  = end_t'(src_end_q[j][s]);
+      end
+      src_rate_upd[j] = src_rate_q[j];
+      steps_upd[j] = steps_q[j];
+      wr_front_upd[j] = wr_front_q[j];
+      rd_front_upd[j] = rd_front_q[j];
+      for (int q = 0; q < j; q++) begin
+        waw_mask_upd[j][q] = waw_mask_q[j][q];
+        for (int s = 0; s < NUM_SRC; s++) begin
+          raw_mask_upd[j][s][q] = raw_mask_q[j][s][q];
+          war_mask_upd[j][s][q] = war_mask_q[j][s][q];
+        end
+      end
+
+      if (alloc_hit[j]) begin
+        live_upd[j] = 1'b1;
+        dst_valid_upd[j] = alloc_dst_valid_i;
+        dst_base_upd[j] = alloc_dst_base_i;
+        dst_end_upd[j] = END_W'(alloc_dst_end);
+        src_valid_upd[j] = alloc_src_valid_i;
+        src_base_upd[j] = alloc_src_base_i;
+        for (int s = 0; s < NUM_SRC; s++) src_end_upd[j][s] = END_W'(alloc_src_end[s]);
+        src_rate_upd[j] = alloc_src_rate_i;
+        steps_upd[j] = alloc_steps_i;
+        for (int q = 0; q < j; q++) begin
+          waw_mask_upd[j][q] = new_waw_mask[q];
+          for (int s = 0; s < NUM_SRC; s++) begin
+            raw_mask_upd[j][s][q] = new_raw_mask[s][q];
+            war_mask_upd[j][s][q] = new_war_mask[s][q];
+          end
+        end
+
+        // An empty range or a finished count blocks nothing
+        wr_front_upd[j] = (alloc_dst_valid_i && alloc_dst_end > alloc_dst_base) ?
+            ROW_LIM_W'(alloc_dst_base) : NO_LIMIT;
+        for (int s = 0; s < NUM_SRC; s++) begin
+          rd_front_upd[j][s] = (alloc_src_valid_i[s] && alloc_src_end[s] > alloc_src_base[s] &&
+              (alloc_steps_i != '0 || alloc_src_rate_i[s] == ev_pkg::RATE_WHOLE)) ?
+              ROW_LIM_W'(alloc_src_base[s]) : NO_LIMIT;
+        end
+      end else if (live_q[j]) begin
+        if (wr_hit[j] && dst_valid_q[j]) wr_front_upd[j] = wr_front_next[j];
+        if (rd_hit[j]) begin
+          for (int s = 0; s < NUM_SRC; s++) begin
+            if (src_valid_q[j][s]) rd_front_upd[j][s] = rd_front_next[j][s];
+          end
+        end
+      end
+    end
+  end
+
   // Entries, fronts and masks
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      head_q      <= '0;
       live_q      <= '0;
       dst_valid_q <= '0;
       dst_base_q  <= '0;
@@ -236,50 +347,26 @@ module ev_sb_core #(
       waw_mask_q  <= '0;
       war_mask_q  <= '0;
     end else begin
+      if (shift) head_q <= free_id_i + 1'b1;
       for (int j = 0; j < NUM_IDS; j++) begin
-        if (alloc_hit[j]) begin
-          live_q[j] <= 1'b1;
-          dst_valid_q[j] <= alloc_dst_valid_i;
-          dst_base_q[j] <= alloc_dst_base;
-          dst_end_q[j] <= alloc_dst_end;
-          src_valid_q[j] <= alloc_src_valid_i;
-          src_base_q[j] <= alloc_src_base;
-          src_end_q[j] <= alloc_src_end;
-          src_rate_q[j] <= alloc_src_rate_i;
-          steps_q[j] <= alloc_steps_i;
-          raw_mask_q[j] <= new_raw_mask;
-          waw_mask_q[j] <= new_waw_mask;
-          war_mask_q[j] <= new_war_mask;
-
-          // An empty range or a finished count blocks nothing
-          wr_front_q[j] <= (alloc_dst_valid_i && alloc_dst_end > alloc_dst_base) ?
-              ROW_LIM_W'(alloc_dst_base) : NO_LIMIT;
-          for (int s = 0; s < NUM_SRC; s++) begin
-            rd_front_q[j][s] <= (alloc_src_valid_i[s] && alloc_src_end[s] > alloc_src_base[s] &&
-                                 (alloc_steps_i != '0 || alloc_src_rate_i[s] == ev_pkg::RATE_WHOLE)) ?
-                ROW_LIM_W'(alloc_src_base[s]) : NO_LIMIT;
-          end
-        end else if (free_hit[j]) begin
-          live_q[j] <= 1'b0;
-          wr_front_q[j] <= NO_LIMIT;
-          rd_front_q[j] <= {NUM_SRC{NO_LIMIT}};
-        end else if (live_q[j]) begin
-          if (wr_hit[j] && dst_valid_q[j]) wr_front_q[j] <= wr_front_next[j];
-          if (rd_hit[j]) begin
-            for (int s = 0; s < NUM_SRC; s++) begin
-              if (src_valid_q[j][s]) rd_front_q[j][s] <= rd_front_next[j][s];
-            end
-          end
+        live_q[j] <= live_upd[j+shift];
+        dst_valid_q[j] <= dst_valid_upd[j+shift];
+        dst_base_q[j] <= EXT_W'(dst_base_upd[j+shift]);
+        dst_end_q[j] <= EXT_W'(dst_end_upd[j+shift]);
+        src_valid_q[j] <= src_valid_upd[j+shift];
+        for (int s = 0; s < NUM_SRC; s++) begin
+          src_base_q[j][s] <= EXT_W'(src_base_upd[j+shift][s]);
+          src_end_q[j][s]  <= EXT_W'(src_end_upd[j+shift][s]);
         end
-      end
-
-      // A reused ID is younger than every live ID, so it leaves their masks
-      for (int i = 0; i < NUM_IDS; i++) begin
-        if (alloc_valid_i && !alloc_hit[i]) begin
-          waw_mask_q[i][alloc_id_i] <= 1'b0;
+        src_rate_q[j] <= src_rate_upd[j+shift];
+        steps_q[j] <= steps_upd[j+shift];
+        wr_front_q[j] <= wr_front_upd[j+shift];
+        rd_front_q[j] <= rd_front_upd[j+shift];
+        for (int q = 0; q < NUM_IDS; q++) begin
+          waw_mask_q[j][q] <= waw_mask_upd[j+shift][q+shift];
           for (int s = 0; s < NUM_SRC; s++) begin
-            raw_mask_q[i][s][alloc_id_i] <= 1'b0;
-            war_mask_q[i][s][alloc_id_i] <= 1'b0;
+            raw_mask_q[j][s][q] <= raw_mask_upd[j+shift][s][q+shift];
+            war_mask_q[j][s][q] <= war_mask_upd[j+shift][s][q+shift];
           end
         end
       end
@@ -287,7 +374,7 @@ module ev_sb_core #(
   end
 
   // Limit reduction. Every limit here may lag the fronts by one or two
-  // cycles. That is safe because an older producer that gates a live ID stays
+  // cycles. That is safe because an older entry that gates a live ID stays
   // live for as long as the ID does and its fronts only grow, so a lagging
   // minimum is never above the current one. A limit is forced to zero while
   // its ID is free, allocated or freed, so no stage ever carries a value over
@@ -298,7 +385,10 @@ module ev_sb_core #(
   lim_t [NUM_IDS-1:0][NUM_SRC-1:0] war_min_next;
   lim_t [NUM_IDS-1:0] dst_lim_next;
 
-  assign keep = live_q & ~alloc_hit & ~free_hit;
+  always_comb begin
+    keep = live_q & ~alloc_hit;
+    keep[0] = keep[0] && !shift;
+  end
 
   for (genvar i = 0; i < NUM_IDS; i++) begin : g_consumer
     lim_t [NUM_SRC-1:0][NUM_IDS-1:0] raw_cand;
@@ -306,7 +396,7 @@ module ev_sb_core #(
     lim_t [NUM_SRC-1:0][NUM_IDS-1:0] war_cand;
     lim_t [DST_TERMS-1:0] partial;
 
-    // Masked fronts, NO_LIMIT where a producer does not gate this ID
+    // Masked fronts, NO_LIMIT where an older entry does not gate this one
     always_comb begin
       for (int j = 0; j < NUM_IDS; j++) begin
         waw_cand[j] = waw_mask_q[i][j] ? wr_front_q[j] : NO_LIMIT;
@@ -319,11 +409,11 @@ module ev_sb_core #(
 
     // RAW in one stage, WAW and WAR per slot in the first of two
     for (genvar s = 0; s < NUM_SRC; s++) begin : g_slot
-      assign src_lim_next[i][s] = keep[i] ? min_ids(raw_cand[s]) : '0;
-      assign war_min_next[i][s] = keep[i] ? min_ids(war_cand[s]) : '0;
+      assign src_lim_next[i][s] = keep[i] ? min_first(raw_cand[s], i) : '0;
+      assign war_min_next[i][s] = keep[i] ? min_first(war_cand[s], i) : '0;
       assign partial[s+1] = war_min_q[i][s];
     end
-    assign waw_min_next[i] = keep[i] ? min_ids(waw_cand) : '0;
+    assign waw_min_next[i] = keep[i] ? min_first(waw_cand, i) : '0;
 
     // Partial minima in the second stage
     assign partial[0] = waw_min_q[i];
@@ -332,15 +422,20 @@ module ev_sb_core #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      src_lim_q <= '0;
       waw_min_q <= '0;
       war_min_q <= '0;
+      src_lim_q <= '0;
       dst_lim_q <= '0;
     end else begin
-      src_lim_q <= src_lim_next;
-      waw_min_q <= waw_min_next;
-      war_min_q <= war_min_next;
-      dst_lim_q <= dst_lim_next;
+      // Partial minima move down with their entries
+      waw_min_q <= shift ? waw_min_next >> ROW_LIM_W : waw_min_next;
+      war_min_q <= shift ? war_min_next >> (NUM_SRC * ROW_LIM_W) : war_min_next;
+
+      // From age order to IDs
+      for (int i = 0; i < NUM_IDS; i++) begin
+        src_lim_q[i] <= src_lim_next[ID_W'(i)-head_q];
+        dst_lim_q[i] <= dst_lim_next[ID_W'(i)-head_q];
+      end
     end
   end
 
