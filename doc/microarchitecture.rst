@@ -687,3 +687,113 @@ measures eight back-to-back ``vrgather.vv`` at SEW 64 and LMUL 8 with indices
 inside their own row (1.10 elements per cycle at a read latency of one cycle
 and no stalls). The scoreboard limits are held open there, so chaining is left
 to the top-level tests.
+
+Reduction unit
+--------------
+
+``ev_red`` runs every reduction: the integer ones, the widening integer sums,
+``vfredmax``, ``vfredmin`` and the unordered and ordered FP sums with their
+widening forms. It has one read port and one write port into the four lanes
+(``red_rd`` and ``red_wr``, served after the LSU and ``ev_perm``), the RED unit
+queue (``ev_red_if``, whole ``red_instr_t`` records with their ID), a progress
+port to ``ev_sb`` and a done port with flags to ``ev_cmt``. The requirements
+place the lane tree of the unordered sums on the lane FMAs. In this version it
+does not: every add of a reduction, the lane tree included, runs on ``ev_red``'s
+own ``ev_fma`` instance, and the lane FMAs are never used by a reduction.
+
+The unit takes one instruction at a time. It reads v0 (both rows, only when the
+instruction is masked), row 0 of vs1 and then every row of the vs2 group, 2·LMUL
+rows or one row for a fractional LMUL, each once ``src_lim`` allows it. A tag
+queue of four entries routes the responses. For each vs2 row the unit works out
+which elements are active (below vl, and mask bit set or vm) and hands the row
+with its 32 active bits to one of two datapaths. When every response is in, it
+reports the one step of the instruction read, which releases vs2, vs1 and v0
+together, as the scoreboard registration (``steps`` of 1, plain rate) arranges.
+The result goes into element 0 of row ``2·vd`` with byte enables for that element
+only, as soon as ``dst_lim`` allows it. The write progress then reports both
+rows of vd, and done carries the flags. With vl of 0 nothing is computed or
+written, and vd is released with the done.
+
+Integer and min/max datapath
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``ev_red_int`` merges every row, as it arrives, into a 512-bit accumulator of
+elements at the result width (SEW, or 2·SEW for ``vwredsum`` and
+``vwredsumu``, whose elements are sign- or zero-extended first). Inactive
+elements are replaced by the neutral element of the operation (0, all ones, the
+most negative or most positive value, or the canonical NaN for the FP forms).
+After the last row the accumulator is folded in halves, 512 bits to 256 and so
+on down to one element, one fold per cycle, and ``vs1[0]`` is merged last. The
+element operation is one SIMD word unit (``ev_red_alu``) per 64 bits, with the
+four element widths computed side by side and selected. The FP maximum and
+minimum treat a NaN as missing, so the canonical NaN is neutral, order -0 below
++0 by comparing sign-magnitude keys, and NV is the OR of the signaling NaNs
+among the active elements and ``vs1[0]``, raised only when an element is
+active. With no active element the result is ``vs1[0]`` as it was read.
+
+FP sums
+^^^^^^^
+
+``ev_red_fsum`` keeps the vs2 rows in a buffer of 64 words (row ``r``, lane
+``l`` at word ``4r + l``) with a valid bit per value. The unordered sum walks
+the tree of the specification level by level. A level issues one SIMD add per
+cycle (four FP16, two FP32 or one FP64 node), reads its operands from the
+buffer and writes the node values back in place. The next level starts issuing
+while the adds of the previous one are still in the FMA, and each of its adds
+waits only until the adds that write its two operand words have come back.
+Adds return in order, so a count of returned adds per level decides this. A
+value is marked valid when it holds at least one active element. After the
+FMA, each slot takes the sum when both inputs were valid, and otherwise the one
+valid input as it was, without its flags, which gives the pass-through of
+one-input nodes. The levels are:
+
+* Rows. Words ``2m`` and ``2m+1`` of each lane are added slot by slot, until
+  one word per lane is left. A fractional LMUL runs as two rows whose second
+  row holds no active element, which gives the same tree.
+* Slots and lanes. The four lane words, taken in lane order as one list of
+  values, are halved by adding values ``2k`` and ``2k+1`` until one is left.
+  Because the slots of a lane come before the next lane in that list, this is
+  exactly the slot tree followed by the lane tree.
+* Scalar. The last value is added to ``vs1[0]``, or ``vs1[0]`` passes when the
+  tree has no value.
+
+The widening sums widen the two rows of the first row level exactly as they
+are read (one half of the source slots per add, so each word pair takes two
+adds), and from then on the buffer holds 2·SEW words of eight virtual lanes,
+(lane, half). The result of the first widening level goes to the row that the
+add read, which the second add of the same pair reads one cycle later, before
+the first result is written. With every element active, ``vfredusum`` at
+FP64 and LMUL 8 takes 32 + 16 + 8 + 4 adds over the rows, 2 + 1 over the
+lanes and one for ``vs1[0]``. The last few levels hold one or two adds each and
+wait for the FMA latency between them, so a small reduction is bound by the
+depth of the tree rather than by the number of adds.
+
+The ordered sums use the FMA as an accumulator. A two-stage picker takes the
+lowest valid bit of the buffer (the next active element in element order),
+clears it, and extracts and widens the element. The sum comes out of the FMA
+and goes straight back into its addend input in the same cycle together with
+the next element, so the sums issue one add every five cycles, and inactive
+elements cost nothing.
+
+Verification
+^^^^^^^^^^^^
+
+The unit testbench (``make -f dv/unit/red/red.mk test-red``) runs ``ev_red``
+against a VRF model with random read and write ready and random scoreboard
+limits that open after a random delay. Its cases come from
+``dv/unit/red/gen_vectors.py``, which computes the expected ``vd[0]`` and
+fflags with SoftFloat for the FP adds and Python integers for the rest, and
+follows the association order of the specification. Every reduction runs at
+every legal SEW and LMUL, with vl of 0, with a mask that leaves no element
+active, and with random vl, masks, rounding modes and operands weighted toward
+NaNs (quiet and signaling), infinities, subnormals, cancellation and overflow.
+It checks the write (row, byte enables, value), the read and write progress,
+the flags, and that no row is read past ``src_lim`` or written past
+``dst_lim``. For the ordered sums it measures the cycles from the read progress
+to the write offer. Over the three seeds of ``test-red`` (2,352 cases each)
+this is at most five cycles per active element plus 6, and the testbench fails
+a case above five per element plus 16. One seed resets the unit in the middle
+of an instruction and offers the next instruction in the first cycle after the
+reset. ``ev_red`` has not been synthesized or timed, so its 2.5 ns paths
+(the operand select of the tree, which reads the buffer and widens, and the
+FMA feedback of the ordered sum) are unmeasured.

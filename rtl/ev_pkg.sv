@@ -503,6 +503,22 @@ package ev_pkg;
     logic [XLEN-1:0]      scalar;
   } perm_instr_t;
 
+  // Instruction of ev_red as it leaves the RED unit queue. widen marks the
+  // widening sums, whose vs1[0] and vd[0] are 2*SEW wide.
+  typedef struct packed {
+    logic [ID_W-1:0]      id;
+    red_op_e              op;
+    vsew_e                sew;
+    vlmul_e               vlmul;
+    logic                 widen;
+    logic                 vm;
+    logic [REG_IDX_W-1:0] vd;
+    logic [REG_IDX_W-1:0] vs1;
+    logic [REG_IDX_W-1:0] vs2;
+    logic [VL_W-1:0]      vl;
+    logic [2:0]           frm;
+  } red_instr_t;
+
   // Helpers
   function automatic int unsigned sew_bytes(vsew_e sew);
     return 1 << sew;

@@ -32,6 +32,7 @@ UNITS = {
     "cvt": ("rtl/cvt/ev_cvt.f", "make -f dv/unit/cvt/cvt.mk test-cvt"),
     "fdiv": ("rtl/fdiv/ev_fdiv.f", "make -f dv/unit/fdiv/fdiv.mk test-fdiv"),
     "perm": ("rtl/perm/ev_perm.f", "make -f dv/unit/perm/perm.mk test-perm"),
+    "red": ("rtl/red/ev_red.f", "make -f dv/unit/red/red.mk test-red"),
 }
 
 # A line is control when one of its signal names (any name with a lower-case letter)

@@ -1,0 +1,31 @@
+# ev_red unit testbench: SoftFloat and Python reference cases under several seeds
+
+BUILD ?= build
+VERILATOR ?= verilator
+PYTHON ?= python3
+RED_DIR := $(BUILD)/red_unit
+RED_SIM := $(RED_DIR)/obj/Vtb_ev_red
+RED_SEEDS ?= 1 2 3
+RED_COUNT ?= 6
+
+.PHONY: test-red
+
+$(RED_SIM): dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv $(wildcard rtl/red/*) $(wildcard rtl/fma/*) \
+  rtl/ev_pkg.sv
+	mkdir -p $(RED_DIR)
+	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_ev_red -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \
+	  > $(RED_DIR)/build.log 2>&1 || { tail -40 $(RED_DIR)/build.log; exit 1; }
+
+# Each seed draws its own cases; seed 2 also resets the unit in mid-instruction
+test-red: $(RED_SIM)
+	@status=0; for seed in $(RED_SEEDS); do \
+	  $(PYTHON) dv/unit/red/gen_vectors.py --seed $$seed --count $(RED_COUNT) \
+	    --out $(RED_DIR)/cases-$$seed.txt || { status=1; continue; }; \
+	  reset=$$( [ $$seed = 2 ] && echo +reset_case=40 ); \
+	  $(RED_SIM) +vectors=$(RED_DIR)/cases-$$seed.txt +seed=$$seed $$reset \
+	    > $(RED_DIR)/run-$$seed.log 2>&1 \
+	    && grep -q '^PASS' $(RED_DIR)/run-$$seed.log \
+	    || { echo "ev_red seed $$seed failed"; grep -m 10 ERROR $(RED_DIR)/run-$$seed.log; \
+	         tail -2 $(RED_DIR)/run-$$seed.log; status=1; }; \
+	done; [ $$status = 0 ] && echo "ev_red: PASS"; exit $$status

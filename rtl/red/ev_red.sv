@@ -1,0 +1,317 @@
+// Reduction unit. It takes one instruction at a time from the RED queue, reads
+// v0 (when masked), vs1 row 0 and every vs2 row through its VRF read port as
+// the scoreboard allows, and hands each vs2 row with its active elements to
+// the integer datapath or to the FP sum engine. Once every row is read the
+// sources are released; the result is written into element 0 of vd with byte
+// enables, which releases vd, and the flags go to ev_cmt with the done.
+module ev_red
+  import ev_pkg::*;
+  import ev_red_pkg::*;
+(
+    input  logic            clk_i,
+    input  logic            rst_ni,
+           ev_red_if.dst    instr,
+           ev_sb_if.unit    sb,
+           ev_vrf_rd_if.src vrf_rd,
+           ev_vrf_wr_if.src vrf_wr,
+           ev_prog_if.unit  prog,
+           ev_done_if.unit  done,
+    output logic            busy_o
+);
+
+  typedef enum logic [2:0] {
+    RED_IDLE  = 3'd0,
+    RED_READ  = 3'd1,
+    RED_RUN   = 3'd2,
+    RED_WRITE = 3'd3,
+    RED_DONE  = 3'd4
+  } red_state_e;
+
+  localparam int unsigned READ_CNT_W = 5;
+  localparam logic [STEP_CNT_W-1:0] DST_ROWS = STEP_CNT_W'(ROWS_PER_REG);
+
+  red_state_e state_q;
+  red_instr_t cur_q;
+  logic run_first_q;
+
+  // Reads: v0 rows when masked, vs1 row 0, then the vs2 rows
+  logic [READ_CNT_W-1:0] v0_reads;
+  logic [READ_CNT_W-1:0] vs2_rows;
+  logic [READ_CNT_W-1:0] total_reads;
+  logic [READ_CNT_W-1:0] req_cnt_q;
+  logic [READ_CNT_W-1:0] rsp_cnt_q;
+  red_tag_t req_tag;
+  logic [ROW_IDX_W-1:0] req_row;
+  logic [$clog2(NUM_SRC)-1:0] req_src;
+  logic req_allowed;
+  logic tag_room;
+  logic rd_fire;
+
+  assign v0_reads = cur_q.vm ? '0 : READ_CNT_W'(ROWS_PER_REG);
+  assign vs2_rows = cur_q.vlmul[2] ? READ_CNT_W'(1) : READ_CNT_W'(2) << cur_q.vlmul[1:0];
+  assign total_reads = v0_reads + READ_CNT_W'(1) + vs2_rows;
+
+  always_comb begin
+    logic [READ_CNT_W-1:0] vs2_index;
+    vs2_index = req_cnt_q - v0_reads - READ_CNT_W'(1);
+    if (req_cnt_q < v0_reads) begin
+      req_tag = '{kind: RD_V0, row: ROW_CNT_W'(req_cnt_q)};
+      req_row = ROW_IDX_W'(req_cnt_q);
+      req_src = 2'(SRC_V0);
+    end else if (req_cnt_q == v0_reads) begin
+      req_tag = '{kind: RD_VS1, row: '0};
+      req_row = {cur_q.vs1, 1'b0};
+      req_src = 2'(SRC_VS1);
+    end else begin
+      req_tag = '{kind: RD_VS2, row: ROW_CNT_W'(vs2_index)};
+      req_row = {cur_q.vs2, 1'b0} + ROW_IDX_W'(vs2_index);
+      req_src = 2'(SRC_VS2);
+    end
+    req_allowed = ROW_LIM_W'(req_row) < sb.src_lim[cur_q.id][req_src];
+  end
+
+  assign vrf_rd.req_valid = rst_ni && state_q == RED_READ && req_cnt_q != total_reads &&
+      req_allowed && tag_room;
+  assign vrf_rd.req_id = cur_q.id;
+  assign vrf_rd.req_row = req_row;
+  assign rd_fire = vrf_rd.req_valid && vrf_rd.req_ready;
+
+  logic rsp_tag_valid;
+  red_tag_t rsp_tag;
+
+  ev_fifo #(
+      .DEPTH (RED_READS),
+      .data_t(red_tag_t)
+  ) u_tags (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(rd_fire),
+      .push_ready_o(tag_room),
+      .push_data_i (req_tag),
+      .pop_valid_o (rsp_tag_valid),
+      .pop_ready_i (vrf_rd.resp_valid),
+      .pop_data_o  (rsp_tag),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Responses: v0 bits, vs1[0] and active elements of each vs2 row
+  logic [ROWS_PER_REG-1:0][ROW_W-1:0] v0_q;
+  logic [LANE_W-1:0] scalar_q;
+  logic rsp_v0;
+  logic rsp_vs1;
+  logic rsp_vs2;
+
+  assign rsp_v0  = vrf_rd.resp_valid && rsp_tag.kind == RD_V0;
+  assign rsp_vs1 = vrf_rd.resp_valid && rsp_tag.kind == RD_VS1;
+  assign rsp_vs2 = vrf_rd.resp_valid && rsp_tag.kind == RD_VS2;
+
+  // Elements of row r are r * per_row and up; per_row is 32 >> SEW
+  logic [VL_W-1:0] row_first;
+  logic [VL_W:0] row_left;
+  logic [MAX_ROW_ELEMS-1:0] row_mask_bits;
+  logic [MAX_ROW_ELEMS-1:0] row_in_vl;
+  logic [MAX_ROW_ELEMS-1:0] row_active;
+  logic [2*ROW_W-1:0] v0_flat;
+
+  assign v0_flat = v0_q;
+
+  always_comb begin
+    logic [5:0] per_row;
+    per_row = 6'd32 >> cur_q.sew;
+    row_first = VL_W'(rsp_tag.row) << (3'd5 - 3'(cur_q.sew));
+    row_left = {1'b0, cur_q.vl} - {1'b0, row_first};
+    row_mask_bits = MAX_ROW_ELEMS'(v0_flat >> row_first);
+    for (int j = 0; j < MAX_ROW_ELEMS; j++) begin
+      row_in_vl[j] = !row_left[VL_W] && (VL_W'(j) < row_left[VL_W-1:0]) && (6'(j) < per_row);
+    end
+    row_active = row_in_vl & (cur_q.vm ? '1 : row_mask_bits);
+  end
+
+  logic row_valid_q;
+  logic [ROW_CNT_W-1:0] row_idx_q;
+  logic [ROW_W-1:0] row_data_q;
+  logic [MAX_ROW_ELEMS-1:0] row_active_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      v0_q <= '0;
+      scalar_q <= '0;
+      row_valid_q <= 1'b0;
+      row_idx_q <= '0;
+      row_data_q <= '0;
+      row_active_q <= '0;
+    end else begin
+      if (rsp_v0) v0_q[rsp_tag.row[0]] <= vrf_rd.resp_data;
+      if (rsp_vs1) scalar_q <= vrf_rd.resp_data[LANE_W-1:0];
+      row_valid_q <= rsp_vs2;
+      if (rsp_vs2) begin
+        row_idx_q <= rsp_tag.row;
+        row_data_q <= vrf_rd.resp_data;
+        row_active_q <= row_active;
+      end
+    end
+  end
+
+  // Datapaths
+  logic begin_instr;
+  logic start;
+  logic fp_sum;
+  logic int_valid;
+  logic [LANE_W-1:0] int_result;
+  logic [FFLAGS_W-1:0] int_fflags;
+  logic sum_valid;
+  logic [LANE_W-1:0] sum_result;
+  logic [FFLAGS_W-1:0] sum_fflags;
+
+  // The datapaths start one cycle after the handshake, once cur_q holds the instruction
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      begin_instr <= 1'b0;
+    end else begin
+      begin_instr <= instr.valid && instr.ready;
+    end
+  end
+
+  assign start  = state_q == RED_RUN && run_first_q;
+  assign fp_sum = is_fp_sum(cur_q.op);
+
+  ev_red_int u_int (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .begin_i       (begin_instr),
+      .op_i          (cur_q.op),
+      .sew_i         (cur_q.sew),
+      .widen_i       (cur_q.widen),
+      .row_valid_i   (row_valid_q && !fp_sum),
+      .row_data_i    (row_data_q),
+      .row_active_i  (row_active_q),
+      .start_i       (start && !fp_sum),
+      .scalar_i      (scalar_q),
+      .result_valid_o(int_valid),
+      .result_o      (int_result),
+      .fflags_o      (int_fflags)
+  );
+
+  ev_red_fsum u_fsum (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .begin_i       (begin_instr),
+      .op_i          (cur_q.op),
+      .sew_i         (cur_q.sew),
+      .vlmul_i       (cur_q.vlmul),
+      .widen_i       (cur_q.widen),
+      .frm_i         (cur_q.frm),
+      .row_valid_i   (row_valid_q && fp_sum),
+      .row_idx_i     (row_idx_q),
+      .row_data_i    (row_data_q),
+      .row_active_i  (row_active_q),
+      .start_i       (start && fp_sum),
+      .scalar_i      (scalar_q),
+      .result_valid_o(sum_valid),
+      .result_o      (sum_result),
+      .fflags_o      (sum_fflags)
+  );
+
+  // Result and its write into element 0 of vd
+  logic [LANE_W-1:0] result_q;
+  logic [FFLAGS_W-1:0] fflags_q;
+  vsew_e res_size;
+  logic [LANE_BYTES-1:0] res_be;
+  logic dst_open;
+  logic wr_fire;
+
+  assign res_size = cur_q.widen ? vsew_e'(cur_q.sew + 3'd1) : cur_q.sew;
+  assign res_be = LANE_BYTES'((9'd1 << (4'd1 << res_size)) - 9'd1);
+  assign dst_open = ROW_LIM_W'({cur_q.vd, 1'b0}) < sb.dst_lim[cur_q.id];
+
+  assign vrf_wr.valid = rst_ni && state_q == RED_WRITE && dst_open;
+  assign vrf_wr.id = cur_q.id;
+  assign vrf_wr.row = {cur_q.vd, 1'b0};
+  assign vrf_wr.data = {NUM_LANES{result_q}};
+  assign vrf_wr.be = ROW_BYTES'(res_be);
+  assign wr_fire = vrf_wr.valid && vrf_wr.ready;
+
+  // Sequence
+  logic reads_done;
+
+  assign reads_done  = rsp_cnt_q == total_reads;
+  assign instr.ready = rst_ni && state_q == RED_IDLE;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= RED_IDLE;
+      cur_q <= '0;
+      run_first_q <= 1'b0;
+      req_cnt_q <= '0;
+      rsp_cnt_q <= '0;
+      result_q <= '0;
+      fflags_q <= '0;
+    end else begin
+      run_first_q <= 1'b0;
+      if (rd_fire) req_cnt_q <= req_cnt_q + READ_CNT_W'(1);
+      if (vrf_rd.resp_valid) rsp_cnt_q <= rsp_cnt_q + READ_CNT_W'(1);
+
+      unique case (state_q)
+        RED_IDLE: begin
+          if (begin_instr) begin
+            cur_q <= instr.instr;
+            req_cnt_q <= '0;
+            rsp_cnt_q <= '0;
+            fflags_q <= '0;
+            state_q <= RED_READ;
+          end
+        end
+        // The last vs2 row reaches the datapath one cycle after its response
+        RED_READ: begin
+          if (reads_done) begin
+            state_q <= (cur_q.vl == '0) ? RED_DONE : RED_RUN;
+            run_first_q <= cur_q.vl != '0;
+          end
+        end
+        RED_RUN: begin
+          if (int_valid || sum_valid) begin
+            result_q <= fp_sum ? sum_result : int_result;
+            fflags_q <= fp_sum ? sum_fflags : int_fflags;
+            state_q  <= RED_WRITE;
+          end
+        end
+        RED_WRITE: if (wr_fire) state_q <= RED_DONE;
+        default:   state_q <= RED_IDLE;
+      endcase
+    end
+  end
+
+  // Progress and done leave from registers
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prog.rd_valid <= 1'b0;
+      prog.rd_id <= '0;
+      prog.rd_count <= '0;
+      prog.wr_valid <= 1'b0;
+      prog.wr_id <= '0;
+      prog.wr_count <= '0;
+      done.valid <= 1'b0;
+      done.id <= '0;
+      done.fflags <= '0;
+    end else begin
+      prog.rd_valid <= state_q == RED_READ && reads_done;
+      prog.rd_id <= cur_q.id;
+      prog.rd_count <= STEP_CNT_W'(1);
+      prog.wr_valid <= wr_fire || (state_q == RED_DONE && cur_q.vl == '0);
+      prog.wr_id <= cur_q.id;
+      prog.wr_count <= DST_ROWS;
+      done.valid <= state_q == RED_DONE;
+      done.id <= cur_q.id;
+      done.fflags <= fflags_q;
+    end
+  end
+
+  assign done.last = 1'b1;
+  assign done.vxsat = 1'b0;
+
+  assign busy_o = state_q != RED_IDLE || rsp_tag_valid;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/red/ev_red_chk.sv
