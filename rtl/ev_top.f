@@ -16,6 +16,7 @@ rtl/if/ev_axi_if.sv
 rtl/if/ev_mask_if.sv
 rtl/if/ev_val_if.sv
 rtl/if/ev_perm_if.sv
+rtl/if/ev_red_if.sv
 rtl/common/ev_fifo.sv
 rtl/common/ev_ram_1r1w.sv
 -f rtl/seq/ev_seq.f
@@ -29,6 +30,7 @@ rtl/common/ev_ram_1r1w.sv
 -f rtl/lsu/ev_lsu_chk.f
 -f rtl/lsu/ev_lsu_pipe.f
 -f rtl/perm/ev_perm.f
+-f rtl/red/ev_red.f
 rtl/top/ev_v0_bcast.sv
 rtl/top/ev_lane_join.sv
 rtl/top/ev_lane_mask_join.sv

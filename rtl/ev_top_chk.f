@@ -10,3 +10,4 @@ rtl/common/ev_fifo_chk.sv
 -f rtl/lsu/ev_lsu_chk_chk.f
 -f rtl/lsu/ev_lsu_pipe_chk.f
 -f rtl/perm/ev_perm_chk.f
+-f rtl/red/ev_red_chk.f

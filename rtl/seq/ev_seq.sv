@@ -22,6 +22,7 @@ module ev_seq
            ev_mem_if.src             ld,
            ev_mem_if.src             st,
            ev_perm_if.src            perm,
+           ev_red_if.src             red,
            ev_sb_if.seq              sb,
            ev_uop_if.seq             uop,
     output logic                     idle_o
@@ -76,6 +77,7 @@ module ev_seq
       .ld              (ld),
       .st              (st),
       .perm            (perm),
+      .red             (red),
       .lq_valid_o      (lq_valid),
       .lq_ready_i      (lq_ready),
       .lq_entry_o      (lq_entry),

@@ -444,6 +444,25 @@ module ev_seq_dec
       .sb_o    (perm_sb)
   );
 
+  // Reductions
+  logic red_known;
+  logic red_legal;
+  red_op_e red_op;
+  logic red_widen;
+  sb_entry_t red_sb;
+
+  ev_seq_dec_red u_dec_red (
+      .insn_i  (insn_i),
+      .frm_i   (frm_i),
+      .vtype_i (vtype_i),
+      .vstart_i(vstart_i),
+      .known_o (red_known),
+      .legal_o (red_legal),
+      .op_o    (red_op),
+      .widen_o (red_widen),
+      .sb_o    (red_sb)
+  );
+
   // Result
   logic is_fma;
   logic is_mem;
@@ -490,6 +509,16 @@ module ev_seq_dec
         dec_o.value = csr_old;
         dec_o.vstart_we = !csr_read_only && csr_writes;
         dec_o.vstart = csr_new;
+      end
+    end else if (red_known) begin
+      instr.unit = UNIT_RED;
+      instr.op = red_op;
+      instr.widen = red_widen;
+      instr.sb = red_sb;
+      instr.wr_v0 = vd == '0;
+      if (red_legal) begin
+        dec_o.kind = DEC_VEC;
+        dec_o.vstart_we = 1'b1;
       end
     end else if (perm_known) begin
       instr.unit = UNIT_PERM;

@@ -20,6 +20,7 @@ module ev_seq_disp
            ev_mem_if.src             ld,
            ev_mem_if.src             st,
            ev_perm_if.src            perm,
+           ev_red_if.src             red,
     output logic          [NUM_LANE_UNITS-1:0] lq_valid_o,
     input  logic          [NUM_LANE_UNITS-1:0] lq_ready_i,
     output seq_uq_entry_t [NUM_LANE_UNITS-1:0] lq_entry_o,
@@ -66,6 +67,7 @@ module ev_seq_disp
   logic st_push_ready;
   logic [NUM_LANE_UNITS-1:0] lq_push_ready;
   logic pq_push_ready;
+  logic rq_push_ready;
 
   always_comb begin
     unique case (iq_head.unit)
@@ -76,6 +78,7 @@ module ev_seq_disp
       UNIT_CVT: unit_ready = lq_push_ready[2];
       UNIT_FDIV: unit_ready = lq_push_ready[3];
       UNIT_PERM: unit_ready = pq_push_ready;
+      UNIT_RED: unit_ready = rq_push_ready;
       default: unit_ready = 1'b0;
     endcase
   end
@@ -204,6 +207,30 @@ module ev_seq_disp
       .count_o     (pq_count)
   );
 
+  // Reduction queue, whole instructions for ev_red
+  logic rq_pop_valid;
+  seq_uq_entry_t rq_head;
+  logic [UQ_CNT_W-1:0] rq_count;
+
+  ev_fifo #(
+      .DEPTH (UQ_DEPTH),
+      .data_t(seq_uq_entry_t)
+  ) u_rq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(dispatch && iq_head.unit == UNIT_RED),
+      .push_ready_o(rq_push_ready),
+      .push_data_i (uq_entry),
+      .pop_valid_o (rq_pop_valid),
+      .pop_ready_i (red.ready),
+      .pop_data_o  (rq_head),
+      .count_o     (rq_count)
+  );
+
+  assign red.valid = rst_ni & rq_pop_valid;
+  assign red.instr = seq_red_instr(rq_head.instr, rq_head.id);
+
   assign perm.valid = rst_ni & pq_pop_valid;
   assign perm.instr = seq_perm_instr(pq_head.instr, pq_head.id);
 
@@ -215,6 +242,6 @@ module ev_seq_disp
   assign st.v0_busy = 1'b0;
 
   assign busy_o = (iq_count != '0) | (ld_count != '0) | (st_count != '0) | (lq_count != '0) |
-      (pq_count != '0);
+      (pq_count != '0) | (rq_count != '0);
 
 endmodule

@@ -154,6 +154,26 @@ package ev_seq_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Instruction for ev_red
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the record also holds the fields of the other units, unused here
+  function automatic red_instr_t seq_red_instr(seq_instr_t instr, logic [ID_W-1:0] id);
+    red_instr_t red;
+    red.id = id;
+    red.op = red_op_e'(instr.op);
+    red.sew = instr.sew;
+    red.vlmul = instr.vlmul;
+    red.widen = instr.widen;
+    red.vm = instr.vm;
+    red.vd = instr.vd;
+    red.vs1 = instr.vs1;
+    red.vs2 = instr.vs2;
+    red.vl = instr.vl;
+    red.frm = instr.frm;
+    return red;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Memory instruction for the page checker and the pipes
   /* verilator lint_off UNUSEDSIGNAL */
   // the record also holds the FMA fields and the registration, unused here

@@ -134,27 +134,6 @@ module ev_top
   logic seq_idle;
   logic lsu_wr_busy;
 
-  // Ports of units not built yet stay quiet
-  localparam int unsigned NUM_SPARE = 1;
-  localparam int unsigned SPARE_RED = 0;
-
-  ev_prog_if spare_prog[NUM_SPARE] ();
-  ev_done_if spare_done[NUM_SPARE] ();
-
-  for (genvar u = 0; u < NUM_SPARE; u++) begin : g_spare
-    assign spare_prog[u].rd_valid = 1'b0;
-    assign spare_prog[u].rd_id = '0;
-    assign spare_prog[u].rd_count = '0;
-    assign spare_prog[u].wr_valid = 1'b0;
-    assign spare_prog[u].wr_id = '0;
-    assign spare_prog[u].wr_count = '0;
-    assign spare_done[u].valid = 1'b0;
-    assign spare_done[u].id = '0;
-    assign spare_done[u].last = 1'b0;
-    assign spare_done[u].fflags = '0;
-    assign spare_done[u].vxsat = 1'b0;
-  end
-
   // Permutation unit
   ev_perm_if perm_instr ();
   ev_prog_if perm_prog ();
@@ -180,15 +159,23 @@ module ev_top
       .busy_o       (perm_busy)
   );
 
-  // Reduction unit: its row ports are tied off until it is built
-  assign red_wr.valid = 1'b0;
-  assign red_wr.id = '0;
-  assign red_wr.row = '0;
-  assign red_wr.data = '0;
-  assign red_wr.be = '0;
-  assign red_rd.req_valid = 1'b0;
-  assign red_rd.req_id = '0;
-  assign red_rd.req_row = '0;
+  // Reduction unit
+  ev_red_if red_instr ();
+  ev_prog_if red_prog ();
+  ev_done_if red_done ();
+  logic red_busy;
+
+  ev_red u_red (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .instr (red_instr),
+      .sb    (sb),
+      .vrf_rd(red_rd),
+      .vrf_wr(red_wr),
+      .prog  (red_prog),
+      .done  (red_done),
+      .busy_o(red_busy)
+  );
 
   // Sequencer
   ev_seq u_seq (
@@ -208,6 +195,7 @@ module ev_top
       .ld                (ld_mem),
       .st                (st_mem),
       .perm              (perm_instr),
+      .red               (red_instr),
       .sb                (sb),
       .uop               (seq_uop),
       .idle_o            (seq_idle)
@@ -225,7 +213,7 @@ module ev_top
       .ld_prog  (ld_prog),
       .st_prog  (st_prog),
       .perm_prog(perm_prog),
-      .red_prog (spare_prog[SPARE_RED])
+      .red_prog (red_prog)
   );
 
   // Completion
@@ -243,8 +231,8 @@ module ev_top
       .ld_done       (ld_done),
       .st_done       (st_done),
       .perm_done     (perm_done),
-      .red_done      (spare_done[SPARE_RED]),
-      .seq_idle_i    (seq_idle && !perm_busy),
+      .red_done      (red_done),
+      .seq_idle_i    (seq_idle && !perm_busy && !red_busy),
       .lsu_wr_busy_i (lsu_wr_busy),
       .resp_valid_o  (resp_valid_o),
       .resp_ready_i  (resp_ready_i),

@@ -26,6 +26,7 @@ module ev_seq_tb;
   ev_sb_if sb ();
   ev_uop_if uop ();
   ev_perm_if perm ();
+  ev_red_if red ();
 
   ev_seq dut (
       .clk_i             (clk),
@@ -44,6 +45,7 @@ module ev_seq_tb;
       .ld                (ld),
       .st                (st),
       .perm              (perm),
+      .red               (red),
       .sb                (sb),
       .uop               (uop),
       .idle_o            (idle)
@@ -165,6 +167,7 @@ module ev_seq_tb;
     uop.ready <= rst_n & coin();
     uop.unit_ready <= rst_n ? {coin(), coin(), coin(), coin()} : '0;
     perm.ready <= rst_n & coin();
+    red.ready <= rst_n & coin();
     ld.ready <= rst_n & coin();
     st.ready <= rst_n & coin();
     if (uop.valid && uop.ready) uop_log.push_back(uop.uop);

@@ -5,6 +5,7 @@ rtl/if/ev_mem_if.sv
 rtl/if/ev_sb_if.sv
 rtl/if/ev_uop_if.sv
 rtl/if/ev_perm_if.sv
+rtl/if/ev_red_if.sv
 rtl/common/ev_fifo.sv
 rtl/common/ev_fifo_chk.sv
 -f rtl/seq/ev_seq.f
