@@ -424,6 +424,95 @@ its own destination row, eight in a row             cycle, from the first
 The figure is a target. ``make test`` measures it at the ports of ``ev_perm`` in
 the unit test ``perm_unit``, where no other unit competes for the VRF ports.
 
+Reductions
+~~~~~~~~~~
+
+The reductions run in the reduction unit, ``ev_red``. Each one writes element 0
+of ``vd`` with the reduction of ``vs1[0]`` and the active elements of the
+``vs2`` group, where an element is active when it is below vl and its mask bit
+is set (or vm is 1). The other elements of ``vd`` keep their value under every
+tail policy. With vl of 0, ``vd`` is not written and no flag is raised. When no
+element is active, ``vs1[0]`` is copied to ``vd[0]`` unchanged, a NaN included,
+and no flag is raised. ``vd`` and ``vs1`` may overlap ``vs2`` and v0.
+
+=================================== ==========================================================
+instruction                         ``vd[0]``
+=================================== ==========================================================
+``vredsum``, ``vredand``,           sum (wrapping), and, or, xor of ``vs1[0]`` and the active
+``vredor``, ``vredxor``             elements, at SEW
+``vredmax``, ``vredmaxu``,          signed or unsigned maximum or minimum, at SEW
+``vredmin``, ``vredminu``
+``vwredsum``, ``vwredsumu``         wrapping sum at 2·SEW of ``vs1[0]`` (2·SEW) and the
+                                    elements, sign- or zero-extended
+``vfredusum``, ``vfwredusum``       FP sum in the association order below
+``vfredosum``, ``vfwredosum``       FP sum in element order,
+                                    ``(((vs1[0] + x0) + x1) + ...)`` over the active elements
+``vfredmax``, ``vfredmin``          maximumNumber or minimumNumber of ``vs1[0]`` and the
+                                    active elements
+=================================== ==========================================================
+
+The widening forms read ``vs1[0]`` and write ``vd[0]`` at 2·SEW, and widen every
+element of ``vs2`` to 2·SEW exactly before it is added (a NaN stays a NaN of the
+same kind). Every FP add is an IEEE addition in the format of the result
+(SEW, or 2·SEW for the widening forms), rounded with the instruction's frm,
+with its own flags. fflags collects the flags of the adds that were made, so
+an inactive element raises nothing. ``vfredmax`` and ``vfredmin`` treat a quiet
+NaN as missing, give the canonical NaN when every operand is a NaN, order -0
+below +0, and raise NV when ``vs1[0]`` or an active element is a signaling NaN,
+provided at least one element is active.
+
+A reduction is illegal when vstart is not zero, and in the cases below, besides
+the register and vtype rules that apply to every instruction:
+
+* an FP reduction at SEW 8, or under an frm of 5, 6 or 7;
+* ``vwredsum`` and ``vwredsumu`` at SEW 64, ``vfwredusum`` and ``vfwredosum``
+  at SEW 8 or 64;
+* a ``vs2`` group not aligned to LMUL.
+
+Association order
+^^^^^^^^^^^^^^^^^
+
+The unordered FP sum is computed as a fixed tree of two-input adds. Each lane
+first reduces its own elements (the lane tree), then the four lane results are
+combined (the cross-lane tree), and finally ``vs1[0]`` is added. Element ``i``
+of a ``vs2`` group at SEW ``s`` sits in word ``w = (i·s) div 64`` of the group,
+in slot ``j = i mod (64/s)`` of that word. Word ``w`` belongs to lane
+``w mod 4`` and row ``r = w div 4``. The group has ``R`` rows, 2·LMUL for an
+LMUL of 1 or more and 1 for a fractional LMUL.
+
+1. Rows. In each lane and slot the ``R`` values of rows 0 to R-1 are combined
+   as a balanced binary tree in row order: rows (0, 1), (2, 3) and so on
+   first, then the pairs of those results in the same order, until one value
+   is left.
+2. Slots. In each lane the ``64/s`` slot values are combined the same way:
+   slots (0, 1), (2, 3) first, then the pairs of those results.
+3. Lanes. Lanes (0, 1) and (2, 3) are added, then the two results.
+4. Scalar. ``vs1[0]`` is added to the result of step 3.
+
+A node whose inputs both hold active elements adds them. A node with only one
+such input passes that input on unchanged, without rounding and without flags,
+and a node with none has no value. If step 3 has no value, ``vd[0]`` is
+``vs1[0]``. The two inputs of an add can come in either order, because IEEE
+addition commutes. The widening forms run the same tree at 2·SEW and place
+the elements by their source index ``i`` at SEW. For example, ``vfredusum`` at
+SEW 32 and LMUL 1 with every element active adds, in lane 0, element 0 to
+element 8 (rows 0 and 1 of slot 0) and element 1 to element 9 (slot 1), then
+those two sums. Lane 0 is then added to lane 1, lane 2 to lane 3, those two
+sums together, and ``vs1[0]`` last.
+
+The ordered sums make one add per active element in element order and skip the
+inactive ones. The integer reductions and ``vfredmax``/``vfredmin`` give the
+same result in any order, so no order is specified for them.
+
+Timing and windows
+^^^^^^^^^^^^^^^^^^
+
+A reduction holds its sources (``vs2``, ``vs1`` and v0) until it has read every
+source row, then releases them together. Its destination ``vd`` is released as
+a whole register once element 0 has been written, or at completion when vl is
+0. The ordered FP sums take at most one FMA latency (5 cycles) per active
+element, plus a fixed start and end.
+
 Where requests meet
 -------------------
 
