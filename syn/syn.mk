@@ -4,8 +4,9 @@ BUILD ?= build
 SYN_DIR ?= $(BUILD)/syn/ev_top
 FMA_SYN_DIR ?= $(BUILD)/syn/fma
 SB_SYN_DIR ?= $(BUILD)/syn/sb
+FDIV_SYN_DIR ?= $(BUILD)/syn/fdiv
 
-.PHONY: synth synth-sb synth-fma
+.PHONY: synth synth-sb synth-fma synth-fdiv
 
 # ev_top at 2.5 ns before placement, cells per unit in stat.txt, worst paths in timing.rpt
 synth:
@@ -28,3 +29,11 @@ synth-fma:
 	mkdir -p $(FMA_SYN_DIR)
 	TMPDIR=/tmp FMA_SYN_DIR=$(FMA_SYN_DIR) yosys -q -l $(FMA_SYN_DIR)/synth.log -c syn/fma/synth.tcl
 	FMA_SYN_DIR=$(FMA_SYN_DIR) sta -no_splash -exit syn/fma/sta.tcl | tee $(FMA_SYN_DIR)/sta.log
+
+# ev_fdiv alone at 2.5 ns, cells in stat.txt, worst paths in timing.rpt
+synth-fdiv:
+	mkdir -p $(FDIV_SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_fdiv SYN_F=syn/fdiv.f SYN_DIR=$(FDIV_SYN_DIR) \
+	  yosys -q -l $(FDIV_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_fdiv SYN_DIR=$(FDIV_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(FDIV_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(FDIV_SYN_DIR)
