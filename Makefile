@@ -19,7 +19,8 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab test formal accuracy synth synth-fma synth-fdiv traces \
+.PHONY: all ci lint lint-verilator lint-slang elab test formal accuracy synth synth-fma synth-fdiv \
+  synth-perm traces \
   clean
 
 all: ci

@@ -339,10 +339,14 @@ the AXI port.
 Permutations, mask instructions and scalar moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These instructions run in the permutation unit, ``ev_perm``. It reads every
-source row an instruction needs (vs2, vs1 and v0 where used) into its own
-buffers before it writes the first destination row, so ``vslidedown`` and
-``vmv<nr>r.v`` may name a destination that overlaps their source.
+These instructions run in the permutation unit, ``ev_perm``, one at a time in
+program order. It reads every source row an instruction needs (vs2, vs1 and v0
+where used) into its own buffers before it writes the first destination row, so
+``vslidedown`` and ``vmv<nr>r.v`` may name a destination that overlaps their
+source. The next of these instructions starts only when the previous one has
+written its last row (for a mask destination, handed its last row to the mask
+writer). The mask destinations of the compares, ``vmadc`` and ``vmsbc`` are
+written beside it.
 
 A scalar result is answered RESP_VALUE with the result in ``resp_value_o``. The
 response is sent once the value is computed, and the responses of younger
@@ -423,6 +427,20 @@ its own destination row, eight in a row             cycle, from the first
 
 The figure is a target. ``make test`` measures it at the ports of ``ev_perm`` in
 the unit test ``perm_unit``, where no other unit competes for the VRF ports.
+
+Because instructions do not overlap, each one costs its source reads plus its
+destination rows. For example, ``vrgather.vv`` at LMUL 8 reads 32 source rows
+before its first write, and a ``vslideup`` at LMUL 1 reads two and writes two.
+An instruction that waits for a source in the scoreboard holds up the ones
+behind it.
+
+The mask bits of the lane units pass through a queue of two rows per unit, and
+a compare step that hands a row to the queue is issued only with a free entry.
+A unit therefore has at most two destination mask rows between its pipeline and
+the mask writer. A compare at LMUL 8 and SEW 8 hands over two rows in 16 steps,
+but short compares (LMUL 1 or fractional, one row in one or two steps) issue at
+two per round trip through the lane pipeline, and they wait while the LSU holds
+the write port.
 
 Reductions
 ~~~~~~~~~~

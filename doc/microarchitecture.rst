@@ -698,12 +698,31 @@ unit reports the read progress and flags of a compare with ``last`` clear.
 
 The lane units cannot hold back their mask bits, so the mask writer goes first
 on both VRF ports and on the progress and done ports. The engine waits for free
-cycles. Each assembly queue holds two rows, and ``ev_perm_chk`` asserts that an
-assembly never pushes into a full queue. The lane sequencer starts a compare
-only when both rows of its mask destination may be written, so an older writer
-or reader of that register never holds a row in the queue. A stream of compares
-at fractional LMUL from both units with the VRF ports mostly busy could still
-fill a queue, which no test covers.
+cycles. The write port can still be taken away for long stretches, because the
+lanes' write arbiter serves the LSU first, and so the assembly queues are
+protected by credits. Each queue holds ``MJOB_DEPTH`` (two) rows, and the lane
+sequencer of ``ev_ialu`` and of ``ev_cvt`` (``ev_seq_lu``) starts with that many
+credits. A step that makes its assembly hand a row over needs a credit: the last
+step of a mask-producing instruction, and at SEW 8 with 16 steps also step 8,
+whose beat closes the first row of the mask register. The step waits in the
+sequencer until a credit is there. ``ev_perm`` returns a credit
+(``ialu_credit_o``, ``cvt_credit_o``, registered) when the row leaves its queue
+for the read of its old value, because from there the in-flight buffer has its
+own limit. A queue therefore never holds more rows than it has entries, and
+``ev_perm_chk`` asserts that an assembly never pushes into a full queue.
+
+The credits cannot deadlock. A row in a queue needs only ``dst_lim`` for its
+row, a read slot and, through the in-flight buffer, the write port. The lane
+sequencer starts a compare only when both rows of its mask destination may be
+written, so an older writer or reader of that register never holds a row in
+the queue. The LSU writes that take the port do not wait for the mask writer.
+A compare that waits for a credit holds back only the later micro-ops of its
+own unit.
+
+The credit loop runs through the lane pipeline, so two credits limit a unit to
+two handed-over rows per round trip. That costs nothing on an LMUL 8 compare (two
+rows in 16 steps), but back-to-back compares at LMUL 1 or fractional LMUL (one
+row in one or two steps) go at two instructions per round trip.
 
 VRF reads of the engine and the mask writer share one tag queue of eight
 entries, which caps the reads in flight and routes each response, in order, to
@@ -727,11 +746,33 @@ since they are all released at once.
 The unit testbench (``make -f dv/unit/perm/perm.mk test-perm``) runs 3,000
 random legal instructions of every operation per seed against an
 element-by-element model written from RVV 1.0, with random VRF stalls and read
-latency, then 300 random lane compares through both mask assemblies, and then
+latency, then 300 random lane compares through both mask assemblies, then 40
+runs of 16 compares streamed from both units at once, and then
 measures eight back-to-back ``vrgather.vv`` at SEW 64 and LMUL 8 with indices
 inside their own row (1.10 elements per cycle at a read latency of one cycle
 and no stalls). The scoreboard limits are held open there, so chaining is left
 to the top-level tests.
+
+In the compare streams the testbench stands in for the lane sequencers and the
+lane pipelines. Each unit sends its beats in order through a pipeline of 2 to 12
+cycles and takes a credit for every step that hands a row over, as
+``ev_seq_lu`` does. The write port is shut for 50 to 400 cycles at a time with
+short openings between, as a long LSU write stream would do. Every run checks
+the whole register file and one done per ID, and the test fails unless the
+credits ran out and a queue was full at some point.
+
+``make synth-perm`` synthesizes ``ev_perm`` alone at 2.5 ns at the ASAP7 slow
+corner, with the flow and port constraints of ``make synth`` (a fifth of the
+period outside every port). It goes through a wrapper with flat ports
+(``syn/perm``), because the unit has interface ports. Before placement it has
+190,101 cells (22,738 um2, 18,291 flops), and the worst path, from ``dst_lim``
+through the mask writer's issue choice to the read request, has 554 ps of
+slack. Inside the unit the longest paths (the ``vcompress`` packing, the plan
+of the row pipeline and the ``viota`` count) have about 660 ps. The register
+that holds the first set bit for ``vmsbf``, ``vmsif`` and ``vmsof`` carries
+``fsm_encoding = "none"``. Without it Yosys takes the register for a state
+machine and tries to expand the 512-bit priority encoder in front of it into a
+transition table, which did not finish in twelve minutes.
 
 Reduction unit
 --------------

@@ -5,8 +5,9 @@ SYN_DIR ?= $(BUILD)/syn/ev_top
 FMA_SYN_DIR ?= $(BUILD)/syn/fma
 SB_SYN_DIR ?= $(BUILD)/syn/sb
 FDIV_SYN_DIR ?= $(BUILD)/syn/fdiv
+PERM_SYN_DIR ?= $(BUILD)/syn/perm
 
-.PHONY: synth synth-sb synth-fma synth-fdiv
+.PHONY: synth synth-sb synth-fma synth-fdiv synth-perm
 
 # ev_top at 2.5 ns before placement, cells per unit in stat.txt, worst paths in timing.rpt
 synth:
@@ -37,3 +38,11 @@ synth-fdiv:
 	  yosys -q -l $(FDIV_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_fdiv SYN_DIR=$(FDIV_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(FDIV_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(FDIV_SYN_DIR)
+
+# ev_perm alone at 2.5 ns through a flat-port wrapper, with the port constraints of synth
+synth-perm:
+	mkdir -p $(PERM_SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_perm_syn SYN_F=syn/perm.f SYN_DIR=$(PERM_SYN_DIR) \
+	  yosys -q -l $(PERM_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_perm_syn SYN_DIR=$(PERM_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(PERM_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(PERM_SYN_DIR)

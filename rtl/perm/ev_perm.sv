@@ -2,7 +2,9 @@
 // local row buffers, and the mask writer merges mask results, its own and
 // those of the lane compares, into their destination rows. Both share one VRF
 // read port and one write port to the four lanes; the mask writer goes first
-// on both, because the lane units cannot hold back their mask bits.
+// on both, because the lane units cannot hold back their mask bits. Each lane
+// compare unit owns a job queue, and ev_seq issues a compare step that hands
+// over a row only with a credit, which comes back when the row leaves its queue.
 module ev_perm
   import ev_pkg::*;
   import ev_perm_pkg::*;
@@ -21,6 +23,8 @@ module ev_perm
            ev_prog_if.unit                  prog,
            ev_done_if.unit                  done,
            ev_val_if.src                    val,
+    output logic                            ialu_credit_o,
+    output logic                            cvt_credit_o,
     output logic                            busy_o
 );
 
@@ -43,6 +47,7 @@ module ev_perm
   // Mask assembly of the lane units
   logic [NUM_JOB_SRC-1:0] job_valid;
   logic [NUM_JOB_SRC-1:0] job_ready;
+  logic [NUM_JOB_SRC-1:0] job_pop;
   mask_job_t [NUM_JOB_SRC-1:0] job;
 
   ev_perm_masm u_ialu_masm (
@@ -135,6 +140,7 @@ module ev_perm
       .job_valid_i   (job_valid),
       .job_ready_o   (job_ready),
       .job_i         (job),
+      .job_pop_o     (job_pop),
       .dst_lim_i     (sb.dst_lim),
       .rd_valid_o    (mwr_rd_valid),
       .rd_grant_i    (mwr_rd_grant),
@@ -227,6 +233,22 @@ module ev_perm
       done.id <= mwr_report ? mwr_report_id : eng_done_id;
       val.valid <= eng_val_valid;
       val.value <= eng_val;
+    end
+  end
+
+  // Credits of the lane job queues; the engine waits on its queue instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_eng_pop;
+  assign unused_eng_pop = job_pop[JOB_ENG];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ialu_credit_o <= 1'b0;
+      cvt_credit_o  <= 1'b0;
+    end else begin
+      ialu_credit_o <= job_pop[JOB_IALU];
+      cvt_credit_o  <= job_pop[JOB_CVT];
     end
   end
 

@@ -25,7 +25,8 @@ module ev_perm_chk
     input logic [ROW_BYTES-1:0] wr_be_i
 );
 
-  // Mask rows of the lane units are always taken
+  // Lane job queues never overflow, because ev_seq_lu holds a credit for every
+  // row its unit hands over
   a_ialu_job_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i[0] |-> job_ready_i[0]);
 

@@ -419,6 +419,9 @@ module ev_perm_eng
   logic [MASK_BITS-1:0] set_bits;
   logic [MASK_BITS-1:0] mask_bits;
   logic [MASK_BITS-1:0] mask_en;
+  // Synthesis would take this register for a state machine and unroll the
+  // priority encoder in front of it into a transition table, so we keep it plain
+  (* fsm_encoding = "none" *)
   logic [EIDX_W-1:0] first_q;
 
   always_comb begin

@@ -15,6 +15,7 @@ module ev_perm_mwr
     input  logic      [NUM_JOB_SRC-1:0] job_valid_i,
     output logic      [NUM_JOB_SRC-1:0] job_ready_o,
     input  mask_job_t [NUM_JOB_SRC-1:0] job_i,
+    output logic      [NUM_JOB_SRC-1:0] job_pop_o,
     input  logic      [  ROW_LIM_W-1:0] dst_lim_i  [NUM_IDS],
 
     // read port, granted ahead of the load phase
@@ -114,6 +115,8 @@ module ev_perm_mwr
     pop = '0;
     if (issue) pop[issue_src] = 1'b1;
   end
+
+  assign job_pop_o = pop;
 
   // Write of the oldest merged row; a row without enabled bits is dropped
   mask_job_t out;

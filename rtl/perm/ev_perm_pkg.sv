@@ -13,8 +13,10 @@ package ev_perm_pkg;
   // VRF reads in flight, shared by the load phase and the mask writer
   localparam int unsigned PERM_READS = 8;
 
-  // Mask writer queues
+  // Mask writer queues. The lane sequencer of each compare unit holds one credit
+  // per entry of that unit's job queue, so the queue can never overflow.
   localparam int unsigned MJOB_DEPTH = 2;
+  localparam int unsigned MASK_CREDITS = MJOB_DEPTH;
   localparam int unsigned MFLIGHT_DEPTH = 4;
 
   // Where one element of a destination row takes its value

@@ -5,7 +5,9 @@
 // share the lanes' micro-op channel through an arbiter.
 module ev_seq
   import ev_pkg::*;
-(
+#(
+    parameter int unsigned MASK_CREDITS = 2
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     issue_valid_i,
@@ -25,6 +27,8 @@ module ev_seq
            ev_red_if.src             red,
            ev_sb_if.seq              sb,
            ev_uop_if.seq             uop,
+    input  logic                     ialu_credit_i,
+    input  logic                     cvt_credit_i,
     output logic                     idle_o
 );
   import ev_seq_pkg::*;
@@ -89,10 +93,19 @@ module ev_seq
   logic [NUM_LANE_UNITS-1:0] lu_valid;
   lane_uop_t [NUM_LANE_UNITS-1:0] lu_uop;
   logic [NUM_LANE_UNITS-1:0] lu_fire;
+  logic [NUM_LANE_UNITS-1:0] lu_credit;
+
+  // Mask row credits from ev_perm
+  always_comb begin
+    lu_credit = '0;
+    lu_credit[LANE_UNIT_W'(UNIT_IALU-UNIT_FMA)] = ialu_credit_i;
+    lu_credit[LANE_UNIT_W'(UNIT_CVT-UNIT_FMA)] = cvt_credit_i;
+  end
 
   for (genvar u = 0; u < NUM_LANE_UNITS; u++) begin : g_lu
     ev_seq_lu #(
-        .UNIT(unit_e'(3'(UNIT_FMA) + 3'(u)))
+        .UNIT        (unit_e'(3'(UNIT_FMA) + 3'(u))),
+        .MASK_CREDITS(MASK_CREDITS)
     ) u_lu (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -101,6 +114,7 @@ module ev_seq
         .q_entry_i(lq_entry[u]),
         .src_lim_i(sb.src_lim),
         .dst_lim_i(sb.dst_lim),
+        .credit_i (lu_credit[u]),
         .valid_o  (lu_valid[u]),
         .fire_i   (lu_fire[u]),
         .uop_o    (lu_uop[u]),

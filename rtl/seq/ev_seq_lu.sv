@@ -2,12 +2,14 @@
 // unit's queue and offers one micro-op per step, in step order, for all lanes. A
 // step is a destination row, or a source row for a mask-producing instruction. It
 // is offered only when ev_sb allows every row it reads and its destination row, and
-// the next instruction follows the last step without a gap.
+// the next instruction follows the last step without a gap. A mask-producing step
+// that hands a destination mask row to ev_perm also needs one of its credits.
 module ev_seq_lu
   import ev_pkg::*;
   import ev_seq_pkg::*;
 #(
-    parameter unit_e UNIT = UNIT_FMA
+    parameter unit_e       UNIT         = UNIT_FMA,
+    parameter int unsigned MASK_CREDITS = 2
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -16,6 +18,7 @@ module ev_seq_lu
     input  seq_uq_entry_t                                q_entry_i,
     input  logic          [  NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim_i[NUM_IDS],
     input  logic          [ROW_LIM_W-1:0]                dst_lim_i[NUM_IDS],
+    input  logic                                         credit_i,
     output logic                                         valid_o,
     input  logic                                         fire_i,
     output lane_uop_t                                    uop_o,
@@ -78,8 +81,32 @@ module ev_seq_lu
     if (!instr.vm && !(ROW_LIM_W'(ROWS_PER_REG - 1) < src_lim[SRC_V0])) rows_ok = 1'b0;
   end
 
+  // Mask row credits. The mask assembly hands a row over at the last step and at the
+  // step that opens the second row of the mask register (step 8 at SEW 8).
+  localparam int unsigned CREDIT_W = $clog2(MASK_CREDITS + 1);
+  localparam int unsigned ROW_STEPS_W = STEP_W + 4;
+
+  logic [CREDIT_W-1:0] credits_q;
+  logic [ROW_STEPS_W-1:0] row_steps;
+  logic hands_row;
+  logic credit_ok;
+  logic credit_take;
+
+  assign row_steps   = ROW_STEPS_W'(ROW_W / ROW_BYTES) << instr.sew[1:0];
+  assign hands_row   = instr.mask_dst && (last || (ROW_STEPS_W'(step_q) == row_steps));
+  assign credit_ok   = !hands_row || (credits_q != '0);
+  assign credit_take = fire_i && hands_row;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      credits_q <= CREDIT_W'(MASK_CREDITS);
+    end else begin
+      credits_q <= credits_q + CREDIT_W'(credit_i) - CREDIT_W'(credit_take);
+    end
+  end
+
   // Micro-op
-  assign valid_o = rst_ni & cur_valid_q & rows_ok;
+  assign valid_o = rst_ni & cur_valid_q & rows_ok & credit_ok;
   assign q_ready_o = !cur_valid_q | (fire_i & last);
   assign busy_o = cur_valid_q;
 

@@ -1,9 +1,13 @@
 // Assertions for ev_seq_lu: every offered micro-op is allowed by the scoreboard,
-// steps go out in order, and an instruction leaves after its last step
+// steps go out in order, an instruction leaves after its last step, and the mask
+// row credits stay within the depth of the queues in ev_perm
 module ev_seq_lu_chk
   import ev_pkg::*;
   import ev_seq_pkg::*;
-(
+#(
+    parameter int unsigned MASK_CREDITS = 2,
+    localparam int unsigned CREDIT_W = $clog2(MASK_CREDITS + 1)
+) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
     input logic                                      valid_o,
@@ -12,7 +16,10 @@ module ev_seq_lu_chk
     input seq_instr_t                                instr,
     input logic       [  NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim,
     input logic       [ROW_LIM_W-1:0]                dst_lim,
-    input logic                                      q_ready_o
+    input logic                                      q_ready_o,
+    input logic                                      credit_i,
+    input logic                                      credit_take,
+    input logic       [ CREDIT_W-1:0]                credits_q
 );
 
   // Only the row fields and flags are checked here
@@ -62,16 +69,29 @@ module ev_seq_lu_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_instr_q && q_ready_o |-> fire_i && uop_o.last);
 
+  a_credit_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take |-> credits_q != '0);
+  a_credit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credits_q <= CREDIT_W'(MASK_CREDITS));
+  a_credit_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   credit_i |-> credits_q < CREDIT_W'(MASK_CREDITS));
+
 endmodule
 
-bind ev_seq_lu ev_seq_lu_chk u_ev_seq_lu_chk (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_o  (valid_o),
-    .fire_i   (fire_i),
-    .uop_o    (uop_o),
-    .instr    (instr),
-    .src_lim  (src_lim),
-    .dst_lim  (dst_lim),
-    .q_ready_o(q_ready_o)
+bind ev_seq_lu ev_seq_lu_chk #(
+    .MASK_CREDITS(MASK_CREDITS)
+) u_ev_seq_lu_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_o    (valid_o),
+    .fire_i     (fire_i),
+    .uop_o      (uop_o),
+    .instr      (instr),
+    .src_lim    (src_lim),
+    .dst_lim    (dst_lim),
+    .q_ready_o  (q_ready_o),
+    .credit_i   (credit_i),
+    .credit_take(credit_take),
+    .credits_q  (credits_q)
 );

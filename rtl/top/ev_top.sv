@@ -140,6 +140,8 @@ module ev_top
   ev_done_if perm_done ();
   ev_val_if perm_val ();
   logic perm_busy;
+  logic ialu_mask_credit;
+  logic cvt_mask_credit;
 
   ev_perm u_perm (
       .clk_i        (clk_i),
@@ -156,6 +158,8 @@ module ev_top
       .prog         (perm_prog),
       .done         (perm_done),
       .val          (perm_val),
+      .ialu_credit_o(ialu_mask_credit),
+      .cvt_credit_o (cvt_mask_credit),
       .busy_o       (perm_busy)
   );
 
@@ -178,7 +182,9 @@ module ev_top
   );
 
   // Sequencer
-  ev_seq u_seq (
+  ev_seq #(
+      .MASK_CREDITS(ev_perm_pkg::MASK_CREDITS)
+  ) u_seq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .issue_valid_i     (issue_valid_i),
@@ -198,6 +204,8 @@ module ev_top
       .red               (red_instr),
       .sb                (sb),
       .uop               (seq_uop),
+      .ialu_credit_i     (ialu_mask_credit),
+      .cvt_credit_i      (cvt_mask_credit),
       .idle_o            (seq_idle)
   );
 

@@ -1,10 +1,13 @@
 // Unit testbench of ev_perm: random instructions of every operation against an
-// element-level model, lane mask assembly, and the gather row rate
+// element-level model, lane mask assembly alone and in credited streams under a
+// starved write port, and the gather row rate
 module tb_ev_perm;
   import ev_pkg::*;
 
   localparam int unsigned NUM_RANDOM = 3000;
   localparam int unsigned NUM_MASK_RUNS = 300;
+  localparam int unsigned NUM_STREAM_RUNS = 40;
+  localparam int unsigned STREAM_WATCHDOG = 40000;
   localparam int unsigned WATCHDOG = 5000;
   localparam int unsigned RATE_GATHERS = 8;
 
@@ -27,6 +30,8 @@ module tb_ev_perm;
   logic alloc_valid;
   logic [ID_W-1:0] alloc_id;
   logic [ROW_IDX_W-1:0] alloc_base;
+  logic ialu_credit;
+  logic cvt_credit;
   logic busy;
 
   ev_perm dut (
@@ -44,6 +49,8 @@ module tb_ev_perm;
       .prog         (prog),
       .done         (done),
       .val          (val),
+      .ialu_credit_o(ialu_credit),
+      .cvt_credit_o (cvt_credit),
       .busy_o       (busy)
   );
 
@@ -78,6 +85,7 @@ module tb_ev_perm;
   int max_latency;
   logic rd_ready_q;
   logic wr_ready_q;
+  bit starve = 1'b0;
 
   typedef struct {
     int due;
@@ -92,7 +100,7 @@ module tb_ev_perm;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     rd_ready_q <= ($urandom_range(0, 99) >= stall_pct);
-    wr_ready_q <= ($urandom_range(0, 99) >= stall_pct);
+    wr_ready_q <= !starve && ($urandom_range(0, 99) >= stall_pct);
     if (vrf_rd.req_valid && vrf_rd.req_ready) begin
       rd_resp_t r;
       r.due = cycle + $urandom_range(1, max_latency);
@@ -684,6 +692,204 @@ module tb_ev_perm;
     end
   endtask
 
+  // Lane compare streams. Each lane unit is modelled as an in-order pipeline of
+  // fixed latency whose sequencer sends a step that hands a row over only with a
+  // credit (the last step, and step 8 at SEW 8). Both units send back to back
+  // while the write port is shut for long stretches, as a stream of LSU writes
+  // would do, so the job queues fill and the credits run out.
+  typedef struct {
+    int                   due;
+    logic [ID_W-1:0]      id;
+    logic                 last;
+    logic [STEP_W-1:0]    step;
+    vsew_e                sew;
+    logic [ROW_BYTES-1:0] bits;
+    logic [ROW_BYTES-1:0] active;
+  } beat_t;
+
+  typedef struct {
+    int    id;
+    int    vd;
+    vsew_e sew;
+    int    steps;
+  } stream_instr_t;
+
+  beat_t ialu_line[$];
+  beat_t cvt_line[$];
+  int lane_credits[2];
+  int lane_latency;
+  bit stream_on = 1'b0;
+  int credit_stalls;
+  int queue_full_cycles;
+
+  // The earlier tests send their beats without credits, so the count only
+  // starts with the streams, from an idle unit
+  always @(posedge clk) begin
+    if (!rst_n || !stream_on) begin
+      lane_credits[0] = int'(ev_perm_pkg::MASK_CREDITS);
+      lane_credits[1] = int'(ev_perm_pkg::MASK_CREDITS);
+    end else begin
+      if (ialu_credit) lane_credits[0]++;
+      if (cvt_credit) lane_credits[1]++;
+      if (lane_credits[0] > int'(ev_perm_pkg::MASK_CREDITS) ||
+          lane_credits[1] > int'(ev_perm_pkg::MASK_CREDITS)) begin
+        $display("ERROR: more credits returned than taken");
+        port_errors <= port_errors + 1;
+      end
+      if (dut.u_mwr.jq_count[0] == ev_perm_pkg::MJOB_DEPTH ||
+          dut.u_mwr.jq_count[1] == ev_perm_pkg::MJOB_DEPTH)
+        queue_full_cycles <= queue_full_cycles + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stream_on) begin
+      if (ialu_line.size() > 0 && ialu_line[0].due <= cycle) begin
+        ialu_mask.valid <= 1'b1;
+        ialu_mask.id <= ialu_line[0].id;
+        ialu_mask.last <= ialu_line[0].last;
+        ialu_mask.step <= ialu_line[0].step;
+        ialu_mask.sew <= ialu_line[0].sew;
+        ialu_mask.bits <= ialu_line[0].bits;
+        ialu_mask.active <= ialu_line[0].active;
+        void'(ialu_line.pop_front());
+      end else begin
+        ialu_mask.valid <= 1'b0;
+      end
+      if (cvt_line.size() > 0 && cvt_line[0].due <= cycle) begin
+        cvt_mask.valid <= 1'b1;
+        cvt_mask.id <= cvt_line[0].id;
+        cvt_mask.last <= cvt_line[0].last;
+        cvt_mask.step <= cvt_line[0].step;
+        cvt_mask.sew <= cvt_line[0].sew;
+        cvt_mask.bits <= cvt_line[0].bits;
+        cvt_mask.active <= cvt_line[0].active;
+        void'(cvt_line.pop_front());
+      end else begin
+        cvt_mask.valid <= 1'b0;
+      end
+    end
+  end
+
+  task automatic stream_source(int src, stream_instr_t list[$], ref image_t want);
+    beat_t beat;
+    bit hands_row;
+    foreach (list[n]) begin
+      for (int s = 0; s < list[n].steps; s++) begin
+        @(posedge clk);
+        beat.id = ID_W'(list[n].id);
+        beat.last = (s == list[n].steps - 1);
+        beat.step = STEP_W'(s);
+        beat.sew = list[n].sew;
+        beat.bits = ROW_BYTES'({$urandom, $urandom});
+        beat.active = ROW_BYTES'({$urandom, $urandom});
+        hands_row = beat.last || (list[n].sew == SEW_8 && s == 8);
+        if (hands_row && lane_credits[src] == 0) begin
+          credit_stalls++;
+          while (lane_credits[src] == 0) @(posedge clk);
+        end
+        if (hands_row) lane_credits[src]--;
+        for (int k = 0; k < (ROW_BYTES >> list[n].sew); k++) begin
+          if (beat.active[k])
+            set_bit(want, list[n].vd, s * (ROW_BYTES >> list[n].sew) + k, beat.bits[k]);
+        end
+        beat.due = cycle + lane_latency;
+        if (src == 0) ialu_line.push_back(beat);
+        else cvt_line.push_back(beat);
+        repeat ($urandom_range(0, 3) == 0) @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic run_mask_streams();
+    image_t want;
+    int ids[$];
+    int regs[$];
+    int seen_before[NUM_IDS];
+    stream_instr_t list[2][$];
+    stream_instr_t one;
+    int start_cycle;
+    bit finished;
+    lim_climb = 0;
+    credit_stalls = 0;
+    queue_full_cycles = 0;
+    for (int n = 0; n < NUM_STREAM_RUNS; n++) begin
+      stall_pct = $urandom_range(0, 2) * 25;
+      max_latency = $urandom_range(1, 4);
+      lane_latency = $urandom_range(2, 12);
+      while (busy) @(posedge clk);
+      fill_vrf();
+      want = vrf;
+      ids.delete();
+      regs.delete();
+      for (int i = 0; i < NUM_IDS; i++) ids.push_back(i);
+      for (int r = 0; r < NUM_VREGS; r++) regs.push_back(r);
+      ids.shuffle();
+      regs.shuffle();
+      list[0].delete();
+      list[1].delete();
+      for (int i = 0; i < NUM_IDS; i++) begin
+        one.id = ids[i];
+        one.vd = regs[i];
+        one.sew = vsew_e'($urandom_range(0, 3));
+        one.steps = 1 << $urandom_range(0, 4);
+        list[$urandom_range(0, 1)].push_back(one);
+        seen_before[ids[i]] = done_seen[ids[i]];
+        alloc_valid <= 1'b1;
+        alloc_id <= ID_W'(one.id);
+        alloc_base <= ROW_IDX_W'(one.vd * 2);
+        @(posedge clk);
+      end
+      alloc_valid <= 1'b0;
+      stream_on = 1'b1;
+      @(posedge clk);
+      finished = 1'b0;
+      fork
+        begin
+          fork
+            stream_source(0, list[0], want);
+            stream_source(1, list[1], want);
+          join
+          finished = 1'b1;
+        end
+        begin
+          while (!finished) begin
+            starve = 1'b1;
+            repeat ($urandom_range(50, 400)) @(posedge clk);
+            starve = 1'b0;
+            repeat ($urandom_range(5, 60)) @(posedge clk);
+          end
+        end
+      join
+      start_cycle = cycle;
+      for (int i = 0; i < NUM_IDS; i++) begin
+        while (done_seen[i] == seen_before[i]) begin
+          @(posedge clk);
+          if (cycle - start_cycle > STREAM_WATCHDOG) begin
+            $display("ERROR: watchdog, mask stream id %0d never done", i);
+            $finish;
+          end
+        end
+        if (done_seen[i] != seen_before[i] + 1) begin
+          $display("ERROR: mask stream id %0d done %0d times", i, done_seen[i] - seen_before[i]);
+          errors++;
+        end
+      end
+      stream_on = 1'b0;
+      ialu_mask.valid <= 1'b0;
+      cvt_mask.valid  <= 1'b0;
+      repeat (2) @(posedge clk);
+      if (compare(want, $sformatf("mask stream run %0d", n)) != 0) errors++;
+      if (errors > 10) break;
+    end
+    $display("mask streams: %0d credit stalls, %0d cycles with a full job queue", credit_stalls,
+             queue_full_cycles);
+    if (credit_stalls == 0 || queue_full_cycles == 0) begin
+      $display("ERROR: the mask streams never ran out of credits");
+      errors++;
+    end
+  endtask
+
   // Gather rate: back-to-back vrgather.vv, SEW 64, LMUL 8, indices inside
   // their own row, no stalls and a read latency of one cycle
   task automatic run_rate();
@@ -741,6 +947,8 @@ module tb_ev_perm;
     $display("random done, %0d errors", errors);
     run_masks();
     $display("masks done, %0d errors", errors);
+    run_mask_streams();
+    $display("mask streams done, %0d errors", errors);
     for (int i = 0; i < NUM_IDS; i++) done_seen[i] = 0;
     run_rate();
     errors += port_errors;

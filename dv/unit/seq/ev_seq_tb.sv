@@ -27,6 +27,8 @@ module ev_seq_tb;
   ev_uop_if uop ();
   ev_perm_if perm ();
   ev_red_if red ();
+  logic ialu_credit = 1'b0;
+  logic cvt_credit = 1'b0;
 
   ev_seq dut (
       .clk_i             (clk),
@@ -48,6 +50,8 @@ module ev_seq_tb;
       .red               (red),
       .sb                (sb),
       .uop               (uop),
+      .ialu_credit_i     (ialu_credit),
+      .cvt_credit_i      (cvt_credit),
       .idle_o            (idle)
   );
 
@@ -157,6 +161,40 @@ module ev_seq_tb;
     cycle <= cycle + 1;
     if (issue_valid && issue_ready) accept_cycles.push_back(cycle);
     if (uop.valid && uop.ready) uop_cycles.push_back(cycle);
+  end
+
+  // Mask row credits of ev_perm: every compare, vmadc or vmsbc step that hands
+  // a row over (the last step, and step 8 at SEW 8) gets its credit back a few
+  // cycles later
+  int ialu_credit_due[$];
+  int cvt_credit_due[$];
+
+  function automatic bit hands_row(lane_uop_t u);
+    bit mask_op;
+    mask_op = (u.unit == UNIT_IALU && u.op inside {[IALU_MADC : IALU_MSGT]}) ||
+        (u.unit == UNIT_CVT && u.op inside {[CVT_MFEQ : CVT_MFGE]});
+    return mask_op && (u.last || (u.sew == SEW_8 && u.step == STEP_W'(8)));
+  endfunction
+
+  always @(posedge clk) begin
+    ialu_credit <= 1'b0;
+    cvt_credit  <= 1'b0;
+    if (!rst_n) begin
+      ialu_credit_due.delete();
+      cvt_credit_due.delete();
+    end
+    if (rst_n && uop.valid && uop.ready && hands_row(uop.uop)) begin
+      if (uop.uop.unit == UNIT_IALU) ialu_credit_due.push_back(cycle + 1 + ($urandom % 4));
+      else cvt_credit_due.push_back(cycle + 1 + ($urandom % 4));
+    end
+    if (ialu_credit_due.size() > 0 && ialu_credit_due[0] <= cycle) begin
+      ialu_credit <= 1'b1;
+      void'(ialu_credit_due.pop_front());
+    end
+    if (cvt_credit_due.size() > 0 && cvt_credit_due[0] <= cycle) begin
+      cvt_credit <= 1'b1;
+      void'(cvt_credit_due.pop_front());
+    end
   end
 
   // Unit sinks
