@@ -20,7 +20,7 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 endif
 
 .PHONY: all ci lint lint-verilator lint-slang elab test formal accuracy synth synth-fma synth-fdiv \
-  synth-perm traces \
+  synth-perm synth-lane synth-lsu traces \
   clean
 
 all: ci

@@ -23,8 +23,12 @@ set_false_path -from [get_ports rst_ni]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
-# Worst path to each of the worst endpoints, read by syn/summary.py
-report_checks -path_delay max -format full -digits 1 -group_path_count 200 -endpoint_path_count 1
+# The worst paths in full, then the worst path to every failing or near
+# endpoint in one line each, which syn/summary.py sorts by unit
+report_checks -path_delay max -format full -digits 1 -group_path_count 100 -endpoint_path_count 1
+puts "endpoints"
+report_checks -path_delay max -format summary -digits 1 -group_path_count 50000 \
+  -endpoint_path_count 1 -slack_max 1000
 puts "summary"
 report_worst_slack -max -digits 1
 report_tns -digits 1

@@ -6,8 +6,10 @@ FMA_SYN_DIR ?= $(BUILD)/syn/fma
 SB_SYN_DIR ?= $(BUILD)/syn/sb
 FDIV_SYN_DIR ?= $(BUILD)/syn/fdiv
 PERM_SYN_DIR ?= $(BUILD)/syn/perm
+LANE_SYN_DIR ?= $(BUILD)/syn/lane
+LSU_SYN_DIR ?= $(BUILD)/syn/lsu
 
-.PHONY: synth synth-sb synth-fma synth-fdiv synth-perm
+.PHONY: synth synth-sb synth-fma synth-fdiv synth-perm synth-lane synth-lsu
 
 # ev_top at 2.5 ns before placement, cells per unit in stat.txt, worst paths in timing.rpt
 synth:
@@ -16,6 +18,22 @@ synth:
 	  yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_top SYN_DIR=$(SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(SYN_DIR)
+
+# One lane (lane 0) with its four units, interface ports flattened to pins
+synth-lane:
+	mkdir -p $(LANE_SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_lane SYN_F=syn/lane.f SYN_DIR=$(LANE_SYN_DIR) \
+	  yosys -q -l $(LANE_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_lane SYN_DIR=$(LANE_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(LANE_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(LANE_SYN_DIR)
+
+# ev_lsu alone, cells per LSU block
+synth-lsu:
+	mkdir -p $(LSU_SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_lsu SYN_F=syn/lsu.f SYN_DIR=$(LSU_SYN_DIR) \
+	  yosys -q -l $(LSU_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_lsu SYN_DIR=$(LSU_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(LSU_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(LSU_SYN_DIR)
 
 # ev_sb_core alone with the eight progress ports of ev_sb
 synth-sb:
