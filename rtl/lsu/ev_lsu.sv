@@ -1,4 +1,6 @@
 // Load-store unit: page checker, read pipe, write pipe and the LSU copy of v0.
+// The checker's index reads and the write pipe's data reads share one register
+// read port.
 // The pipes keep program order between loads and stores by byte-range checks,
 // and a bus error of either pipe is kept with its address until cleared.
 module ev_lsu
@@ -32,6 +34,8 @@ module ev_lsu
   ev_xlat_if st_xlat ();
   ev_chkres_if ld_res ();
   ev_chkres_if st_res ();
+  ev_vrf_rd_if idx_rd ();
+  ev_vrf_rd_if data_rd ();
 
   logic [VLEN-1:0] v0_bits;
   logic [NUM_IDS-1:0] v0_ok;
@@ -48,20 +52,49 @@ module ev_lsu
       .v0_ok_o(v0_ok)
   );
 
+  // Element addresses of indexed accesses
+  logic ld_addr_valid;
+  logic [VADDR_W-1:0] ld_addr;
+  logic ld_addr_ready;
+  logic st_addr_valid;
+  logic [VADDR_W-1:0] st_addr;
+  logic st_addr_ready;
+
   // Page checker
   ev_lsu_chk u_chk (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .chk        (chk),
-      .ans        (ans),
-      .v0_i       (v0_bits),
-      .mmu        (mmu),
-      .ld_xlat    (ld_xlat),
-      .ld_res     (ld_res),
-      .st_xlat    (st_xlat),
-      .st_res     (st_res),
-      .ld_retire_i(ld_retire),
-      .st_retire_i(st_retire)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .chk            (chk),
+      .ans            (ans),
+      .v0_i           (v0_bits),
+      .mmu            (mmu),
+      .ld_xlat        (ld_xlat),
+      .ld_res         (ld_res),
+      .st_xlat        (st_xlat),
+      .st_res         (st_res),
+      .ld_retire_i    (ld_retire),
+      .st_retire_i    (st_retire),
+      .ld_head_valid_i(ld.valid),
+      .ld_head_id_i   (ld.instr.id),
+      .st_head_valid_i(st.valid),
+      .st_head_id_i   (st.instr.id),
+      .sb             (sb),
+      .idx_rd         (idx_rd),
+      .ld_addr_valid_o(ld_addr_valid),
+      .ld_addr_o      (ld_addr),
+      .ld_addr_ready_i(ld_addr_ready),
+      .st_addr_valid_o(st_addr_valid),
+      .st_addr_o      (st_addr),
+      .st_addr_ready_i(st_addr_ready)
+  );
+
+  // Register read port
+  ev_lsu_rdarb u_rdarb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .idx_rd (idx_rd),
+      .data_rd(data_rd),
+      .vrf_rd (vrf_rd)
   );
 
   // Program order of loads and stores
@@ -101,6 +134,9 @@ module ev_lsu
       .ld           (ld),
       .res          (ld_res),
       .xlat         (ld_xlat),
+      .addr_valid_i (ld_addr_valid),
+      .addr_i       (ld_addr),
+      .addr_ready_o (ld_addr_ready),
       .ord_valid_i  (ld_ord_valid),
       .ord_other_i  (ld_ord_other),
       .ord_pop_o    (ld_ord_pop),
@@ -126,13 +162,16 @@ module ev_lsu
       .st           (st),
       .res          (st_res),
       .xlat         (st_xlat),
+      .addr_valid_i (st_addr_valid),
+      .addr_i       (st_addr),
+      .addr_ready_o (st_addr_ready),
       .ord_valid_i  (st_ord_valid),
       .ord_other_i  (st_ord_other),
       .ord_pop_o    (st_ord_pop),
       .sb           (sb),
       .prog         (st_prog),
       .done         (st_done),
-      .vrf_rd       (vrf_rd),
+      .vrf_rd       (data_rd),
       .v0_i         (v0_bits),
       .v0_ok_i      (v0_ok),
       .axi          (axi_wr),

@@ -3,7 +3,9 @@
 // unit-stride access, or one piece of a strided element (two pieces when the
 // element crosses a 32-byte beat). A second stage tracks the page of the last
 // translation, pops the next translation when a transfer leaves it and forms the
-// physical address. Inactive strided elements only walk their pages.
+// physical address. Inactive strided elements only walk their pages. Indexed
+// accesses walk like strided ones and take each element address from the
+// page checker's address queue.
 module ev_lsu_ag
   import ev_pkg::*;
   import ev_lsu_pkg::*;
@@ -17,6 +19,11 @@ module ev_lsu_ag
     input logic          [     VLEN-1:0] v0_i,
     input logic          [  NUM_IDS-1:0] v0_ok_i,
           ev_xlat_if.dst                 xlat,
+
+    // element addresses of indexed accesses, from the page checker in element order
+    input  logic               addr_valid_i,
+    input  logic [VADDR_W-1:0] addr_i,
+    output logic               addr_ready_o,
 
     // frame of a range segment for the instruction table
     output logic                 frame_valid_o,
@@ -150,7 +157,19 @@ module ev_lsu_ag
   logic [PAGE_OFFSET_W-BLOCK_OFF_W:0] block_span;
   assign block_span = cur.va_last[PAGE_OFFSET_W:BLOCK_OFF_W] - cur.va_lo[PAGE_OFFSET_W:BLOCK_OFF_W];
 
-  assign emit = ((state_q == AG_WALK) || (state_q == AG_MARK)) && (!s1_valid_q || s1_ready);
+  // An indexed element ends only once the address of the next one is there
+  logic elem_done;
+  logic addr_wait;
+  logic start;
+
+  assign elem_done = (state_q == AG_WALK) && cur.strided && !(elem_split && !piece_q) && field_last;
+  assign addr_wait = cur.indexed && elem_done && !piece_last && !addr_valid_i;
+  assign emit = ((state_q == AG_WALK) || (state_q == AG_MARK)) && (!s1_valid_q || s1_ready) &&
+      !addr_wait;
+  assign start = (state_q == AG_IDLE) && (ptr_q != tail_i) && (cur.vm || v0_ok_i[cur.id]) &&
+      (!cur.indexed || cur.empty || addr_valid_i);
+  assign addr_ready_o = rst_ni && cur.indexed &&
+      ((start && !cur.empty) || (emit && elem_done && !piece_last));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -170,7 +189,7 @@ module ev_lsu_ag
       unique case (state_q)
         AG_IDLE: begin
           // masked strided elements read v0, so wait until it is final
-          if ((ptr_q != tail_i) && (cur.vm || v0_ok_i[cur.id])) begin
+          if (start) begin
             piece_q <= 1'b0;
             field_q <= '0;
             seq_q <= '0;
@@ -183,6 +202,10 @@ module ev_lsu_ag
               state_q <= AG_MARK;
             end else if (!cur.strided) begin
               addr_q  <= {cur.va_lo[VADDR_W-1:BLOCK_OFF_W], BLOCK_OFF_W'(0)};
+              state_q <= AG_WALK;
+            end else if (cur.indexed) begin
+              addr_q <= addr_i;
+              field_addr_q <= addr_i;
               state_q <= AG_WALK;
             end else begin
               addr_q <= cur.base;
@@ -224,10 +247,15 @@ module ev_lsu_ag
             end else begin
               piece_q <= 1'b0;
               field_q <= '0;
-              seq_q <= seq_q + 1'b1;
-              elem_q <= elem_q + 1'b1;
-              addr_q <= addr_q + cur.stride;
-              field_addr_q <= addr_q + cur.stride;
+              seq_q   <= seq_q + 1'b1;
+              elem_q  <= elem_q + 1'b1;
+              if (cur.indexed) begin
+                addr_q <= addr_i;
+                field_addr_q <= addr_i;
+              end else begin
+                addr_q <= addr_q + cur.stride;
+                field_addr_q <= addr_q + cur.stride;
+              end
             end
             if (piece_last && cur.strided) state_q <= AG_MARK;
           end

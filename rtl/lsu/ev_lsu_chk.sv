@@ -4,7 +4,9 @@
 // one cycle, with the MMU asked on a miss. The first faulting element in element
 // order gives the answer, which for a masked instruction waits for v0. Page
 // visits below the fault go to the buffer of the instruction's pipe, followed by
-// the element limit.
+// the element limit. An indexed access waits until it heads its pipe's dispatch
+// queue, which gives its ID, reads its index rows as the scoreboard allows and
+// walks its elements like a strided one, passing every element address on.
 module ev_lsu_chk
   import ev_pkg::*;
 (
@@ -19,7 +21,21 @@ module ev_lsu_chk
           ev_xlat_if.src              st_xlat,
           ev_chkres_if.src            st_res,
     input logic                       ld_retire_i,
-    input logic                       st_retire_i
+    input logic                       st_retire_i,
+
+    // indexed accesses: dispatch queue heads, index rows and element addresses
+    input  logic                          ld_head_valid_i,
+    input  logic            [   ID_W-1:0] ld_head_id_i,
+    input  logic                          st_head_valid_i,
+    input  logic            [   ID_W-1:0] st_head_id_i,
+           ev_sb_if.unit                  sb,
+           ev_vrf_rd_if.src               idx_rd,
+    output logic                          ld_addr_valid_o,
+    output logic            [VADDR_W-1:0] ld_addr_o,
+    input  logic                          ld_addr_ready_i,
+    output logic                          st_addr_valid_o,
+    output logic            [VADDR_W-1:0] st_addr_o,
+    input  logic                          st_addr_ready_i
 );
 
   localparam int unsigned PAGE_W = VADDR_W - PAGE_OFFSET_W;
@@ -31,9 +47,15 @@ module ev_lsu_chk
   localparam int unsigned LEVEL_W = 9;
   localparam int unsigned PAGE_A = 0;
   localparam int unsigned PAGE_B = 1;
+  localparam int unsigned IDX_ROW_W = 4;
+  localparam int unsigned BEAT_OFF_W = $clog2(ROW_BYTES);
+  localparam int unsigned IDX_BYTE_W = 12;
+  localparam int unsigned ROWQ_DEPTH = 2;
+  localparam int unsigned ROWQ_CNT_W = $clog2(ROWQ_DEPTH + 1);
 
   typedef struct packed {
     logic                store;
+    logic                indexed;
     logic                fof;
     logic                vm;
     vsew_e               eew;
@@ -67,10 +89,12 @@ module ev_lsu_chk
     PH_END
   } phase_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     GEN_IDLE,
     GEN_SCALE,
-    GEN_RUN
+    GEN_RUN,
+    GEN_WAIT,
+    GEN_INDEX
   } gen_e;
 
   // Page helpers
@@ -129,27 +153,32 @@ module ev_lsu_chk
       (gen_state_q == GEN_IDLE) & !s1_valid_q;
   assign chk_fire = chk.valid & chk.ready;
 
-  ctx_t                in_ctx;
-  logic                in_unit;
-  logic                in_empty;
-  logic                in_segment;
-  logic [   SEG_W-1:0] in_bytes;
-  logic [OFFSET_W-1:0] in_off_lo;
-  logic [OFFSET_W-1:0] in_off_hi;
+  ctx_t                 in_ctx;
+  logic                 in_indexed;
+  vsew_e                in_data_eew;
+  logic                 in_unit;
+  logic                 in_empty;
+  logic                 in_segment;
+  logic  [   SEG_W-1:0] in_bytes;
+  logic  [OFFSET_W-1:0] in_off_lo;
+  logic  [OFFSET_W-1:0] in_off_hi;
 
   always_comb begin
+    in_indexed = (chk.instr.mode == MEM_IDX_UNO) | (chk.instr.mode == MEM_IDX_ORD);
+    in_data_eew = in_indexed ? chk.instr.sew : chk.instr.eew;
     in_ctx.store = chk.instr.store;
+    in_ctx.indexed = in_indexed;
     in_ctx.fof = (chk.instr.mode == MEM_FOF);
     in_ctx.vm = chk.instr.vm;
-    in_ctx.eew = chk.instr.eew;
+    in_ctx.eew = in_data_eew;
     in_ctx.vstart = chk.instr.vstart;
     in_ctx.evl = chk.instr.evl;
     // Unit-stride segment accesses are walked like strided ones, one segment
     // per step, because the element of a byte offset would need a divide
     in_segment = (chk.instr.nf != '0) & (chk.instr.mode != MEM_WHOLE);
-    in_bytes = in_segment ? SEG_W'({1'b0, chk.instr.nf} + 4'd1) << chk.instr.eew :
-        SEG_W'(1) << chk.instr.eew;
-    in_unit = (chk.instr.mode != MEM_STRIDED) & !in_segment;
+    in_bytes = in_segment ? SEG_W'({1'b0, chk.instr.nf} + 4'd1) << in_data_eew :
+        SEG_W'(1) << in_data_eew;
+    in_unit = (chk.instr.mode != MEM_STRIDED) & !in_segment & !in_indexed;
     in_empty = (VL_W'(chk.instr.vstart) >= chk.instr.evl);
     in_off_lo = OFFSET_W'(chk.instr.vstart) << chk.instr.eew;
     in_off_hi = (OFFSET_W'(chk.instr.evl) << chk.instr.eew) - 1'b1;
@@ -162,6 +191,150 @@ module ev_lsu_chk
   assign gen_emit = (gen_state_q == GEN_RUN) & (!s1_valid_q | s1_advance) & !kill;
   assign gen_last = (VL_W'(gen_elem_q) == gen_ctx_q.evl - 1'b1);
 
+  // Index rows of an indexed access. The instruction takes its ID from the head
+  // of its pipe's dispatch queue once every older check result of that pipe has
+  // been taken, because the head is then this instruction.
+  logic                   idx_store_q;
+  vsew_e                  idx_eew_q;
+  logic  [ REG_IDX_W-1:0] idx_vs2_q;
+  logic  [      ID_W-1:0] idx_id_q;
+  logic  [ IDX_ROW_W-1:0] idx_req_row_q;
+  logic  [ IDX_ROW_W-1:0] idx_last_row_q;
+  logic                   idx_req_more_q;
+  logic  [ROWQ_CNT_W-1:0] idx_inflight_q;
+  logic                   head_ok;
+  logic                   idx_req;
+  logic                   idx_req_fire;
+  logic  [ ROW_IDX_W-1:0] idx_abs_row;
+  logic                   ld_res_taken;
+  logic                   st_res_taken;
+
+  assign head_ok = !s1_valid_q & !s2_valid_q & (idx_inflight_q == '0) &
+      (idx_store_q ? (st_head_valid_i & st_res_taken) : (ld_head_valid_i & ld_res_taken));
+  assign idx_abs_row = ROW_IDX_W'({idx_vs2_q, 1'b0}) + ROW_IDX_W'(idx_req_row_q);
+
+  logic                  rowq_valid;
+  logic [     ROW_W-1:0] rowq_head;
+  logic                  rowq_pop;
+  logic [ROWQ_CNT_W-1:0] rowq_count;
+  logic                  rowq_unused_ready;
+
+  assign idx_req = (gen_state_q == GEN_INDEX) & idx_req_more_q & !kill &
+      (ROW_LIM_W'(idx_abs_row) < sb.src_lim[idx_id_q][SRC_VS2]) &
+      ((rowq_count + idx_inflight_q) < ROWQ_CNT_W'(ROWQ_DEPTH));
+  assign idx_rd.req_valid = rst_ni & idx_req;
+  assign idx_rd.req_id = idx_id_q;
+  assign idx_rd.req_row = idx_abs_row;
+  assign idx_req_fire = idx_rd.req_valid & idx_rd.req_ready;
+
+  // Responses of a walk that a fault has ended are dropped
+  ev_fifo #(
+      .DEPTH (ROWQ_DEPTH),
+      .data_t(logic [ROW_W-1:0])
+  ) u_rowq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (kill),
+      .push_valid_i(idx_rd.resp_valid & (gen_state_q == GEN_INDEX) & !kill),
+      .push_ready_o(rowq_unused_ready),
+      .push_data_i (idx_rd.resp_data),
+      .pop_valid_o (rowq_valid),
+      .pop_ready_i (rowq_pop),
+      .pop_data_o  (rowq_head),
+      .count_o     (rowq_count)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      idx_inflight_q <= '0;
+      idx_req_more_q <= 1'b0;
+      idx_req_row_q  <= '0;
+    end else begin
+      idx_inflight_q <= idx_inflight_q + ROWQ_CNT_W'(idx_req_fire) - ROWQ_CNT_W'(idx_rd.resp_valid);
+      if (kill) begin
+        idx_req_more_q <= 1'b0;
+      end else if (chk_fire) begin
+        idx_req_more_q <= 1'b1;
+        idx_req_row_q <= IDX_ROW_W'((IDX_BYTE_W'(chk.instr.vstart) << chk.instr.eew) >> BEAT_OFF_W);
+      end else if (idx_req_fire) begin
+        idx_req_row_q <= idx_req_row_q + 1'b1;
+        if (idx_req_row_q == idx_last_row_q) idx_req_more_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_fire) begin
+      idx_store_q <= chk.instr.store;
+      idx_eew_q <= chk.instr.eew;
+      idx_vs2_q <= chk.instr.vs2;
+      idx_last_row_q <= IDX_ROW_W'(((IDX_BYTE_W'(chk.instr.evl) << chk.instr.eew) - 1'b1) >>
+                                   BEAT_OFF_W);
+    end
+    if (gen_state_q == GEN_WAIT) idx_id_q <= idx_store_q ? st_head_id_i : ld_head_id_i;
+  end
+
+  // Index pick: one element per cycle out of the head row, zero-extended, with
+  // the offset of its last byte added ahead of the base
+  logic                  pick_valid_q;
+  logic [    ELEM_W-1:0] pick_elem_q;
+  logic [      XLEN-1:0] pick_lo_q;
+  logic [      XLEN-1:0] pick_hi_q;
+  logic [    ELEM_W-1:0] walk_elem_q;
+  logic                  walk_more_q;
+  logic                  pick_take;
+  logic                  idx_emit;
+  logic                  idx_last;
+  logic [BEAT_OFF_W-1:0] walk_byte;
+  logic [BEAT_OFF_W-1:0] walk_next_byte;
+  logic [      XLEN-1:0] pick_value;
+  logic                  walk_last;
+
+  assign idx_emit = (gen_state_q == GEN_INDEX) & pick_valid_q & (!s1_valid_q | s1_advance) & !kill;
+  assign idx_last = (VL_W'(pick_elem_q) == gen_ctx_q.evl - 1'b1);
+  assign walk_byte = BEAT_OFF_W'(walk_elem_q) << idx_eew_q;
+  assign walk_next_byte = walk_byte + (BEAT_OFF_W'(1) << idx_eew_q);
+  assign walk_last = (VL_W'(walk_elem_q) == gen_ctx_q.evl - 1'b1);
+  assign pick_take = (gen_state_q == GEN_INDEX) & walk_more_q & rowq_valid & !kill &
+      (!pick_valid_q | idx_emit);
+  assign rowq_pop = pick_take & (walk_last | (walk_next_byte == '0));
+
+  always_comb begin
+    logic [XLEN-1:0] word;
+    word = XLEN'(rowq_head >> {walk_byte, 3'b000});
+    unique case (idx_eew_q)
+      SEW_8:   pick_value = XLEN'(word[7:0]);
+      SEW_16:  pick_value = XLEN'(word[15:0]);
+      SEW_32:  pick_value = XLEN'(word[31:0]);
+      default: pick_value = word;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      walk_more_q  <= 1'b0;
+    end else if (kill) begin
+      pick_valid_q <= 1'b0;
+      walk_more_q  <= 1'b0;
+    end else begin
+      if (chk_fire) walk_more_q <= in_indexed & !in_empty;
+      else if (pick_take && walk_last) walk_more_q <= 1'b0;
+      if (pick_take) pick_valid_q <= 1'b1;
+      else if (idx_emit) pick_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_fire) walk_elem_q <= chk.instr.vstart;
+    else if (pick_take) walk_elem_q <= walk_elem_q + 1'b1;
+    if (pick_take) begin
+      pick_elem_q <= walk_elem_q;
+      pick_lo_q   <= pick_value;
+      pick_hi_q   <= pick_value + XLEN'(gen_bytes_q - 1'b1);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       gen_state_q <= GEN_IDLE;
@@ -169,10 +342,15 @@ module ev_lsu_chk
       gen_state_q <= GEN_IDLE;
     end else if (chk_fire) begin
       if (!in_unit && !in_empty) begin
-        gen_state_q <= (chk.instr.vstart != '0) ? GEN_SCALE : GEN_RUN;
+        if (in_indexed) gen_state_q <= GEN_WAIT;
+        else gen_state_q <= (chk.instr.vstart != '0) ? GEN_SCALE : GEN_RUN;
       end
     end else if (gen_state_q == GEN_SCALE) begin
       if ((gen_bits_q >> 1) == '0) gen_state_q <= GEN_RUN;
+    end else if (gen_state_q == GEN_WAIT) begin
+      if (head_ok) gen_state_q <= GEN_INDEX;
+    end else if (idx_emit && idx_last) begin
+      gen_state_q <= GEN_IDLE;
     end else if (gen_emit && gen_last) begin
       gen_state_q <= GEN_IDLE;
     end
@@ -223,6 +401,16 @@ module ev_lsu_chk
       s1_next.hi = gen_addr_q + VADDR_W'(gen_bytes_q - 1'b1);
       s1_next.base_low = gen_addr_q[OFFSET_W-1:0];
       s1_next.elem = gen_elem_q;
+    end else if (idx_emit) begin
+      s1_load = 1'b1;
+      s1_next.ctx = gen_ctx_q;
+      s1_next.one_element = 1'b1;
+      s1_next.first = (pick_elem_q == gen_ctx_q.vstart);
+      s1_next.last = idx_last;
+      s1_next.lo = gen_addr_q + pick_lo_q;
+      s1_next.hi = gen_addr_q + pick_hi_q;
+      s1_next.base_low = s1_next.lo[OFFSET_W-1:0];
+      s1_next.elem = pick_elem_q;
     end
   end
 
@@ -695,23 +883,33 @@ module ev_lsu_chk
 
   // Translation entries and check results
   ev_lsu_chk_out u_out (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .visit_valid_i(visit),
-      .visit_page_i (s2_page_q[visit_page]),
-      .visit_xlat_i (visit_xlat),
-      .visit_store_i(s2_ctx_q.store),
-      .end_valid_i  (s2_valid_q && phase_q == PH_END),
-      .end_store_i  (s2_ctx_q.store),
-      .end_limit_i  (limit),
-      .stall_o      (emit_stall),
-      .idle_o       (out_idle),
-      .ld_xlat      (ld_xlat),
-      .ld_res       (ld_res),
-      .st_xlat      (st_xlat),
-      .st_res       (st_res),
-      .ld_retire_i  (ld_retire_i),
-      .st_retire_i  (st_retire_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .visit_valid_i  (visit),
+      .visit_page_i   (s2_page_q[visit_page]),
+      .visit_xlat_i   (visit_xlat),
+      .visit_store_i  (s2_ctx_q.store),
+      .visit_addr_i   (s2_ctx_q.indexed && (visit_page == 1'(PAGE_A))),
+      .visit_vaddr_i  (s2_lo_q),
+      .end_valid_i    (s2_valid_q && phase_q == PH_END),
+      .end_store_i    (s2_ctx_q.store),
+      .end_limit_i    (limit),
+      .stall_o        (emit_stall),
+      .idle_o         (out_idle),
+      .ld_xlat        (ld_xlat),
+      .ld_res         (ld_res),
+      .st_xlat        (st_xlat),
+      .st_res         (st_res),
+      .ld_retire_i    (ld_retire_i),
+      .st_retire_i    (st_retire_i),
+      .ld_addr_valid_o(ld_addr_valid_o),
+      .ld_addr_o      (ld_addr_o),
+      .ld_addr_ready_i(ld_addr_ready_i),
+      .st_addr_valid_o(st_addr_valid_o),
+      .st_addr_o      (st_addr_o),
+      .st_addr_ready_i(st_addr_ready_i),
+      .ld_res_taken_o (ld_res_taken),
+      .st_res_taken_o (st_res_taken)
   );
 
   // Flush. flush_ack is a single-cycle pulse while flush_req is high. The
@@ -720,7 +918,7 @@ module ev_lsu_chk
   logic idle;
 
   assign idle = !pending_q & (gen_state_q == GEN_IDLE) & !s1_valid_q & !s2_valid_q &
-      !req_wait_q & out_idle;
+      !req_wait_q & out_idle & (idx_inflight_q == '0);
   assign tlb_flush = mmu.flush_req & !flush_done_q & idle;
 
   always_ff @(posedge clk_i) begin

@@ -10,6 +10,7 @@ module ev_lsu_chk_chk
     input mem_mode_e             chk_mode,
     input logic      [      2:0] chk_nf,
     input vsew_e                 chk_eew,
+    input vsew_e                 chk_sew,
     input logic      [ VL_W-1:0] chk_evl,
     input logic                  ans_valid,
     input logic                  req_valid,
@@ -29,7 +30,12 @@ module ev_lsu_chk_chk
     input logic                  idle,
     input logic                  s1_answer,
     input logic                  s2_answer,
-    input logic                  s2_fault_answer
+    input logic                  s2_fault_answer,
+    input logic                  idx_req_fire,
+    input logic                  idx_resp_valid,
+    input logic                  idx_waiting,
+    input logic                  rowq_push,
+    input logic                  rowq_ready
 );
 
   logic       unanswered_q;
@@ -62,13 +68,40 @@ module ev_lsu_chk_chk
   // Instructions the checker handles now
   a_chk_mode :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid |->
-      chk_mode inside {MEM_UNIT, MEM_STRIDED, MEM_WHOLE, MEM_MASK, MEM_FOF} &&
+      chk_mode inside {MEM_UNIT, MEM_STRIDED, MEM_IDX_UNO, MEM_IDX_ORD, MEM_WHOLE, MEM_MASK,
+                       MEM_FOF} &&
       (chk_mode != MEM_MASK || chk_nf == '0) && (chk_mode != MEM_FOF || !chk_store));
 
   // An access covers at most eight registers of 64 bytes
   a_chk_span :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid && chk_mode != MEM_WHOLE |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_valid && !(chk_mode inside {MEM_WHOLE, MEM_IDX_UNO, MEM_IDX_ORD}) |->
       ((32'(chk_evl) * (32'(chk_nf) + 1)) << chk_eew) <= 32'(VLENB * 8));
+
+  // Indexed: data fields at SEW and the index group each within eight registers
+  a_chk_index_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_valid && chk_mode inside {MEM_IDX_UNO, MEM_IDX_ORD} |->
+      ((32'(chk_evl) * (32'(chk_nf) + 1)) << chk_sew) <= 32'(VLENB * 8) &&
+      (32'(chk_evl) << chk_eew) <= 32'(VLENB * 8));
+
+  // Index rows: every response is expected, and the row queue never overflows
+  logic [2:0] idx_inflight_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) idx_inflight_q <= '0;
+    else idx_inflight_q <= idx_inflight_q + 3'(idx_req_fire) - 3'(idx_resp_valid);
+  end
+
+  a_idx_resp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idx_resp_valid |-> idx_inflight_q != '0);
+
+  a_rowq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rowq_push |-> rowq_ready);
+
+  // An indexed access waiting for its ID has nothing in the step stages
+  a_idx_wait_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idx_waiting |-> !idx_req_fire);
 
   a_chk_whole_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid && chk_mode == MEM_WHOLE |->
@@ -126,6 +159,7 @@ bind ev_lsu_chk ev_lsu_chk_chk u_ev_lsu_chk_chk (
     .chk_mode       (chk.instr.mode),
     .chk_nf         (chk.instr.nf),
     .chk_eew        (chk.instr.eew),
+    .chk_sew        (chk.instr.sew),
     .chk_evl        (chk.instr.evl),
     .ans_valid      (ans.valid),
     .req_valid      (mmu.req_valid),
@@ -145,5 +179,10 @@ bind ev_lsu_chk ev_lsu_chk_chk u_ev_lsu_chk_chk (
     .idle           (idle),
     .s1_answer      (s1_answer),
     .s2_answer      (s2_answer),
-    .s2_fault_answer(s2_fault_answer)
+    .s2_fault_answer(s2_fault_answer),
+    .idx_req_fire   (idx_req_fire),
+    .idx_resp_valid (idx_rd.resp_valid),
+    .idx_waiting    (gen_state_q == GEN_WAIT),
+    .rowq_push      (idx_rd.resp_valid && (gen_state_q == GEN_INDEX) && !kill),
+    .rowq_ready     (rowq_unused_ready)
 );

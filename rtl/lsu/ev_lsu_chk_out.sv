@@ -9,23 +9,37 @@ module ev_lsu_chk_out
 #(
     localparam int unsigned PAGE_W = VADDR_W - PAGE_OFFSET_W
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         visit_valid_i,
-    input  logic            [PAGE_W-1:0] visit_page_i,
-    input  xlat_t                        visit_xlat_i,
-    input  logic                         visit_store_i,
-    input  logic                         end_valid_i,
-    input  logic                         end_store_i,
-    input  logic            [  VL_W-1:0] end_limit_i,
-    output logic                         stall_o,
-    output logic                         idle_o,
-           ev_xlat_if.src                ld_xlat,
-           ev_chkres_if.src              ld_res,
-           ev_xlat_if.src                st_xlat,
-           ev_chkres_if.src              st_res,
-    input  logic                         ld_retire_i,
-    input  logic                         st_retire_i
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          visit_valid_i,
+    input  logic            [ PAGE_W-1:0] visit_page_i,
+    input  xlat_t                         visit_xlat_i,
+    input  logic                          visit_store_i,
+    input  logic                          visit_addr_i,
+    input  logic            [VADDR_W-1:0] visit_vaddr_i,
+    input  logic                          end_valid_i,
+    input  logic                          end_store_i,
+    input  logic            [   VL_W-1:0] end_limit_i,
+    output logic                          stall_o,
+    output logic                          idle_o,
+           ev_xlat_if.src                 ld_xlat,
+           ev_chkres_if.src               ld_res,
+           ev_xlat_if.src                 st_xlat,
+           ev_chkres_if.src               st_res,
+    input  logic                          ld_retire_i,
+    input  logic                          st_retire_i,
+
+    // element addresses of indexed accesses, one per element in element order
+    output logic               ld_addr_valid_o,
+    output logic [VADDR_W-1:0] ld_addr_o,
+    input  logic               ld_addr_ready_i,
+    output logic               st_addr_valid_o,
+    output logic [VADDR_W-1:0] st_addr_o,
+    input  logic               st_addr_ready_i,
+
+    // every check result pushed so far has been taken by its pipe
+    output logic ld_res_taken_o,
+    output logic st_res_taken_o
 );
 
   localparam int unsigned LEVEL_W = 9;
@@ -63,13 +77,21 @@ module ev_lsu_chk_out
   assign merge = cur_valid_q & same_page(cur_page_q, visit_page_i, cur_xlat_q.size);
 
   // Pushes
+  logic ld_addr_push_ready;
+  logic st_addr_push_ready;
+  logic addr_stall;
+  logic addr_push;
+
+  assign addr_stall = visit_valid_i & visit_addr_i &
+      !(visit_store_i ? st_addr_push_ready : ld_addr_push_ready);
+
   always_comb begin
     xlat_push = 1'b0;
     res_push  = 1'b0;
-    stall_o   = 1'b0;
+    stall_o   = addr_stall;
     if (visit_valid_i && cur_valid_q && !merge) begin
-      xlat_push = xlat_ready;
-      stall_o   = !xlat_ready;
+      xlat_push = xlat_ready & !addr_stall;
+      stall_o   = !xlat_ready | addr_stall;
     end
     if (end_valid_i) begin
       stall_o   = !res_ready | (cur_valid_q & !xlat_ready);
@@ -79,6 +101,7 @@ module ev_lsu_chk_out
   end
 
   assign take_visit = visit_valid_i & !stall_o;
+  assign addr_push  = take_visit & visit_addr_i;
 
   // Open entry
   always_ff @(posedge clk_i) begin
@@ -178,10 +201,51 @@ module ev_lsu_chk_out
       .count_o     (st_res_count)
   );
 
+  // Element addresses
+  logic ld_addr_valid;
+  logic st_addr_valid;
+  logic ld_addr_empty;
+  logic st_addr_empty;
+
+  ev_lsu_chk_buf #(
+      .DEPTH (XLAT_DEPTH),
+      .data_t(logic [VADDR_W-1:0])
+  ) u_ld_addr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(addr_push & !visit_store_i),
+      .push_ready_o(ld_addr_push_ready),
+      .push_data_i (visit_vaddr_i),
+      .pop_valid_o (ld_addr_valid),
+      .pop_ready_i (ld_addr_ready_i),
+      .pop_data_o  (ld_addr_o),
+      .empty_o     (ld_addr_empty)
+  );
+
+  ev_lsu_chk_buf #(
+      .DEPTH (XLAT_DEPTH),
+      .data_t(logic [VADDR_W-1:0])
+  ) u_st_addr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(addr_push & visit_store_i),
+      .push_ready_o(st_addr_push_ready),
+      .push_data_i (visit_vaddr_i),
+      .pop_valid_o (st_addr_valid),
+      .pop_ready_i (st_addr_ready_i),
+      .pop_data_o  (st_addr_o),
+      .empty_o     (st_addr_empty)
+  );
+
+  assign ld_addr_valid_o = rst_ni & ld_addr_valid;
+  assign st_addr_valid_o = rst_ni & st_addr_valid;
+  assign ld_res_taken_o = (ld_res_count == '0);
+  assign st_res_taken_o = (st_res_count == '0);
+
   assign ld_xlat.valid = rst_ni & ld_xlat_valid;
   assign st_xlat.valid = rst_ni & st_xlat_valid;
-  assign ld_res.valid  = rst_ni & ld_res_valid;
-  assign st_res.valid  = rst_ni & st_res_valid;
+  assign ld_res.valid = rst_ni & ld_res_valid;
+  assign st_res.valid = rst_ni & st_res_valid;
 
   // Instructions between check result and retirement
   logic [INFLIGHT_W-1:0] inflight_q;
@@ -196,6 +260,6 @@ module ev_lsu_chk_out
   end
 
   assign idle_o = !cur_valid_q & (inflight_q == '0) & ld_buf_empty & st_buf_empty &
-      (ld_res_count == '0) & (st_res_count == '0);
+      ld_addr_empty & st_addr_empty & (ld_res_count == '0) & (st_res_count == '0);
 
 endmodule

@@ -82,23 +82,23 @@ module ev_lsu_itab
     // segment accesses walk their fields one piece at a time, like strided ones
     prep.seg = (prep_instr_q.nf != '0) && (prep_instr_q.mode != MEM_WHOLE);
     prep.nf = prep.seg ? prep_instr_q.nf : '0;
-    prep.strided = (prep_instr_q.mode == MEM_STRIDED) || prep.seg;
-    prep.eew = prep_instr_q.eew;
+    prep.indexed = (prep_instr_q.mode == MEM_IDX_UNO) || (prep_instr_q.mode == MEM_IDX_ORD);
+    prep.strided = (prep_instr_q.mode == MEM_STRIDED) || prep.seg || prep.indexed;
+    // the data of an indexed access is SEW wide, eew names the index width
+    prep.eew = prep.indexed ? prep_instr_q.sew : prep_instr_q.eew;
     prep.vm = prep_instr_q.vm;
     prep.vstart = prep_instr_q.vstart;
     prep.limit = prep_limit_q;
     prep.vd = prep_instr_q.vd;
     prep.base = prep_instr_q.base;
     prep.stride = (prep_instr_q.mode == MEM_STRIDED) ? prep_instr_q.stride :
-        XLEN'({1'b0, prep.nf} + 4'd1) << prep_instr_q.eew;
+        XLEN'({1'b0, prep.nf} + 4'd1) << prep.eew;
     prep.other_before = prep_other_q;
 
-    // indexed accesses are not handled by the pipes, so they move no data
-    prep.empty = (VL_W'(prep_instr_q.vstart) >= prep_limit_q) ||
-        (prep_instr_q.mode == MEM_IDX_UNO) || (prep_instr_q.mode == MEM_IDX_ORD);
+    prep.empty = (VL_W'(prep_instr_q.vstart) >= prep_limit_q);
 
     // group rows: 2 * EMUL registers, at least one register
-    emul_log = 4'(signed'({1'b0, prep_instr_q.vlmul})) + 4'(signed'({2'b00, prep_instr_q.eew[1:0]}))
+    emul_log = 4'(signed'({1'b0, prep_instr_q.vlmul})) + 4'(signed'({2'b00, prep.eew[1:0]}))
         - 4'(signed'({2'b00, prep_instr_q.sew[1:0]}));
     if (prep_instr_q.vlmul[2]) begin
       emul_log = emul_log - 4'sd8;
@@ -116,8 +116,8 @@ module ev_lsu_itab
       prep.rows = REL_ROW_W'(ROWS_PER_REG);
     end
 
-    prep.lo_byte = GRP_BYTE_W'(prep_instr_q.vstart) << prep_instr_q.eew;
-    prep.hi_byte = GRP_BYTE_W'(prep_limit_q) << prep_instr_q.eew;
+    prep.lo_byte = GRP_BYTE_W'(prep_instr_q.vstart) << prep.eew;
+    prep.hi_byte = GRP_BYTE_W'(prep_limit_q) << prep.eew;
     hi_last = prep.hi_byte - GRP_BYTE_W'(1);
     prep.first_row = REL_ROW_W'(prep.lo_byte >> BEAT_OFF_W);
     prep.last_row = REL_ROW_W'(hi_last >> BEAT_OFF_W);

@@ -8,4 +8,5 @@ rtl/lsu/ev_lsu_ovl.sv
 rtl/lsu/ev_lsu_ord.sv
 rtl/lsu/ev_lsu_rd.sv
 rtl/lsu/ev_lsu_wr.sv
+rtl/lsu/ev_lsu_rdarb.sv
 rtl/lsu/ev_lsu.sv

@@ -47,6 +47,9 @@ package ev_lsu_pkg;
   typedef struct packed {
     logic [ID_W-1:0]          id;
     logic                     strided;
+    // indexed accesses are walked like strided ones, with the address of every
+    // element taken from the page checker
+    logic                     indexed;
     logic                     empty;
     vsew_e                    eew;
     logic                     vm;

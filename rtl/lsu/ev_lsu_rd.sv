@@ -14,6 +14,9 @@ module ev_lsu_rd
            ev_mem_if.dst                  ld,
            ev_chkres_if.dst               res,
            ev_xlat_if.dst                 xlat,
+    input  logic                          addr_valid_i,
+    input  logic            [VADDR_W-1:0] addr_i,
+    output logic                          addr_ready_o,
     input  logic                          ord_valid_i,
     input  logic            [  ORD_W-1:0] ord_other_i,
     output logic                          ord_pop_o,
@@ -87,6 +90,9 @@ module ev_lsu_rd
       .v0_i          (v0_i),
       .v0_ok_i       (v0_ok_i),
       .xlat          (xlat),
+      .addr_valid_i  (addr_valid_i),
+      .addr_i        (addr_i),
+      .addr_ready_o  (addr_ready_o),
       .frame_valid_o (frame_valid),
       .frame_tab_o   (frame_tab),
       .frame_seg_o   (frame_seg),
@@ -121,7 +127,8 @@ module ev_lsu_rd
   );
 
   assign r_last_hs = axi.r_valid && axi.r_ready && axi.r_last;
-  assign slot_free = outstanding_q < OUT_CNT_W'(MAX_READS);
+  // A slot is used again in the cycle its last R beat arrives
+  assign slot_free = (outstanding_q < OUT_CNT_W'(MAX_READS)) || r_last_hs;
   assign cand_data = cand.kind == XFER_DATA;
   assign cand_ready = plan_push_ready && (!cand_data || (ar_free && slot_free && !blocked));
   assign ar_load = cand_valid && cand_ready && cand_data;

@@ -32,6 +32,8 @@ module ev_seq_dec
 
   localparam logic [1:0] MOP_UNIT = 2'b00;
   localparam logic [1:0] MOP_STRIDED = 2'b10;
+  localparam logic [1:0] MOP_IDX_UNO = 2'b01;
+  localparam logic [1:0] MOP_IDX_ORD = 2'b11;
 
   localparam logic [2:0] RM_FIRST_INVALID = 3'd5;
 
@@ -307,6 +309,9 @@ module ev_seq_dec
   vlmul_e mem_vlmul;
   logic [3:0] mem_fields;
   logic [6:0] mem_group;
+  logic mem_indexed;
+  logic [3:0] mem_idx_regs;
+  logic mem_idx_overlap;
 
   assign mem_store = opcode == OPC_STORE_FP;
   assign mem_emul_l = 4'(signed'({2'b00, mem_eew[1:0]})) - 4'(signed'({2'b00, vtype_i.vsew[1:0]}))
@@ -365,8 +370,11 @@ module ev_seq_dec
         endcase
       end
       MOP_STRIDED: mem_mode = MEM_STRIDED;
-      // indexed accesses are not built yet
-      default: mem_legal = 1'b0;
+      // indexed data is SEW wide at LMUL, the index takes the EEW and EMUL of the width
+      default: begin
+        mem_mode = (mop == MOP_IDX_ORD) ? MEM_IDX_ORD : MEM_IDX_UNO;
+        mem_regs = lmul_regs;
+      end
     endcase
 
     // segment fields each take a group of EMUL registers, at most eight in all,
@@ -378,6 +386,26 @@ module ev_seq_dec
 
     if (!aligned(vd, mem_regs)) mem_legal = 1'b0;
     if (!mem_store && masked && vd == '0) mem_legal = 1'b0;
+
+    // index group alignment, and where a load's data may overlap its index
+    mem_indexed = (mop == MOP_IDX_UNO) || (mop == MOP_IDX_ORD);
+    mem_idx_regs = group_regs(mem_emul_l);
+    mem_idx_overlap = ({2'b00, rs2_field} < 7'(vd) + mem_group) &&
+        (7'(vd) < {2'b00, rs2_field} + 7'(mem_idx_regs));
+    if (mem_indexed) begin
+      if (!aligned(rs2_field, mem_idx_regs)) mem_legal = 1'b0;
+      if (!mem_store) begin
+        if (nf != '0) begin
+          if (mem_idx_overlap) mem_legal = 1'b0;
+        end else if (mem_eew[1:0] < vtype_i.vsew[1:0]) begin
+          if (!narrow_overlap_ok(rs2_field, mem_idx_regs, vd, mem_regs, mem_emul_l < 0)) begin
+            mem_legal = 1'b0;
+          end
+        end else if (mem_eew[1:0] > vtype_i.vsew[1:0]) begin
+          if (!low_overlap_ok(rs2_field, mem_idx_regs, vd, mem_regs)) mem_legal = 1'b0;
+        end
+      end
+    end
   end
 
   // Scoreboard registration
@@ -403,6 +431,8 @@ module ev_seq_dec
     if (mem_store) mem_sb.src[SRC_VD] = opnd(vd, mem_group[3:0], RATE_SAME);
     else mem_sb.dst = opnd(vd, mem_group[3:0], RATE_SAME);
     if (masked) mem_sb.src[SRC_V0] = opnd('0, 4'd1, RATE_WHOLE);
+    // the page checker reads the index rows, which stay held until the ID is freed
+    if (mem_indexed) mem_sb.src[SRC_VS2] = opnd(rs2_field, mem_idx_regs, RATE_WHOLE);
     mem_sb.steps = STEP_CNT_W'(mem_group) << 1;
   end
 

@@ -32,6 +32,11 @@ package ev_lsu_tb_pkg;
     longint unsigned base;
     longint signed stride;
     int limit;
+    // indexed accesses: eew above is the data width (SEW), ieew the index width
+    bit indexed;
+    vsew_e ieew;
+    int vs2;
+    longint unsigned offs[VLMAX_MAX];
   } ins_t;
 
   function automatic int ew(ins_t ins);
@@ -46,6 +51,7 @@ package ev_lsu_tb_pkg;
   // first byte of element (segment) e
   function automatic longint unsigned elem_addr(ins_t ins, int e);
     if (ins.mode == MEM_STRIDED) return ins.base + longint'(e) * ins.stride;
+    if (ins.indexed) return ins.base + ins.offs[e];
     return ins.base + longint'(e * seg_bytes(ins));
   endfunction
 

@@ -92,6 +92,9 @@ module tb_ev_lsu;
     int   rd_count;
     int   rows;
     int   grant;
+    // index rows: no instruction of the indexed tests writes them, so they open
+    // on their own, a row every one to four cycles
+    int   index_grant;
   } live_t;
 
   live_t live[$];
@@ -133,6 +136,14 @@ module tb_ev_lsu;
         sb.dst_lim[live[k].id] <= ROW_LIM_W'(live[k].ins.store ? 0 : lim);
         sb.src_lim[live[k].id][SRC_VD] <= ROW_LIM_W'(live[k].ins.store ? lim : 0);
         sb.src_lim[live[k].id][SRC_V0] <= ROW_LIM_W'(NUM_ROWS);
+        // index rows open at their own pace, starting a few rows into the group
+        if (live[k].ins.indexed) begin
+          automatic int ilim;
+          if ($urandom_range(0, 3) == 0 || bp_pct == 0) live[k].index_grant++;
+          ilim = 2 * live[k].ins.vs2 + live[k].index_grant;
+          if (ilim > NUM_ROWS) ilim = NUM_ROWS;
+          sb.src_lim[live[k].id][SRC_VS2] <= ROW_LIM_W'(ilim);
+        end
       end
     end
   end
@@ -169,8 +180,15 @@ module tb_ev_lsu;
       vrd_pipe_data[2:1] <= vrd_pipe_data[1:0];
       if (vrf_rd.req_valid && vrf_rd.req_ready) begin
         automatic int k = find_live(vrf_rd.req_id);
-        if (k < 0 || !live[k].ins.store) fail("VRF read for an id that is not a live store");
-        if (ROW_LIM_W'(vrf_rd.req_row) >= sb.src_lim[vrf_rd.req_id][SRC_VD])
+        // index groups sit above every data group in the indexed tests
+        automatic bit index_read = k >= 0 && live[k].ins.indexed &&
+            int'(vrf_rd.req_row) >= 2 * live[k].ins.vs2;
+        if (k < 0 || !(live[k].ins.store || index_read))
+          fail("VRF read for an id that is not a live store or indexed access");
+        else if (index_read) begin
+          if (ROW_LIM_W'(vrf_rd.req_row) >= sb.src_lim[vrf_rd.req_id][SRC_VS2])
+            fail("index read above src_lim");
+        end else if (ROW_LIM_W'(vrf_rd.req_row) >= sb.src_lim[vrf_rd.req_id][SRC_VD])
           fail("VRF read above src_lim");
         for (int b = 0; b < ROW_BYTES; b++) vrd_pipe_data[0][b*8+:8] <= vrf[vrf_rd.req_row][b];
       end
@@ -544,8 +562,9 @@ module tb_ev_lsu;
     m.id = ID_W'(id);
     m.store = ins.store;
     m.mode = ins.mode;
-    m.eew = ins.eew;
+    m.eew = ins.indexed ? ins.ieew : ins.eew;
     m.sew = ins.eew;
+    m.vs2 = REG_IDX_W'(ins.vs2);
     m.vlmul = vlmul_e'($clog2(ins.regs));
     m.nf = (ins.mode == MEM_WHOLE) ? 3'(ins.regs - 1) : 3'(ins.nf);
     m.vd = REG_IDX_W'(ins.vd);
@@ -593,6 +612,7 @@ module tb_ev_lsu;
     l.rd_count = 0;
     l.rows = rows_of(ins);
     l.grant = 0;
+    l.index_grant = 0;
     live.push_back(l);
     if (verbose > 0)
       $display(
@@ -920,6 +940,104 @@ module tb_ev_lsu;
     drain();
   endtask
 
+
+  // Indexed accesses. Index groups sit at v24 and v28 (v24 alone when eight
+  // registers wide) and are written into the register model before issue, once
+  // no live instruction reads them; data groups stay below v24.
+  task automatic wait_index_free(int vs2, int iregs);
+    automatic bit busy = 1;
+    while (busy) begin
+      busy = 0;
+      foreach (live[k])
+      if (!live[k].done && live[k].ins.indexed && live[k].ins.vs2 < vs2 + iregs &&
+          vs2 < live[k].ins.vs2 + 8)
+        busy = 1;
+      if (busy) @(posedge clk);
+    end
+  endtask
+
+  task automatic test_indexed(bit masked, int count);
+    logic [VLEN-1:0] bits;
+    automatic int slot = 0;
+    drain();
+    if (masked) begin
+      for (int i = 0; i < VLEN / 32; i++) bits[i*32+:32] = $urandom;
+      set_v0(bits);
+    end
+    for (int n = 0; n < count; n++) begin
+      ins_t ins;
+      int sew;
+      int iw;
+      int regs;
+      int nf;
+      int iregs;
+      int vlmax;
+      int vs2;
+      longint unsigned base;
+      longint unsigned lo;
+      longint unsigned hi;
+      longint unsigned bias;
+      int fault_at;
+      // data width, index width, LMUL and fields with the index group at most 8 registers
+      do begin
+        sew = $urandom_range(0, 3);
+        iw = $urandom_range(0, 3);
+        regs = 1 << $urandom_range(0, 3);
+        nf = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 8 / regs - 1);
+      end while ((regs << iw) > (8 << sew) || regs * (nf + 1) > 8);
+      iregs = (regs << iw) >> sew;
+      if (iregs == 0) iregs = 1;
+      vs2 = (iregs == 8) ? 24 : (slot ? 28 : 24);
+      slot = !slot;
+      ins = mk($urandom_range(0, 1), MEM_UNIT, vsew_e'(sew), regs,
+               regs * $urandom_range(1, (24 - regs * (nf + 1)) / regs), 0, 0, 0, !masked);
+      ins.mode = $urandom_range(0, 1) ? MEM_IDX_ORD : MEM_IDX_UNO;
+      ins.indexed = 1'b1;
+      ins.ieew = vsew_e'(iw);
+      ins.vs2 = vs2;
+      ins.nf = nf;
+      vlmax = regs * VLENB >> sew;
+      ins.evl = $urandom_range(1, vlmax);
+      if ($urandom_range(0, 3) == 0) ins.vstart = $urandom_range(0, ins.evl - 1);
+      // element addresses: random over the mapped pages, some just below a page
+      // boundary, and now and then one on the unmapped page 9 or the read-only page 11
+      if (iw == 0) begin
+        lo = VBASE + 64'h1000 * $urandom_range(0, 6) + 64'($urandom_range(0, 4095));
+        if ($urandom_range(0, 5) == 0) lo = VBASE + 64'h9000 - 64'($urandom_range(100, 200));
+        hi = lo + 64'd200;
+        base = lo;
+      end else begin
+        lo = VBASE;
+        hi = VBASE + 64'h7000;
+        base = (iw == 3 && $urandom_range(0, 1)) ? VBASE + 64'h8000_0000_0000_0000 :
+            (iw >= 2 && $urandom_range(0, 1)) ? 64'd0 : VBASE;
+      end
+      bias = (iw == 3) ? 64'h0 - base + VBASE : (base == 0 ? VBASE : 64'd0);
+      fault_at = ($urandom_range(0, 3) == 0) ? $urandom_range(0, vlmax - 1) : -1;
+      ins.base = base;
+      for (int e = 0; e < vlmax; e++) begin
+        automatic longint unsigned a = lo + 64'($urandom_range(0, int'(hi - lo)));
+        if (iw != 0 && $urandom_range(0, 15) == 0)
+          a = VBASE + 64'h1000 * $urandom_range(1, 7) - 64'($urandom_range(1, 12));
+        if (iw != 0 && e == fault_at)
+          a = VBASE + 64'h1000 * ($urandom_range(0, 1) ? 9 : 11) + 64'($urandom_range(0, 4000));
+        ins.offs[e] = (iw == 0) ? a - lo : a - VBASE + bias;
+        if (iw == 1) ins.offs[e] &= 64'hffff;
+        if (iw == 2) ins.offs[e] &= 64'hffff_ffff;
+      end
+      wait_index_free(vs2, iregs);
+      for (int e = 0; e < vlmax; e++)
+        for (int b = 0; b < (1 << iw); b++) begin
+          automatic int g = (e << iw) + b;
+          automatic byte unsigned v = byte'(ins.offs[e] >> (8 * b));
+          vrf[2*vs2+g/32][g%32] = v;
+          ref_vrf[2*vs2+g/32][g%32] = v;
+        end
+      issue(ins);
+    end
+    drain();
+  endtask
+
   // masked accesses whose inactive tail reaches the unmapped page 9: the
   // checker ignores the fault there, and the pipes must not touch that page
   task automatic test_masked_tail();
@@ -1126,6 +1244,55 @@ module tb_ev_lsu;
         offset, cycle - t0, iters, iters, r_beats - r0, w_beats - w0, real'(cycle - t0) / iters);
   endtask
 
+  // vluxei64 at SEW 64 and LMUL 8 with random indices over a 64 KiB table in
+  // sixteen 4 KiB pages. The rate counts from the first to the last load done.
+  task automatic test_gather_perf(int count);
+    ins_t ins;
+    int t0;
+    int t1;
+    int seen;
+    longint unsigned table_va = 64'h0020_0000;
+    drain();
+    for (int i = 0; i < 16; i++)
+      pt4k[(table_va>>12)+i] = '{valid: 1, r: 1, w: 1, afault: 0, frame: 64'ha00 + 64'(i),
+                                 size: int'(PGSIZE_4K)};
+    ins = mk(0, MEM_IDX_UNO, SEW_64, 8, 8, table_va, 0, 0, 1'b1);
+    ins.indexed = 1'b1;
+    ins.ieew = SEW_64;
+    ins.vs2 = 24;
+    for (int e = 0; e < 64; e++) begin
+      ins.offs[e] = 64'($urandom_range(0, 8191) * 8);
+      for (int b = 0; b < 8; b++) begin
+        vrf[48+e/4][(e%4)*8+b] = byte'(ins.offs[e] >> (8 * b));
+        ref_vrf[48+e/4][(e%4)*8+b] = byte'(ins.offs[e] >> (8 * b));
+      end
+    end
+    t0 = 0;
+    t1 = 0;
+    seen = 0;
+    fork
+      begin
+        while (seen < count) begin
+          @(posedge clk);
+          if (ld_done.valid) begin
+            seen++;
+            if (seen == 4) t0 = cycle;
+            if (seen == count) t1 = cycle;
+          end
+        end
+      end
+      begin
+        for (int n = 0; n < count; n++) begin
+          ins.vd = 8 + 8 * (n % 2);
+          issue(ins);
+        end
+      end
+    join
+    drain();
+    $display("gather perf: %0d vluxei64 of 64 elements, %0.3f elements per cycle after the fourth",
+             count, 64.0 * (count - 4) / real'(t1 - t0));
+  endtask
+
   // Reset in mid-traffic with every model reset alongside, then an access in the
   // first cycle after reset; the images at reset become the new reference
   task automatic test_reset();
@@ -1163,7 +1330,8 @@ module tb_ev_lsu;
   endtask
 
   initial begin
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    // the seed drives the instruction stream of this process, the models keep their own
+    if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed);
     else void'($urandom(1));
     void'($value$plusargs("strict_raw=%d", strict_raw));
     void'($value$plusargs("bp=%d", bp_pct));
@@ -1209,6 +1377,12 @@ module tb_ev_lsu;
       test_segment(1, 60);
       compare("masked segment");
     end
+    if (only == "all" || only == "indexed") begin
+      test_indexed(0, 150);
+      compare("indexed");
+      test_indexed(1, 80);
+      compare("masked indexed");
+    end
     if (only == "all" || only == "masktail") begin
       test_masked_tail();
       compare("masked tail on an unmapped page");
@@ -1244,6 +1418,8 @@ module tb_ev_lsu;
       compare("stream aligned");
       test_perf(16);
       compare("stream 16-byte aligned");
+      test_gather_perf(16);
+      compare("gather stream");
     end
     if (only == "all" || only == "buserr") begin
       bus_error_clear <= 1'b1;

@@ -4,6 +4,8 @@ rtl/if/ev_ans_if.sv
 rtl/if/ev_mmu_if.sv
 rtl/if/ev_xlat_if.sv
 rtl/if/ev_chkres_if.sv
+rtl/if/ev_sb_if.sv
+rtl/if/ev_vrf_rd_if.sv
 rtl/common/ev_fifo.sv
 rtl/common/ev_fifo_chk.sv
 rtl/common/ev_ram_1r1w.sv

@@ -19,6 +19,21 @@ module tb_ev_lsu_chk;
   ev_xlat_if st_xlat ();
   ev_chkres_if ld_res ();
   ev_chkres_if st_res ();
+  ev_sb_if sb ();
+  ev_vrf_rd_if idx_rd ();
+  logic ld_addr_valid;
+  logic [VADDR_W-1:0] ld_addr;
+  logic st_addr_valid;
+  logic [VADDR_W-1:0] st_addr;
+
+  // no indexed accesses here, so the index port and the address queues stay idle
+  assign idx_rd.req_ready = 1'b0;
+  assign idx_rd.resp_valid = 1'b0;
+  assign idx_rd.resp_data = '0;
+  for (genvar i = 0; i < NUM_IDS; i++) begin : g_lim
+    assign sb.src_lim[i] = '0;
+    assign sb.dst_lim[i] = '0;
+  end
 
   logic [VLEN-1:0] v0;
   logic ld_retire;
@@ -36,7 +51,19 @@ module tb_ev_lsu_chk;
       .st_xlat    (st_xlat),
       .st_res     (st_res),
       .ld_retire_i(ld_retire),
-      .st_retire_i(st_retire)
+      .st_retire_i(st_retire),
+      .ld_head_valid_i(1'b0),
+      .ld_head_id_i   ('0),
+      .st_head_valid_i(1'b0),
+      .st_head_id_i   ('0),
+      .sb             (sb),
+      .idx_rd         (idx_rd),
+      .ld_addr_valid_o(ld_addr_valid),
+      .ld_addr_o      (ld_addr),
+      .ld_addr_ready_i(1'b1),
+      .st_addr_valid_o(st_addr_valid),
+      .st_addr_o      (st_addr),
+      .st_addr_ready_i(1'b1)
   );
 
   int errors = 0;
