@@ -141,8 +141,8 @@ vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8,   3.6 FMAs   4.00 FMAs per cycle exec
 64-byte aligned arrays                       per cycle  in the lanes
 the same loop, 16-byte aligned arrays        3.6 FMAs   3.76 FMAs per cycle executed    ``fma_loop_16``
                                              per cycle  in the lanes
-vluxei64 gather, random indices over a       0.75       not met, indexed accesses are   ``gather``
-64 KiB table in 4 KiB pages                  elements   answered illegal
+vluxei64 gather, random indices over a       0.75       0.780 elements per cycle        ``gather``
+64 KiB table in 4 KiB pages                  elements   written to the lanes
                                              per cycle
 ============================================ ========== =============================== ==============
 
@@ -194,8 +194,8 @@ integrator. The VPU uses read ID 0 and write ID 0, so responses return in order.
 * Every transfer has AxSIZE 5 (32 bytes) and AxBURST INCR.
 * Unit-stride accesses use 64-byte aligned bursts of two beats. An end block
   that the access touches in one beat only gets a single-beat burst.
-* Strided and segment accesses use single-beat transfers with the address
-  aligned down to 32 bytes, one per element (per field of a segment). An
+* Strided, segment and indexed accesses use single-beat transfers with the
+  address aligned down to 32 bytes, one per element (per field of a segment). An
   element or field that crosses a 32-byte boundary or a page boundary is split
   into two transfers.
 * WSTRB covers exactly the bytes of active elements below the first fault.
@@ -331,6 +331,29 @@ memory. The fields of segment ``i`` go to element ``i`` of the register groups
 EMUL). For example, ``vlseg3e16.v v4, (a0)`` at SEW 16 and LMUL 1 fills v4, v5
 and v6, and a fault at segment 5 leaves elements 5 and above of all three
 unchanged.
+
+An indexed access (``vluxei``, ``vloxei``, ``vsuxei``, ``vsoxei`` and the
+segment forms ``vluxseg``, ``vloxseg``, ``vsuxseg``, ``vsoxseg``) moves SEW-wide
+data at LMUL, and its index elements have the EEW of the width field at
+EMUL = EEW/SEW * LMUL. Element ``i`` (segment ``i``) starts at x[rs1] plus index
+``i``, which is taken as an unsigned number and added modulo 2^64. An address
+outside Sv39 is a page fault of its element. The fields of a segment follow one
+another at SEW steps, and the segment fault rule above applies. For example,
+``vluxseg2ei8.v v4, (a0), v8`` at SEW 32 and LMUL 1 reads the words at
+a0 + v8[i] and a0 + v8[i] + 4 into element ``i`` of v4 and v5.
+
+An indexed instruction is answered illegal when its index EMUL lies outside
+1/8 to 8, its data group (nf+1) * LMUL exceeds eight registers or runs past
+v31, vd or vs2 is not aligned to its group, or a masked load names v0. A load
+whose data group overlaps its index group is also illegal, except for nf = 0
+where the widths are equal, where a wider data group overlaps only in its
+highest part an index group of EMUL at least 1, or where a narrower data group
+starts at the lowest register of the index group.
+
+The answer of an indexed access needs its index register. It comes after every
+older writer of the index rows has written them and every element has been
+checked, which takes about one cycle per element, so the answer time of a
+unit-stride access does not apply.
 
 The VPU may ask the MMU to translate a page that only inactive elements touch.
 A fault reported for such a page is ignored, and the page is never accessed on

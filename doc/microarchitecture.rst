@@ -348,6 +348,39 @@ running field count, and the beat stage pairs each transfer with the read of
 the same count and drops the reads of inactive elements. A segment store
 reports read progress only when it closes.
 
+An indexed access gets its addresses from a register, so the checker can only
+walk it after dispatch. It takes the instruction at entry like any other, then
+waits until the instruction heads its pipe's dispatch queue and every earlier
+check result of that pipe has been taken. The head is then this instruction,
+and it gives the ID. The checker reads the index rows of ``vs2`` through the
+LSU's one register read port, each row once ``src_lim`` of ``SRC_VS2`` allows
+it, so the access chains behind an older writer of its index. The read port is
+shared with the write pipe's store data reads, and index reads go first
+because entry waits for the answer they lead to. ``ev_seq`` registers the
+index group with ``RATE_WHOLE``, so a younger writer of it waits until the ID
+is freed. A pick stage takes one index per cycle out of a two-row queue,
+zero-extends it and adds the offset of the element's last byte, and the step
+register adds the base, so the walk runs at one element per cycle as for a
+strided access. The answer comes after the last element, so entry stays closed
+for about as many cycles as the access has elements, and the check of the next
+instruction overlaps the data movement of this one.
+
+Every element below the limit also sends its virtual address into an address
+queue of its pipe (512 entries, the size of the translation buffer), in element
+order. The pipes handle an indexed access as a strided one with SEW-wide data
+and take each element address from that queue instead of adding a stride. The
+rows, the single-beat transfers and the store data reads are those of a
+strided access, and an indexed segment access walks its fields like a strided
+segment access. Ordered and unordered indexed stores therefore both reach
+memory in element order on the one write ID.
+
+A read slot is used again in the cycle the last R beat of its burst arrives.
+A slot is still held for about 42 cycles (a cycle in the AR queue, the 40-cycle
+memory and the R handshake), so 32 slots allow about 0.76 single-beat reads per
+cycle. The LSU unit testbench streams sixteen ``vluxei64`` of 64 elements with
+random indices over sixteen 4 KiB pages and measures 0.762 elements per cycle
+from the fourth to the last (``make -f dv/unit/lsu/lsu.mk lsu-perf``).
+
 A pipe takes the instruction from its dispatch queue, waits for its check
 result and processes the elements from vstart below the limit. It pops one
 translation whenever its access moves to a page other than that of the
