@@ -28,6 +28,8 @@ file                             contents
                                  images (the exact FP arithmetic is a package of its
                                  own)
 ``dv/tb/ev_top_tests.svh``       the named tests
+``dv/tb/ev_mem_tests.svh``       the tests and random streams of indexed and segment
+                                 accesses, and the AXI address monitor
 ``dv/tb/ev_trace_replay.svh``    the trace reader
 ``dv/tb/ev_tb_cov.sv``           the covergroups
 ``dv/tb/ev_tb_dpi.cpp``          writes the coverage data file before the testbench
@@ -96,7 +98,10 @@ so state left from reset is never compared), the accumulated fflags and the
 memory image. It executes vset*, the vector CSR instructions, the FP
 instructions of the unit and unit-stride, strided, whole-register, mask and
 fault-only-first loads and stores at every EEW, masked and unmasked, from
-vstart, with tail and inactive elements undisturbed. The FP instructions are the
+vstart, with tail and inactive elements undisturbed. It also executes every
+indexed and segment form: ``vluxei``, ``vloxei``, ``vsuxei`` and ``vsoxei`` at
+index EEW 8 to 64 under every SEW, ``vlseg``/``vsseg``, ``vlsseg``/``vssseg``,
+the indexed segment forms and ``vlseg...ff`` at nf 2 to 8. The FP instructions are the
 eight multiply-adds and the four widening multiply-adds, ``vfadd``, ``vfsub``,
 ``vfmul``, ``vfwadd``, ``vfwsub`` and ``vfwmul`` in ``.vv`` and ``.vf`` form,
 ``vfrsub.vf``, and ``vfwadd.w`` and ``vfwsub.w`` in ``.wv`` and ``.wf`` form. A
@@ -139,6 +144,28 @@ only when element 0 faults. Any later first faulting active element gives
 RESP_TRIM with that index as the new vl, also when it equals vstart or when every
 element below it is inactive. The model predicts illegal for every encoding it
 does not execute, so the random streams use only the instructions above.
+
+Indexed and segment accesses follow the RVV 1.0 rules for EMUL and register
+groups. An indexed access reads its byte offsets, zero-extended, from ``vs2``
+at the index EEW and moves data at SEW and LMUL. A segment is handled as one
+element: every field of segment ``i`` lies at the segment address plus the
+field number times EEW, goes to ``vd + field*EMUL`` (one register for a
+fractional EMUL), and the whole span of the segment is checked for faults,
+so a fault in any field of segment ``i`` leaves every field of segment ``i``
+and above unwritten. ``resp_tval_o`` is the lowest faulting byte of the
+segment. The model makes these accesses illegal where RVV 1.0 reserves them:
+nf times EMUL above 8, a field group past v31, a group not aligned to its
+EMUL, a masked load into v0, and an indexed load whose destination overlaps the
+index group other than as RVV 1.0 allows (never for a segment load).
+
+Stores in element order (strided, segment, ordered indexed) write the model
+image in that order, so the last active element wins. For an unordered indexed
+store, where the interface specification leaves the order free, a byte that the
+store's active elements write with different values is kept as undecided with
+the list of those values. The final memory comparison accepts any of them, the
+AXI write check accepts any of them, a later store to the byte decides it
+again, and a load of an undecided byte makes the register byte unknown to the
+model, so it is not compared.
 
 The comparators check every response (kind, value, cause, element, tval),
 fflags as the OR of all ``fflags_valid_o`` updates and vxsat as any
@@ -204,8 +231,15 @@ axi_errors              SLVERR on a read and DECERR on a write: ``bus_error_o``,
                         address and ``bus_error_clear_i``
 tlb_flush               a flush while a load waits for its translation, then a page
                         moved after the acknowledge
-masked_unmapped         inactive elements on an unmapped page: no fault and no
-                        access; an MMU request for that page is only reported
+masked_unmapped         ``v0`` loaded with 16 bits, elements 0 to 7 active and 8 to
+                        15 on the next page inactive, for unit-stride and strided
+                        loads and stores, with that page unmapped and then
+                        page-faulting: every answer must be no-fault, and every
+                        AR and AW burst must lie on the page of the active
+                        elements (checked at the AXI port); an MMU request for
+                        the inactive page is only reported
+masked_unmapped_segidx  the same with ``vlseg2e32``, ``vsseg3e32``, ``vlsseg2e32``,
+                        ``vluxei32``, ``vsoxei32`` and ``vloxseg2ei32``
 stale_translation       a 64-element strided store over 64 pages; its first page is
                         unmapped right after the answer and must not be asked again
 strided_in_beat         8-byte strided elements at offset 4 and 12 inside one beat
@@ -216,10 +250,14 @@ fma_loop_64/16          throughput of vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8,
                         cycles latency, no backpressure, memory answers awaited, with
                         64-byte and 16-byte aligned arrays; fails below 3.6 FMAs per
                         cycle in steady state
-reset                   reset with reads, a half-sent write burst and an MMU miss
-                        outstanding (the run prints how many); an instruction offered
-                        in the first cycle after reset must be taken in that cycle, and
-                        the model takes over the memory image the bus holds at reset
+reset                   reset with all 32 reads outstanding (a strided load asks for
+                        64 single-beat reads at 300 cycles latency), a two-beat
+                        write burst with one beat sent and the translation of the
+                        next strided load outstanding;
+                        the test fails if any of the three is not reached. An
+                        instruction offered in the first cycle after reset must be
+                        taken in that cycle, and the model takes over the memory
+                        image the bus holds at reset
 page_sizes              loads and stores on 2 MiB and 1 GiB pages
 fixed_point             every fixed-point instruction on all pairs of edge operands
                         (zero, one, minimum, maximum and their neighbours) at every
@@ -263,6 +301,37 @@ mask_blocked            compares whose mask destination is held by an older mask
 random_units_*          random streams (step, back-to-back and memory-wait) of every
                         instruction above on rotating register groups with random
                         vxrm and frm, mixed with FMA, memory, vset* and vstart writes
+idx_scatter_ordered     ``vsoxei`` at four SEW and index EEW pairs with repeated and
+                        partly overlapping offsets, masked and unmasked, and 64
+                        elements on one address under backpressure; the memory is
+                        compared byte by byte after each store
+idx_scatter_unordered   ``vsuxei`` at every SEW with distinct shuffled offsets (exact
+                        comparison) and with repeated offsets (any active element
+                        may win), then a load of the undecided bytes
+idx_faults              ``vluxei`` and ``vloxei`` gathers and ``vsuxei`` and ``vsoxei``
+                        scatters at every SEW and index EEW with a fault at element
+                        0 and in the middle (an element straddling into an unmapped
+                        page, a later element on a page without permission), masked
+                        and unmasked; the answer, tval, registers and memory
+idx_index_hazard        indexed loads and stores back-to-back behind the ``vle64``,
+                        ``vid.v``, ``vsll.vi`` or ``vxor.vi`` that writes their index
+                        group, at 40 cycles latency, and a ``vloxseg4ei16`` read by
+                        a younger ``vsseg4e16``
+seg_access              ``vlseg``/``vsseg``, ``vlsseg``/``vssseg`` and
+                        ``vloxseg``/``vsoxseg`` at nf 2, 3 and 8 (EEW 8 to 64, LMUL up
+                        to 4 and 1/2), misaligned so that the middle segment
+                        straddles a page boundary, with the next page mapped and
+                        then unmapped (fault at the middle segment, tval the page
+                        boundary), masked and unmasked
+seg_ff                  ``vlseg<nf>e<eew>ff`` at nf 2, 3 and 8 and every EEW: a trim
+                        at a straddling segment (vl read back), a fault at segment
+                        0, a masked one from vstart 1 and one without a fault
+random_segidx_*         random streams (step, back-to-back and memory-wait) of
+                        indexed and segment accesses of every kind mixed with
+                        unit-stride and strided accesses, FMAs and vset*, with
+                        noisy AXI and MMU timing, SLVERR and DECERR windows and
+                        faulting pages; index groups v24 to v31 hold 64-bit words
+                        below 2^16, so every index EEW stays near the data area
 trace                   replay of ``+TRACE=<file>``
 trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace
@@ -344,14 +413,18 @@ lint, elaboration and the mutants.
 The traces ``int_fixed``, ``fp_cvt_div`` and ``perm_mask`` hold the integer and
 fixed-point, the conversion and divide, and the permutation and mask programs
 of ``dv/tests/cases``. ``mem_access`` holds segment (``vlseg3e16.v``,
-``vsseg3e16.v``) and indexed (``vluxei32.v``, ``vsoxei32.v``) accesses, which the
-unit answers illegal, as the interface specification allows for instructions it
-does not execute. A test that cannot pass until a unit is integrated stays in
+``vsseg3e16.v``) and indexed (``vluxei32.v``, ``vsoxei32.v``) accesses beside the
+other memory forms, and ``mem_segidx`` holds unit-stride, strided and indexed
+segments at nf 2 to 8, ``vlseg2e32ff.v``, indexed accesses at index EEW 8 to 64
+under SEW 8 to 64, with masks, vstart and an ordered store to repeated offsets.
+The model alone passes both traces (run with ``dv/tb/ev_model_trace.sv`` on
+each file). A test that cannot pass until a unit is integrated stays in
 ``dv/known_failures.list`` with its reason, and the line is removed once it
 passes.
 
-Segment and indexed accesses and reductions are not generated by the random
-streams, because the reference model does not execute them.
+Reductions are not generated by the random streams, because the reference
+model does not execute them. Segment and indexed accesses are generated only by
+the ``random_segidx_*`` streams, so the older streams keep their instruction mix.
 
 Proofs
 ~~~~~~

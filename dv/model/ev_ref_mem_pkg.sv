@@ -33,6 +33,10 @@ package ev_ref_mem_pkg;
   // Every value a vector store may write to a physical byte
   byte unsigned expected_writes[longint unsigned][$];
 
+  // Bytes that an unordered indexed store wrote with more than one value; any of them may stand
+  // until a later store writes the byte again
+  byte unsigned undecided[longint unsigned][$];
+
   function automatic void clear_all();
     pt4k.delete();
     pt2m.delete();
@@ -40,6 +44,7 @@ package ev_ref_mem_pkg;
     model_mem.delete();
     bus_mem.delete();
     expected_writes.delete();
+    undecided.delete();
   endfunction
 
   // Untouched memory reads as a hash of its address
@@ -70,6 +75,16 @@ package ev_ref_mem_pkg;
   function automatic void model_write(longint unsigned pa, byte unsigned value);
     model_mem[pa] = value;
     expected_writes[pa].push_back(value);
+    undecided.delete(pa);
+  endfunction
+
+  // A bus byte that the model allows
+  function automatic bit bus_byte_allowed(longint unsigned pa, byte unsigned value);
+    if (undecided.exists(pa)) begin
+      foreach (undecided[pa][k]) if (undecided[pa][k] == value) return 1;
+      return 0;
+    end
+    return value == model_read(pa);
   endfunction
 
   // Page table set-up

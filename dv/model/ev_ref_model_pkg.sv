@@ -422,7 +422,7 @@ package ev_ref_model_pkg;
           if (!group_known(vd, i * eb + k)) wild_bytes[pa] = 1;
           model_write(pa, group_byte(vd, i * eb + k));
         end else begin
-          set_group_byte(vd, i * eb + k, model_read(pa), 1);
+          set_group_byte(vd, i * eb + k, model_read(pa), !undecided.exists(pa));
         end
       end
     end
@@ -449,6 +449,171 @@ package ev_ref_model_pkg;
   function automatic bit is_mem_insn(logic [31:0] insn); /*verilator no_inline_task*/
     return (insn[6:0] == OPC_LOADFP || insn[6:0] == OPC_STOREFP) &&
         (insn[14:12] inside {3'b000, 3'b101, 3'b110, 3'b111});
+  endfunction
+
+  // Segment and indexed loads and stores
+
+  function automatic bit is_segidx_insn(logic [31:0] insn); /*verilator no_inline_task*/
+    int nf = int'(insn[31:29]);
+    int mop = int'(insn[27:26]);
+    int umop = int'(insn[24:20]);
+    if (!is_mem_insn(insn) || insn[28]) return 0;
+    if (mop == 1 || mop == 3) return 1;
+    if (nf == 0) return 0;
+    return mop == 2 || (mop == 0 && (umop == 0 || umop == 5'b10000));
+  endfunction
+
+  // Destination of an indexed load over its index group, as RVV 1.0 allows it
+  function automatic bit index_overlap_ok(int vd, int dest_regs, int data_eb, int vs2,
+                                          int index_regs, int index_eb, int index_emul8,
+                                          int nf); /*verilator no_inline_task*/
+    if (!groups_overlap(vd, dest_regs, vs2, index_regs)) return 1;
+    if (nf > 1) return 0;
+    if (data_eb == index_eb) return vd == vs2;
+    if (data_eb < index_eb) return vd == vs2;
+    return index_emul8 >= 8 && vs2 + index_regs == vd + dest_regs;
+  endfunction
+
+  function automatic resp_t exec_segidx(logic [31:0] insn, logic [63:0] rs1_value,
+                                        logic [63:0] rs2_value);
+    resp_t r;
+    bit store = (insn[6:0] == OPC_STOREFP);
+    int nf = int'(insn[31:29]) + 1;
+    int mop = int'(insn[27:26]);
+    bit vm = insn[25];
+    int vs2 = int'(insn[24:20]);
+    int vd = int'(insn[11:7]);
+    bit indexed = (mop == 1 || mop == 3);
+    bit unordered = (mop == 1);
+    bit ff = (mop == 0 && insn[24:20] == 5'b10000);
+    int width_eb;
+    int data_eb;
+    int index_eb = 0;
+    int data_emul8;
+    int index_emul8 = 8;
+    int field_regs;
+    int segment_bytes;
+    int fault_index = -1;
+    logic [3:0] fault_cause = 0;
+    longint unsigned fault_addr = 0;
+    longint unsigned seg_addr[];
+    byte unsigned writes[longint unsigned][$];
+    bit writes_wild[longint unsigned];
+    r = '0;
+    case (insn[14:12])
+      3'b000: width_eb = 1;
+      3'b101: width_eb = 2;
+      3'b110: width_eb = 4;
+      default: width_eb = 8;
+    endcase
+
+    // legality
+    if (vill()) return illegal(insn);
+    if (indexed) begin
+      data_eb = sew() / 8;
+      index_eb = width_eb;
+      data_emul8 = lmul8();
+      index_emul8 = index_eb * 8 * lmul8() / sew();
+      if (index_emul8 < 1 || index_emul8 > 64) return illegal(insn);
+      if (vs2 % regs_of(index_emul8) != 0) return illegal(insn);
+    end else begin
+      data_eb = width_eb;
+      data_emul8 = data_eb * 8 * lmul8() / sew();
+      if (data_emul8 < 1 || data_emul8 > 64) return illegal(insn);
+    end
+    field_regs = regs_of(data_emul8);
+    if (nf * field_regs > 8 || vd + nf * field_regs > 32) return illegal(insn);
+    if (vd % field_regs != 0) return illegal(insn);
+    if (!vm && !store && vd == 0) return illegal(insn);
+    if (indexed && !store &&
+        !index_overlap_ok(vd, nf * field_regs, data_eb, vs2, regs_of(index_emul8), index_eb,
+                          index_emul8, nf))
+      return illegal(insn);
+    segment_bytes = nf * data_eb;
+
+    // segment addresses, and the first segment with a faulting byte
+    seg_addr = new[vl];
+    for (int i = int'(vstart); i < int'(vl); i++) begin
+      longint unsigned address;
+      longint unsigned last;
+      logic [3:0] cause;
+      longint unsigned pa;
+      bit known;
+      if (indexed) address = rs1_value + get_elem(vs2, i, index_eb, known);
+      else if (mop == 2) address = rs1_value + longint'(i) * longint'(rs2_value);
+      else address = rs1_value + longint'(i) * longint'(segment_bytes);
+      seg_addr[i] = address;
+      if (!vm && !mask_bit(i)) continue;
+      last = address + longint'(segment_bytes - 1);
+      pa = translate(address, store, cause);
+      if (cause != 0) begin
+        fault_index = i;
+        fault_cause = cause;
+        fault_addr = address;
+        break;
+      end
+      if ((last >> 12) != (address >> 12)) begin
+        pa = translate(last, store, cause);
+        if (cause != 0) begin
+          fault_index = i;
+          fault_cause = cause;
+          fault_addr = last & ~64'hFFF;
+          break;
+        end
+      end
+    end
+
+    // every field of the segments below the fault, in segment and field order
+    for (int i = int'(vstart); i < ((fault_index < 0) ? int'(vl) : fault_index); i++) begin
+      if (!vm && !mask_bit(i)) continue;
+      for (int f = 0; f < nf; f++) begin
+        for (int k = 0; k < data_eb; k++) begin
+          logic [3:0] cause;
+          longint unsigned pa = translate(seg_addr[i] + longint'(f * data_eb + k), store, cause);
+          int group = vd + f * field_regs;
+          if (store) begin
+            writes[pa].push_back(group_byte(group, i * data_eb + k));
+            if (!group_known(group, i * data_eb + k)) writes_wild[pa] = 1;
+            if (!unordered) model_write(pa, group_byte(group, i * data_eb + k));
+          end else begin
+            set_group_byte(group, i * data_eb + k, model_read(pa), !undecided.exists(pa));
+          end
+        end
+      end
+    end
+
+    // an unordered store leaves a byte written with different values undecided
+    if (store) begin
+      foreach (writes[pa]) begin
+        byte unsigned values[$];
+        if (writes_wild.exists(pa)) wild_bytes[pa] = 1;
+        if (!unordered) continue;
+        foreach (writes[pa][w]) begin
+          bit seen = 0;
+          model_write(pa, writes[pa][w]);
+          foreach (values[v]) if (values[v] == writes[pa][w]) seen = 1;
+          if (!seen) values.push_back(writes[pa][w]);
+        end
+        if (values.size() > 1) undecided[pa] = values;
+      end
+    end
+
+    if (fault_index < 0) begin
+      vstart = 0;
+      r.kind = RESP_NOFAULT;
+    end else if (ff && fault_index > 0) begin
+      vstart = 0;
+      vl = fault_index;
+      r.kind = RESP_TRIM;
+      r.value = 64'(fault_index);
+    end else begin
+      vstart = fault_index;
+      r.kind = RESP_FAULT;
+      r.cause = fault_cause;
+      r.elem = 9'(fault_index);
+      r.tval = fault_addr;
+    end
+    return r;
   endfunction
 
   // Integer helpers on raw element values
@@ -1323,6 +1488,7 @@ package ev_ref_model_pkg;
     if (insn[6:0] == OPC_OPV && insn[14:12] == F3_OPCFG) r = exec_vset(insn, rs1_value, rs2_value);
     else if (insn[6:0] == OPC_OPV && is_fma_insn(insn)) r = exec_fma(insn, rs1_value, frm);
     else if (insn[6:0] == OPC_OPV) r = exec_opv(insn, rs1_value, frm, vxrm);
+    else if (last_is_mem && is_segidx_insn(insn)) r = exec_segidx(insn, rs1_value, rs2_value);
     else if (last_is_mem) r = exec_mem(insn, rs1_value, rs2_value);
     else if (insn[6:0] == OPC_SYSTEM) r = exec_csr(insn, rs1_value);
     else r = illegal(insn);

@@ -208,7 +208,7 @@
     foreach (keys[k]) begin
       longint unsigned pa = keys[k];
       if (ev_ref_model_pkg::wild_bytes.exists(pa)) continue;
-      if (bus_read(pa) != model_read(pa)) begin
+      if (!bus_byte_allowed(pa, bus_read(pa))) begin
         if (mismatches < 4)
           tb_error($sformatf("%s: memory byte 0x%0h expected 0x%02h, seen 0x%02h", where, pa,
                              model_read(pa), bus_read(pa)));

@@ -1,5 +1,7 @@
 // Top-level tests, selected by +TEST=<name>
 
+  `include "ev_mem_tests.svh"
+
   // Short check after reset
   task automatic test_smoke();
     init_registers();
@@ -717,23 +719,65 @@
     u_issue.mode = MODE_STEP;
   endtask
 
-  // Inactive elements on an unmapped page: no fault and no access
-  task automatic test_masked_unmapped();
-    logic [63:0] mask_bits = 64'h0000_0000_0000_00FF;
+  // Inactive elements on an unmapped page and on a page-faulting page: the answer is no-fault
+  // and every AXI burst stays on the page of the active elements
+  task automatic test_masked_unmapped(input bit segidx = 0);
+    longint unsigned page = VA_DATA + 64'(21 * 4096);
+    longint unsigned indices[$];
+    for (int k = 0; k < 16; k++) indices.push_back(64'(4 * k));
     init_registers();
     u_issue.mode = MODE_STEP;
-    unmap_4k(VA_DATA + 64'(21 * 4096));
-    for (int b = 0; b < 8; b++) preload_va(VA_DATA + 64'h40 + 64'(b), mask_bits[8*b+:8]);
-    vsetvli(8, 0, 8);
+    // v0 = 0x00FF over 16 elements: elements 0 to 7 active, all of them below the page
+    for (int b = 0; b < 8; b++) preload_va(VA_DATA + 64'h40 + 64'(b), (b == 0) ? 8'hFF : 8'h00);
+    vsetvli(8, 0, 16);
     u_issue.issue(enc_vlm(0, X_BASE), VA_DATA + 64'h40);
-    vsetvli(32, 1, 16);
-    vle(32, 8, VA_DATA + 64'(21 * 4096) - 64'(8 * 4), 0);
-    vse(32, 10, VA_DATA + 64'(21 * 4096) - 64'(8 * 4), 0);
-    vlse(32, 12, VA_DATA + 64'(21 * 4096) - 64'(8 * 200), 200, 0);
-    vsse(32, 12, VA_DATA + 64'(21 * 4096) - 64'(8 * 200), 200, 0);
-    // the interface forbids faults and memory accesses, not a translation request
-    if (u_mmu.request_count_of.exists((VA_DATA >> 12) + 21))
-      tb_info("masked_unmapped: note: the MMU was asked for a page holding only inactive elements");
+    forbidden_q.push_back('{data_pa(21), data_pa(21) + 64'h1000, "the page of inactive elements"});
+    for (int variant = 0; variant < 2; variant++) begin
+      string what = variant ? "page-faulting page" : "unmapped page";
+      if (variant == 0) unmap_4k(page);
+      else begin
+        map_4k(page, data_pa(21));
+        set_fault_4k(page, 1, 0);
+        wait_drained();
+        u_mmu.flush();
+      end
+      if (segidx) load_indices(32, 0, INDEX_GROUP, indices);
+      vsetvli(32, 1, 16);
+      wait_drained();
+      burst_log.delete();
+      burst_log_on = 1;
+      if (segidx) begin
+        u_issue.issue(enc_segment(0, 2, 32, 8, 0), page - 64'(8 * 8));
+        expect_response({"masked vlseg2e32 beside an ", what}, RESP_NOFAULT);
+        u_issue.issue(enc_segment(1, 3, 32, 10, 0), page - 64'(8 * 12));
+        expect_response({"masked vsseg3e32 beside an ", what}, RESP_NOFAULT);
+        u_issue.issue(enc_strided_segment(0, 2, 32, 12, 0), page - 64'(8 * 200), 200);
+        expect_response({"masked vlsseg2e32 beside an ", what}, RESP_NOFAULT);
+        u_issue.issue(enc_indexed(0, 0, 32, 8, INDEX_GROUP, 1, 0), page - 64'(8 * 4));
+        expect_response({"masked vluxei32 beside an ", what}, RESP_NOFAULT);
+        u_issue.issue(enc_indexed(1, 1, 32, 12, INDEX_GROUP, 1, 0), page - 64'(8 * 4));
+        expect_response({"masked vsoxei32 beside an ", what}, RESP_NOFAULT);
+        u_issue.issue(enc_indexed(0, 1, 32, 8, INDEX_GROUP, 2, 0), page - 64'(8 * 8));
+        expect_response({"masked vloxseg2ei32 beside an ", what}, RESP_NOFAULT);
+      end else begin
+        vle(32, 8, page - 64'(8 * 4), 0);
+        expect_response({"masked vle32 beside an ", what}, RESP_NOFAULT);
+        vse(32, 10, page - 64'(8 * 4), 0);
+        expect_response({"masked vse32 beside an ", what}, RESP_NOFAULT);
+        vlse(32, 12, page - 64'(8 * 200), 200, 0);
+        expect_response({"masked vlse32 beside an ", what}, RESP_NOFAULT);
+        vsse(32, 12, page - 64'(8 * 200), 200, 0);
+        expect_response({"masked vsse32 beside an ", what}, RESP_NOFAULT);
+      end
+      wait_drained();
+      burst_log_on = 0;
+      check_bursts_on_page(data_pa(20), {"masked accesses beside an ", what});
+      // the interface forbids faults and memory accesses, not a translation request
+      if (u_mmu.request_count_of.exists((VA_DATA >> 12) + 21))
+        tb_info({"masked_unmapped: note: the MMU was asked for the ", what,
+                 ", which only inactive elements touch"});
+    end
+    forbidden_q.delete();
   endtask
 
   // Strided store over 64 pages; its first page is unmapped right after the answer
@@ -938,14 +982,16 @@
     end
   endtask
 
-  // Reset with reads, a half-sent write burst and an MMU miss outstanding
+  // Reset with all 32 reads, a half-sent write burst and an MMU miss outstanding. A strided
+  // load asks for 64 single-beat reads, so the read limit is reached while the first answers
+  // are still 300 cycles away, and the next strided load waits for its translation.
   task automatic test_reset();
     int waited = 0;
     longint rise;
     init_registers();
     bus_quiet();
-    u_axi.latency_min = 150;
-    u_axi.latency_max = 150;
+    u_axi.latency_min = 300;
+    u_axi.latency_max = 300;
     u_issue.mode = MODE_B2B;
     vsetvli(64, 3, -1);
     u_axi.w_ready_pct = 100;
@@ -955,23 +1001,29 @@
       waited++;
     end
     u_axi.w_ready_pct = 0;
-    vle(64, 16, VA_DATA);
-    vle(64, 24, VA_DATA + 64'h200);
-    vle(64, 0, VA_DATA + 64'h400);
-    vle(64, 16, VA_DATA + 64'h600);
+    vlse(64, 16, VA_DATA, 64);
+    // the first load must hold its translation before the MMU slows down
+    u_issue.wait_all_responses();
     u_mmu.latency_min = 400;
     u_mmu.latency_max = 400;
     fork
-      vle(64, 16, VA_DATA + 64'(50 * 4096));
+      vlse(64, 24, VA_DATA + 64'h1000, 64);
     join_none
-    repeat (30) @(negedge clk);
     waited = 0;
-    while (u_issue.requests_done != u_issue.requests_posted && waited < 2000) begin
+    while ((u_axi.reads_pending() < 32 || u_mmu.answer_q.size() == 0 ||
+            u_issue.requests_done != u_issue.requests_posted) && waited < 200) begin
       @(negedge clk);
       waited++;
     end
-    tb_info($sformatf("reset: %0d reads outstanding, %0d W beats sent, %0d MMU answers pending",
-                      u_axi.reads_pending(), u_axi.w_beats, u_mmu.answer_q.size()));
+    tb_info($sformatf("reset: %0d reads outstanding, %0d W beats sent (beat %0d of the burst), %0d MMU answers pending",
+                      u_axi.reads_pending(), u_axi.w_beats, u_axi.w_beat, u_mmu.answer_q.size()));
+    if (u_axi.reads_pending() != 32)
+      tb_error($sformatf("reset: %0d reads outstanding at reset, the test needs 32",
+                         u_axi.reads_pending()));
+    if (u_axi.w_beat != 1)
+      tb_error($sformatf("reset: write burst at beat %0d at reset, the test needs a half-sent one",
+                         u_axi.w_beat));
+    if (u_mmu.answer_q.size() == 0) tb_error("reset: no MMU miss outstanding at reset");
     rst_n = 0;
     u_issue.issue_valid = 0;
     repeat (4) @(negedge clk);
@@ -980,6 +1032,7 @@
     ev_ref_model_pkg::reset_state();
     // what reached memory before reset stands; the model takes it over
     model_mem.delete();
+    undecided.delete();
     foreach (bus_mem[pa]) model_mem[pa] = bus_mem[pa];
     u_issue.fflags_seen = 0;
     ev_ref_model_pkg::clear_flags();
@@ -1047,6 +1100,7 @@
       "axi_errors": test_axi_errors();
       "tlb_flush": test_tlb_flush();
       "masked_unmapped": test_masked_unmapped();
+      "masked_unmapped_segidx": test_masked_unmapped(1);
       "stale_translation": test_stale_translation();
       "strided_in_beat": test_strided_in_beat();
       "answer_latency": test_answer_latency();
@@ -1068,6 +1122,10 @@
       "random_units_b2b": random_units(600, MODE_B2B, 1);
       "random_units_memwait": random_units(600, MODE_MEMWAIT, 1);
       "random_units_long": random_units(4000, MODE_B2B, 1);
-      default: tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_mem_test(name, found);
+        if (!found) tb_error($sformatf("unknown test %s", name));
+      end
     endcase
   endtask

@@ -29,9 +29,8 @@ $(MODEL_TRACE_BIN): $(MODEL_TRACE_SRC)
 	  $(MODEL_TRACE_SRC) > $(BUILD)/model_trace/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/model_trace/build.log; exit 1; }
 
-# mem_access holds segment and indexed accesses, which the model does not execute
 model-traces: $(MODEL_TRACE_BIN)
-	@status=0; for t in $(filter-out %/mem_access.trace,$(wildcard dv/tests/traces/*.trace)); do \
+	@status=0; for t in $(wildcard dv/tests/traces/*.trace); do \
 	  flags=; case $$t in *fp_cvt_div*) flags=+EXACT_FLAGS;; esac; \
 	  out=$$($(MODEL_TRACE_BIN) +TRACE=$$t $$flags); \
 	  echo "$$out" | grep -E '^(PASS|FAIL|\[)'; \
