@@ -27,7 +27,10 @@ file                             contents
 ``dv/model/``                    the reference model, its page table and memory
                                  images (the exact FP arithmetic is a package of its
                                  own)
-``dv/tb/ev_top_tests.svh``       the named tests
+``dv/tb/ev_top_tests.svh``       the named tests (the lane-unit and permutation tests
+                                 are in ``ev_unit_tests.svh``, the reductions in
+                                 ``ev_red_tests.svh``, round to odd and the NaN
+                                 compares in ``ev_fp_tests.svh``)
 ``dv/tb/ev_mem_tests.svh``       the tests and random streams of indexed and segment
                                  accesses, and the AXI address monitor
 ``dv/tb/ev_trace_replay.svh``    the trace reader
@@ -131,11 +134,31 @@ increment of vxrm, and vxsat is set when an active element saturates. The
 scalar results of ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` and ``vfirst.m`` are
 the model's RESP_VALUE answers.
 
+The reductions write ``vd[0]`` from ``vs1[0]`` and the active elements of
+``vs2`` as the interface specification states, with the illegal cases of its
+reduction section (vstart not zero, FP at SEW 8 or under frm 5 to 7, widening
+at SEW 64, ``vs2`` not aligned). Widening reductions are legal at LMUL 8,
+because only ``vs2`` has a group there. The ordered sums add in element order,
+and ``vfredmax``/``vfredmin`` fold the RISC-V maximumNumber and minimumNumber.
+``vfredusum`` and ``vfwredusum`` build the tree of the specification: each
+active element is placed by lane, slot and row, rows and then slots are paired
+per lane, then lanes (0, 1), (2, 3) and the two results, and ``vs1[0]`` is added
+last. A node with one valid input passes it on without rounding or flags. A
+widened signaling NaN stays signaling, so NV comes from the add that takes it.
+The tree was compared once, outside CI, with a separate SoftFloat (softfloatpy)
+implementation written from the same section of the specification, over about
+3,000 random cases at every SEW, LMUL, vl and mask, with no mismatch. A
+deliberately wrong order on the SoftFloat side (rows paired as (0, R/2), or
+element order) gives mismatches, so the comparison does see the order. The
+test ``red_usum_cancel`` keeps a few of those SoftFloat results typed in and
+checks the model against them.
+
 The model is checked against QEMU on its own: ``make -f dv/tests/traces.mk
 model-traces`` replays every committed trace on the model alone
 (``dv/tb/ev_model_trace.sv``) and compares every listed register, response value
-and the fflags of the trace comments. The trace ``fp_cvt_div`` clears fflags
-before each FP instruction, so its flags are compared exactly.
+and the fflags of the trace comments. The traces ``fp_cvt_div`` and
+``reductions`` clear fflags before each FP instruction, so their flags are
+compared exactly.
 
 A memory instruction walks its active elements in order, finds the first
 faulting byte and answers as the interface specification states, and only the
@@ -281,6 +304,14 @@ fp_convert              every single-width, widening and narrowing conversion,
                         non-rounding instructions; a ``vfdiv`` chained into a
                         ``vfmacc`` and a store. fflags are compared after each
                         instruction
+fp_rod                  ``vfncvt.rod.f.f`` from FP64 and FP32 against typed-in round-to-odd
+                        results (exact, even and odd truncations with a sticky bit, the
+                        largest numbers, overflow and subnormal results) under all five
+                        frm, then masked with the overflowing and underflowing elements
+                        inactive
+fp_compare_snan         ``vmfgt``, ``vmfge``, ``vmflt`` and ``vmfle`` ``.vf`` with a
+                        signaling and a quiet NaN scalar (NV both times), ``vmfeq`` and
+                        ``vmfne`` ``.vf`` (NV for the signaling NaN only), at every SEW
 perm                    at every SEW and LMUL 1, 8, 1/2 and 2: slides by 0, 1, 2,
                         VLMAX-1, VLMAX, VLMAX+3, 2^63 and 2^64-1, slide1 and FP
                         slide1, ``vrgather`` with repeated and out-of-range indices,
@@ -332,6 +363,39 @@ random_segidx_*         random streams (step, back-to-back and memory-wait) of
                         noisy AXI and MMU timing, SLVERR and DECERR windows and
                         faulting pages; index groups v24 to v31 hold 64-bit words
                         below 2^16, so every index EEW stays near the data area
+red_osum_nan            ``vfredosum`` and ``vfwredosum`` at SEW 16, 32 and 64, LMUL 1
+                        and 8, with a quiet NaN and a signaling NaN in the middle of
+                        the vector, the signaling NaN inactive and last, and vl of 0
+                        (``vd`` unchanged, no flag); fflags after each instruction
+red_usum_cancel         ``vfredusum`` with cancellation under all five rounding
+                        modes: typed-in SoftFloat results in the association order of
+                        the specification (SEW 32 LMUL 1 unmasked and masked, SEW 16
+                        LMUL 2, SEW 64 LMUL 8, ``vfwredusum`` from SEW 32), each of
+                        which differs from the element-order sum, then near-cancelling
+                        pairs at every SEW and LMUL with random vl and masks
+red_widen_limits        ``vfwredusum`` and ``vfwredosum`` from FP16 and FP32 over the
+                        largest, smallest and subnormal numbers, infinities of both
+                        signs and a signaling NaN, with a scalar at the limit of the
+                        wide format, in all five rounding modes, at LMUL 1, 4 and 8
+red_int_wrap            integer reductions at every SEW over all-ones groups (the sum
+                        wraps, checked against typed-in values), edge values and
+                        fractional LMUL, and ``vwredsum``/``vwredsumu`` wrapping at
+                        2*SEW
+red_masked_none         every reduction masked with no active element, at LMUL 8
+                        and with set mask bits only at and above vl: ``vd[0]`` is
+                        ``vs1[0]``, a signaling NaN included, and no flag rises
+red_chain               back to back: a load, a ``vfmacc`` into the group, a reduction
+                        of it, a store of the result and an FMA that reads it, at every
+                        SEW
+red_flags               OF and NX of an overflowing sum, NV from infinities and a
+                        signaling NaN in every FP reduction, nothing when those
+                        elements are inactive, then 24 reductions back to back;
+                        fflags are compared as the core sees them after drained
+red_illegal             the illegal reductions (vstart, frm, SEW, widening at SEW 64,
+                        misaligned ``vs2``, vill) and legal neighbours with ``vd`` and
+                        ``vs1`` on v0 and inside ``vs2``
+random_red_*            the ``random_units`` stream with 30% reductions on any
+                        registers, step and back-to-back
 trace                   replay of ``+TRACE=<file>``
 trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace
@@ -410,21 +474,26 @@ lint, elaboration and the mutants.
 ``dv/tests/top_long.list`` with more seeds and a 5,000-instruction stream, and
 ``make dvtop-coverage`` collects coverage. Neither is part of CI.
 
-The traces ``int_fixed``, ``fp_cvt_div`` and ``perm_mask`` hold the integer and
-fixed-point, the conversion and divide, and the permutation and mask programs
-of ``dv/tests/cases``. ``mem_access`` holds segment (``vlseg3e16.v``,
-``vsseg3e16.v``) and indexed (``vluxei32.v``, ``vsoxei32.v``) accesses beside the
-other memory forms, and ``mem_segidx`` holds unit-stride, strided and indexed
-segments at nf 2 to 8, ``vlseg2e32ff.v``, indexed accesses at index EEW 8 to 64
-under SEW 8 to 64, with masks, vstart and an ordered store to repeated offsets.
-The model alone passes both traces (run with ``dv/tb/ev_model_trace.sv`` on
-each file). A test that cannot pass until a unit is integrated stays in
+The traces ``int_fixed``, ``fp_cvt_div``, ``perm_mask`` and ``reductions`` hold
+the integer and fixed-point, the conversion and divide, the permutation and
+mask, and the reduction programs of ``dv/tests/cases``. QEMU adds the elements
+of an unordered sum in its own order, so the reduction program gives
+``vfredusum`` and ``vfwredusum`` only values whose sum is exact in any order.
+Their association order is checked by the directed tests against the model.
+``mem_access`` holds segment (``vlseg3e16.v``, ``vsseg3e16.v``) and indexed
+(``vluxei32.v``, ``vsoxei32.v``) accesses beside the other memory forms, and
+``mem_segidx`` holds unit-stride, strided and indexed segments at nf 2 to 8,
+``vlseg2e32ff.v``, indexed accesses at index EEW 8 to 64 under SEW 8 to 64,
+with masks, vstart and an ordered store to repeated offsets. The model alone
+passes every trace (run with ``dv/tb/ev_model_trace.sv`` on each file). A test
+that cannot pass until a unit is integrated stays in
 ``dv/known_failures.list`` with its reason, and the line is removed once it
 passes.
 
-Reductions are not generated by the random streams, because the reference
-model does not execute them. Segment and indexed accesses are generated only by
-the ``random_segidx_*`` streams, so the older streams keep their instruction mix.
+Reductions are generated by the ``random_units`` streams only when their
+reduction share is set (``random_red_*`` use 30%, the older streams 0%).
+Segment and indexed accesses are generated only by the ``random_segidx_*``
+streams, so the older streams keep their instruction mix.
 
 Proofs
 ~~~~~~

@@ -1470,6 +1470,226 @@ package ev_ref_model_pkg;
     endcase
   endfunction
 
+  // Reductions
+
+  // Name of a reduction from funct3 and funct6, empty for every other encoding
+  function automatic string red_name(logic [2:0] funct3, logic [5:0] funct6); /*verilator no_inline_task*/
+    if (funct3 == 3'b010) begin
+      case (funct6)
+        6'b000000: return "vredsum";
+        6'b000001: return "vredand";
+        6'b000010: return "vredor";
+        6'b000011: return "vredxor";
+        6'b000100: return "vredminu";
+        6'b000101: return "vredmin";
+        6'b000110: return "vredmaxu";
+        6'b000111: return "vredmax";
+        default: return "";
+      endcase
+    end
+    if (funct3 == 3'b000) begin
+      case (funct6)
+        6'b110000: return "vwredsumu";
+        6'b110001: return "vwredsum";
+        default: return "";
+      endcase
+    end
+    if (funct3 == 3'b001) begin
+      case (funct6)
+        6'b000001: return "vfredusum";
+        6'b000011: return "vfredosum";
+        6'b000101: return "vfredmin";
+        6'b000111: return "vfredmax";
+        6'b110001: return "vfwredusum";
+        6'b110011: return "vfwredosum";
+        default: return "";
+      endcase
+    end
+    return "";
+  endfunction
+
+  function automatic bit is_red_insn(logic [31:0] insn); /*verilator no_inline_task*/
+    return insn[6:0] == OPC_OPV && red_name(insn[14:12], insn[31:26]) != "";
+  endfunction
+
+  // Exact widening of an element of a widening FP sum; a NaN keeps its kind, so a
+  // signaling NaN raises NV at the add that takes it
+  function automatic logic [63:0] red_widen(int s, logic [63:0] a); /*verilator no_inline_task*/
+    ev_pkg::fp_fmt_e f = fmt_of(s);
+    ev_pkg::fp_fmt_e wide = fmt_of(2 * s);
+    fp_unpacked_t x = unpack(f, a);
+    fp_result_t r;
+    if (x.nan && x.snan) return canonical_nan(wide) & ~(64'd1 << (fmt_precision(wide) - 2)) | 1;
+    if (x.nan) return canonical_nan(wide);
+    r = fp_widen(f, a);
+    return r.bits;
+  endfunction
+
+  // Two-input node of the unordered tree: one valid input passes on without rounding or flags
+  function automatic void red_node(ev_pkg::fp_fmt_e f, logic [2:0] rm, bit a_valid,
+                                   logic [63:0] a, bit b_valid, logic [63:0] b,
+                                   output bit valid, output logic [63:0] value,
+                                   inout logic [4:0] flags); /*verilator no_inline_task*/
+    fp_result_t r;
+    valid = a_valid || b_valid;
+    value = a_valid ? a : b;
+    if (a_valid && b_valid) begin
+      r = fp_add(f, a, b, rm);
+      value = r.bits;
+      flags |= r.flags;
+    end
+  endfunction
+
+  // Unordered FP sum of the active elements (already widened), in the association order of
+  // the specification: rows, slots, lanes; valid is low when no element is active
+  function automatic void red_tree(ev_pkg::fp_fmt_e f, logic [2:0] rm, int s, int l8,
+                                   input logic [63:0] elem[$], input bit elem_active[$],
+                                   output bit valid, output logic [63:0] value,
+                                   inout logic [4:0] flags); /*verilator no_inline_task*/
+    int rows = (l8 >= 8) ? 2 * l8 / 8 : 1;
+    int slots = 64 / s;
+    bit node_valid[4][8][16];
+    logic [63:0] node[4][8][16];
+    bit lane_valid[4];
+    logic [63:0] lane[4];
+    bit pair_valid[2];
+    logic [63:0] pair[2];
+    foreach (node_valid[l, j, r]) begin
+      node_valid[l][j][r] = 0;
+      node[l][j][r] = 0;
+    end
+    foreach (elem[i]) begin
+      int w = i * s / 64;
+      if (!elem_active[i]) continue;
+      node_valid[w%4][i%slots][w/4] = 1;
+      node[w%4][i%slots][w/4] = elem[i];
+    end
+    for (int l = 0; l < 4; l++) begin
+      // rows of each slot, then the slots
+      for (int j = 0; j < slots; j++) begin
+        for (int n = rows; n > 1; n /= 2) begin
+          for (int k = 0; k < n / 2; k++)
+          red_node(f, rm, node_valid[l][j][2*k], node[l][j][2*k], node_valid[l][j][2*k+1],
+                   node[l][j][2*k+1], node_valid[l][j][k], node[l][j][k], flags);
+        end
+      end
+      for (int n = slots; n > 1; n /= 2) begin
+        for (int k = 0; k < n / 2; k++)
+        red_node(f, rm, node_valid[l][2*k][0], node[l][2*k][0], node_valid[l][2*k+1][0],
+                 node[l][2*k+1][0], node_valid[l][k][0], node[l][k][0], flags);
+      end
+      lane_valid[l] = node_valid[l][0][0];
+      lane[l] = node[l][0][0];
+    end
+    red_node(f, rm, lane_valid[0], lane[0], lane_valid[1], lane[1], pair_valid[0], pair[0],
+             flags);
+    red_node(f, rm, lane_valid[2], lane[2], lane_valid[3], lane[3], pair_valid[1], pair[1],
+             flags);
+    red_node(f, rm, pair_valid[0], pair[0], pair_valid[1], pair[1], valid, value, flags);
+  endfunction
+
+  function automatic resp_t exec_red(logic [31:0] insn, logic [2:0] frm);
+    string op = red_name(insn[14:12], insn[31:26]);
+    bit vm = insn[25];
+    int vd = int'(insn[11:7]);
+    int vs1 = int'(insn[19:15]);
+    int vs2 = int'(insn[24:20]);
+    bit is_fp = insn[14:12] == 3'b001;
+    bit widen = in_list(op, "vwredsumu vwredsum vfwredusum vfwredosum");
+    int s;
+    int l8;
+    int db;
+    int ds;
+    logic [63:0] acc;
+    logic [63:0] dmask;
+    logic [63:0] elem[$];
+    bit elem_active[$];
+    bit known;
+    bit any_active = 0;
+    logic [4:0] flags = 0;
+    ev_pkg::fp_fmt_e f;
+
+    // legality
+    if (vill() || vstart != 0) return illegal(insn);
+    s = sew();
+    l8 = lmul8();
+    if (is_fp && (s == 8 || frm > 3'd4)) return illegal(insn);
+    if (widen && s == 64) return illegal(insn);
+    if (vs2 % regs_of(l8) != 0) return illegal(insn);
+    if (vl == 0) return accept_resp();
+
+    // operands: vs1[0] at the destination width, every element of vs2 with its activity
+    ds = widen ? 2 * s : s;
+    db = ds / 8;
+    dmask = (ds == 64) ? {64{1'b1}} : ((64'd1 << ds) - 1);
+    f = fmt_of(ds);
+    acc = get_elem(vs1, 0, db, known);
+    for (int i = 0; i < int'(vl); i++) begin
+      bit k;
+      logic [63:0] x;
+      if (!vm && !mask_known(i)) known = 0;
+      x = get_elem(vs2, i, s / 8, k);
+      elem_active.push_back(vm || mask_bit(i));
+      if (!elem_active[i]) begin
+        elem.push_back(0);
+        continue;
+      end
+      known &= k;
+      any_active = 1;
+      if (widen && is_fp) x = red_widen(s, x);
+      else if (op == "vwredsum") x = 64'(sext(x, s));
+      elem.push_back(x & dmask);
+    end
+
+    if (any_active) begin
+      case (op)
+        "vfredusum", "vfwredusum": begin
+          bit valid;
+          logic [63:0] sum;
+          fp_result_t r;
+          red_tree(f, frm, s, l8, elem, elem_active, valid, sum, flags);
+          r = fp_add(f, acc, sum, frm);
+          acc = r.bits;
+          flags |= r.flags;
+        end
+        default: begin
+          foreach (elem[i]) begin
+            fp_result_t r;
+            logic [63:0] x = elem[i];
+            if (!elem_active[i]) continue;
+            case (op)
+              "vfredosum", "vfwredosum": begin
+                r = fp_add(f, acc, x, frm);
+                acc = r.bits;
+                flags |= r.flags;
+              end
+              "vfredmax", "vfredmin": begin
+                r = fp_minmax(f, acc, x, op == "vfredmax");
+                acc = r.bits;
+                flags |= r.flags;
+              end
+              "vredsum", "vwredsum", "vwredsumu": acc = acc + x;
+              "vredand": acc = acc & x;
+              "vredor": acc = acc | x;
+              "vredxor": acc = acc ^ x;
+              "vredmaxu": if (x > acc) acc = x;
+              "vredminu": if (x < acc) acc = x;
+              "vredmax": if (slt(sext(acc, s), sext(x, s))) acc = x;
+              default: if (slt(sext(x, s), sext(acc, s))) acc = x;
+            endcase
+          end
+        end
+      endcase
+    end
+
+    set_elem(vd, 0, db, acc & dmask, known);
+    if (is_fp) begin
+      if (known) fflags |= flags;
+      else fflags_unknown = 1;
+    end
+    return accept_resp();
+  endfunction
+
   function automatic bit is_fma_insn(logic [31:0] insn); /*verilator no_inline_task*/
     bit scalar = (insn[14:12] == F3_OPFVF);
     if (insn[14:12] != F3_OPFVV && !scalar) return 0;
@@ -1486,6 +1706,7 @@ package ev_ref_model_pkg;
     last_is_mem = is_mem_insn(insn);
     last_is_store = last_is_mem && insn[6:0] == OPC_STOREFP;
     if (insn[6:0] == OPC_OPV && insn[14:12] == F3_OPCFG) r = exec_vset(insn, rs1_value, rs2_value);
+    else if (is_red_insn(insn)) r = exec_red(insn, frm);
     else if (insn[6:0] == OPC_OPV && is_fma_insn(insn)) r = exec_fma(insn, rs1_value, frm);
     else if (insn[6:0] == OPC_OPV) r = exec_opv(insn, rs1_value, frm, vxrm);
     else if (last_is_mem && is_segidx_insn(insn)) r = exec_segidx(insn, rs1_value, rs2_value);

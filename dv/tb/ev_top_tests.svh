@@ -1071,6 +1071,8 @@
 
   `include "ev_trace_replay.svh"
   `include "ev_unit_tests.svh"
+  `include "ev_red_tests.svh"
+  `include "ev_fp_tests.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -1122,6 +1124,18 @@
       "random_units_b2b": random_units(600, MODE_B2B, 1);
       "random_units_memwait": random_units(600, MODE_MEMWAIT, 1);
       "random_units_long": random_units(4000, MODE_B2B, 1);
+      "red_osum_nan": test_red_osum_nan();
+      "red_usum_cancel": test_red_usum_cancel();
+      "red_widen_limits": test_red_widen_limits();
+      "red_int_wrap": test_red_int_wrap();
+      "red_masked_none": test_red_masked_none();
+      "red_chain": test_red_chain();
+      "red_flags": test_red_flags();
+      "red_illegal": test_red_illegal();
+      "random_red_step": random_units(150, MODE_STEP, 1, 30);
+      "random_red_b2b": random_units(600, MODE_B2B, 1, 30);
+      "fp_rod": test_fp_rod();
+      "fp_compare_snan": test_fp_compare_snan();
       default: begin
         bit found;
         run_mem_test(name, found);

@@ -771,7 +771,8 @@
   endtask
 
   // Random streams of these instructions with FMA, memory, vset and vstart
-  task automatic random_units(input int count, input issue_mode_e mode, input bit noisy);
+  task automatic random_units(input int count, input issue_mode_e mode, input bit noisy,
+                              input int red_pct = 0);
     if (noisy) bus_noisy();
     init_registers();
     u_issue.mode = mode;
@@ -780,7 +781,8 @@
       int p = rnd_range(0, 99);
       if (ev_ref_model_pkg::vill() && p < 70) random_vset();
       else if (p < 8) random_vset();
-      else if (p < 58) random_unit_op();
+      else if (p < 58 - red_pct) random_unit_op();
+      else if (p < 58) random_red_op();
       else if (p < 73) random_fma(0, 31, 20, 30);
       else if (p < 90) random_mem(0, 31);
       else if (p < 95) csr_write_vstart(rnd_range(0, ev_ref_model_pkg::vl));

@@ -31,7 +31,7 @@ $(MODEL_TRACE_BIN): $(MODEL_TRACE_SRC)
 
 model-traces: $(MODEL_TRACE_BIN)
 	@status=0; for t in $(wildcard dv/tests/traces/*.trace); do \
-	  flags=; case $$t in *fp_cvt_div*) flags=+EXACT_FLAGS;; esac; \
+	  flags=; case $$t in *fp_cvt_div*|*reductions*) flags=+EXACT_FLAGS;; esac; \
 	  out=$$($(MODEL_TRACE_BIN) +TRACE=$$t $$flags); \
 	  echo "$$out" | grep -E '^(PASS|FAIL|\[)'; \
 	  echo "$$out" | grep -q '^PASS' || status=1; \
