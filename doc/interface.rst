@@ -500,14 +500,16 @@ with its own flags. fflags collects the flags of the adds that were made, so
 an inactive element raises nothing. ``vfredmax`` and ``vfredmin`` treat a quiet
 NaN as missing, give the canonical NaN when every operand is a NaN, order -0
 below +0, and raise NV when ``vs1[0]`` or an active element is a signaling NaN,
-provided at least one element is active.
+provided at least one element is active. A signaling NaN, like a quiet one,
+never becomes the result.
 
 A reduction is illegal when vstart is not zero, and in the cases below, besides
 the register and vtype rules that apply to every instruction:
 
 * an FP reduction at SEW 8, or under an frm of 5, 6 or 7;
 * ``vwredsum`` and ``vwredsumu`` at SEW 64, ``vfwredusum`` and ``vfwredosum``
-  at SEW 8 or 64;
+  at SEW 8 or 64 (the widening reductions are legal at LMUL 8, because ``vd``
+  and ``vs1`` are single registers);
 * a ``vs2`` group not aligned to LMUL.
 
 Association order
