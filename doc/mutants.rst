@@ -179,6 +179,28 @@ longer filled an operand queue. The unit test now sends eight divide micro-ops
 back to back, which fills the FDIV queue, and the row run again against
 it was killed by the ``ev_opq_chk`` assertion.
 
+The third draw (seed 3) added M039 to M044, two rows each for ev_red, the LSU
+pipes and the LSU page checker, three of them control, after the reduction unit
+and the indexed accesses were built. The table was committed before they were
+run, with ``python3 dv/mutants/run.py --ids M039,M040,M041,M042,M043,M044``.
+
+====== ======= ======= ======================== ============================ ===================================
+row    unit    class   operator                 line                         outcome
+====== ======= ======= ======================== ============================ ===================================
+M039   red     control swap_bitwise_and_or      ``ev_red_fsum.sv:358``       killed, result mismatch
+M040   red     data    constant_off_by_one      ``ev_red_fsum.sv:156``       killed, result mismatch
+M041   lsu     control swap_logical_and_or      ``ev_lsu_ag.sv:260``         killed, ``ev_lsu_rd_chk`` assertion
+M042   lsu     data    constant_off_by_one      ``ev_lsu_ag.sv:183``         survived, waived as equivalent
+M043   lsu_chk control force_zero               ``ev_lsu_chk_out.sv:103``    killed, testbench assertion
+M044   lsu_chk data    force_zero               ``ev_lsu_chk.sv:697``        killed, testbench assertion
+====== ======= ======= ======================== ============================ ===================================
+
+M042 changes the reset value of ``piece_q`` in the address generator from 0 to
+1. The register is read only in the walk state, and the only way into that
+state is the start in the idle state, which clears ``piece_q`` first. So no
+test can see the change. We waive the row for that reason. It is the only
+waived row, and no eqy or mcy proof of the equivalence was run.
+
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

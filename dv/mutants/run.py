@@ -13,6 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = "dv/mutants/mutants.tsv"
+WAIVED = "dv/mutants/waived.txt"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 
 # A failing run is a kill only when the testbench itself said so: a check, an
@@ -159,6 +160,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600,
                         help="least wall-clock seconds per run; 4x the unmutated run if longer")
     parser.add_argument("--table", default=os.path.join(ROOT, TABLE))
+    parser.add_argument("--waived", default=os.path.join(ROOT, WAIVED),
+                        help="rows whose survival is waived, one id and its reason per line")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--optimized", action="store_true",
                         help="compile the models with the test's own C++ optimization")
@@ -166,6 +169,8 @@ def main():
     extra = "" if args.optimized else FAST_BUILD
 
     rows = read_table(args.table)
+    with open(args.waived) as handle:
+        waived = {line.split("#")[0].strip() for line in handle} - {""}
     units = None
     if args.units:
         units = set(args.units.split(","))
@@ -219,6 +224,8 @@ def main():
         result, spent = run_test(row["test"], dest, max(args.timeout, 4 * seconds), log_path,
                                  extra)
         outcome = {"pass": "survived", "no build": "no build", "timeout": "timeout"}.get(result)
+        if result == "pass" and row["id"] in waived:
+            outcome = "survived, waived"
         if result == "fail":
             outcome, note = classify_failure(dest, log_path)
             moved = "" if at == int(row["line"]) else f"now line {at}:"
@@ -242,7 +249,7 @@ def main():
     total = sum(s for *_, s in results) + sum(s for _, s in baseline.values())
     print(f"run time {total / 60:.1f} min summed over runs")
 
-    killed = sum(o == "killed" for _, o, _, _ in results)
+    killed = sum(o in ("killed", "survived, waived") for _, o, _, _ in results)
     gone = sum(o in ("no build", "line gone") for _, o, _, _ in results)
     failed = len(results) - killed - gone
     if gone:
