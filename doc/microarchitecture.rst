@@ -465,9 +465,14 @@ vectors of all 96 operation, SEW and width combinations as lane words with rando
 active masks, bubbles and resets in mid-traffic, 3,000 elements of each. The
 vectors are weighted toward subnormals, overflow, ties, the integer limits and
 NaNs, with the rounding mode drawn from all five. SoftFloat has no round to odd,
-so the vectors derive it from truncation and the inexact flag. ``make accuracy``
-runs 1,000,000 elements of each combination on the unit (target
-``accuracy-cvt``) and found no result or flag mismatch in 96,000,000 elements.
+so the vectors derive it from truncation and the inexact flag. The generator
+also computes every round-to-odd element a second time in exact integer
+arithmetic and stops when the two disagree. Its narrowing sources are weighted
+toward results near and below the smallest normal number of the destination,
+down past its smallest subnormal. ``make accuracy`` runs 1,000,000 elements of each
+combination on the unit (target ``accuracy-cvt``) and found no result or flag
+mismatch in 96,000,000 elements. The two round-to-odd combinations were run
+again with the second reference in place and again showed no mismatch.
 
 Divide unit
 -----------

@@ -19,7 +19,7 @@ TO_FP = ("f.xu", "f.x")
 TWO_OPERAND = ("sgnj", "sgnjn", "sgnjx", "min", "max", "merge", "mv",
                "feq", "fne", "flt", "fle", "fgt", "fge")
 COMPARES = ("feq", "fne", "flt", "fle", "fgt", "fge")
-FLAG_NV, FLAG_NX = 0x10, 0x01
+FLAG_NV, FLAG_OF, FLAG_UF, FLAG_NX = 0x10, 0x04, 0x02, 0x01
 SF_TYPE = {16: sf.Float16, 32: sf.Float32, 64: sf.Float64}
 MODES = [sf.RoundingMode(m) for m in range(5)]
 
@@ -90,6 +90,36 @@ def from_sf(value):
 
 def canonical(fmt, bits):
     return fmt.qnan if fmt.is_nan(bits) else bits
+
+
+def round_to_odd(src, dst, bits):
+    """Narrowing round to odd in exact integer arithmetic, as a second reference."""
+    sign = bits >> (src.width - 1)
+    biased = (bits >> (src.prec - 1)) & src.exp_max
+    frac = bits & src.frac_mask
+    if biased == src.exp_max:
+        if frac:
+            return dst.qnan, FLAG_NV if not frac >> (src.prec - 2) else 0
+        return dst.pack(sign, dst.exp_max, 0), 0
+    sig = frac | (1 << (src.prec - 1)) if biased else frac
+    if sig == 0:
+        return dst.pack(sign, 0, 0), 0
+    exp = max(biased, 1) - src.bias - src.prec + 1
+    lead = exp + sig.bit_length() - 1
+    if lead > dst.emax:
+        return dst.pack(sign, dst.exp_max - 1, dst.frac_mask), FLAG_OF | FLAG_NX
+    # truncate to the destination grid, the subnormal one below the normal range
+    lsb = max(lead, dst.emin) - dst.prec + 1
+    shift = lsb - exp
+    kept = sig >> shift if shift > 0 else sig << -shift
+    inexact = shift > 0 and sig & ((1 << shift) - 1) != 0
+    if inexact:
+        kept |= 1
+    # truncation never leaves the binade, so tininess after rounding is lead < emin
+    flags = (FLAG_NX | (FLAG_UF if lead < dst.emin else 0)) if inexact else 0
+    if lead >= dst.emin:
+        return dst.pack(sign, lead + dst.bias, kept), flags
+    return dst.pack(sign, 0, kept), flags
 
 
 class Combo:
@@ -255,9 +285,14 @@ class Combo:
         result = from_sf(getattr(sf, f"f{self.src_w}_to_f{self.dst_w}")(to_sf(self.src_w, bits)))
         flags = int(sf.get_exception_flags())
         result = canonical(self.dst_fmt, result)
-        if op == "rod.f.f" and flags & FLAG_NX:
+        if op == "rod.f.f":
             # round to odd: truncate, then set the last bit of an inexact result
-            result |= 1
+            if flags & FLAG_NX:
+                result |= 1
+            exact = round_to_odd(self.src_fmt, self.dst_fmt, bits)
+            if exact != (result, flags):
+                sys.exit(f"{self.name}: 0x{bits:x} gives SoftFloat 0x{result:x}/{flags:02x} "
+                         f"and integer arithmetic 0x{exact[0]:x}/{exact[1]:02x}")
         return result, flags
 
     def two(self, a, b, v0):
