@@ -29,7 +29,7 @@
     for (int narrow = 16; narrow <= 32; narrow *= 2) begin
       values.delete();
       for (int i = 0; i < 12; i++) values.push_back((narrow == 32) ? rod64[i] : 64'(rod32[i]));
-      set_group(8, 1, 2 * narrow, values);
+      set_group(8, 2, 2 * narrow, values);
       for (int rm = 0; rm < 5; rm++) begin
         logic [4:0] flags = 0;
         u_issue.frm = 3'(rm);
