@@ -167,11 +167,15 @@ module ev_red
   logic [FFLAGS_W-1:0] sum_fflags;
 
   // The datapaths start one cycle after the handshake, once cur_q holds the instruction
+  logic take;
+
+  assign take = instr.valid && instr.ready;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       begin_instr <= 1'b0;
     end else begin
-      begin_instr <= instr.valid && instr.ready;
+      begin_instr <= take;
     end
   end
 
@@ -255,8 +259,9 @@ module ev_red
       if (vrf_rd.resp_valid) rsp_cnt_q <= rsp_cnt_q + READ_CNT_W'(1);
 
       unique case (state_q)
+        // The queue moves on at the handshake, so the instruction is taken then
         RED_IDLE: begin
-          if (begin_instr) begin
+          if (take) begin
             cur_q <= instr.instr;
             req_cnt_q <= '0;
             rsp_cnt_q <= '0;
