@@ -136,6 +136,11 @@ module tb_ev_red;
     end
   end
 
+  // Handshakes of the instruction queue, counted at the clock edge
+  int n_takes = 0;
+
+  always @(posedge clk) if (rst_n && queue.valid && queue.ready) n_takes <= n_takes + 1;
+
   // Case driver
   logic [ROW_W-1:0] head[HEAD_FIELDS];
   logic [ROW_W-1:0] v0_rows[2];
@@ -158,6 +163,7 @@ module tb_ev_red;
     int src_hold;
     int dst_hold;
     int waited;
+    int takes_before;
     int reset_at;
     red_instr_t instr;
     logic just_reset;
@@ -255,10 +261,10 @@ module tb_ev_red;
       // Stimulus changes at the falling edge, away from the sampling edge
       if (!just_reset) @(negedge clk);
       just_reset  = 1'b0;
+      takes_before = n_takes;
       queue.valid = 1'b1;
       queue.instr = instr;
-      while (!queue.ready) @(negedge clk);
-      @(negedge clk);
+      while (n_takes == takes_before) @(negedge clk);
       queue.valid = 1'b0;
 
       // The reset lands on the first instruction from reset_case on that is still running
