@@ -494,7 +494,9 @@
         tb_error($sformatf("flags: %s with a signaling NaN did not raise NV", red_fp_names[k]));
       settle($sformatf("%s with infinities and a signaling NaN", red_fp_names[k]));
     end
-    // the same elements inactive: nothing at all
+    // the same elements inactive: nothing at all. The widening forms read vs1[0] at
+    // 64 bits, so the scalar is FP64 1.0, whose low half is FP32 +0.0
+    set_group(1, 1, 64, '{64'h3FF0_0000_0000_0000});
     set_mask(0, ~((512'd1 << 7) | (512'd1 << 20) | (512'd1 << 25)));
     foreach (red_fp_names[k]) begin
       red(red_fp_names[k], 5, 16, 1, 0);
