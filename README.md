@@ -18,16 +18,18 @@ target is ASAP7 at 400 MHz, one clock shared with the core.
    +-------------------------+       |          ^ done    ^ scalar values
       |                  |     +---------+      |         |
       | micro-ops        +---->| ev_sb   |<-- progress from every unit
-      v                        +---------+   (ev_perm and ev_lsu take whole
-                                              instructions from ev_seq)
+      v                        +---------+   (ev_perm, ev_red and ev_lsu take
+                                              whole instructions from ev_seq)
    +------+------+------+------+   +-------------------------------+
    |lane 0|lane 1|lane 2|lane 3|<->| ev_perm: slides, gathers,     |
    |ev_vrf|ev_vrf|ev_vrf|ev_vrf|   | compress, mask logic, mask    |
    |fma   |fma   |fma   |fma   |-->| assembly, scalar moves        |
    |ialu  |ialu  |ialu  |ialu  |   +-------------------------------+
    |cvt   |cvt   |cvt   |cvt   |  mask bits
-   |fdiv  |fdiv  |fdiv  |fdiv  |
-   +------+------+------+------+
+   |fdiv  |fdiv  |fdiv  |fdiv  |   +-------------------------------+
+   +------+------+------+------+<->| ev_red: reductions on its own |
+                                   | FMA and integer datapath      |
+                                   +-------------------------------+
       ^  operand exchange  |  row reads and writes, v0 broadcast
       |                    v
    +-------------------------------------------+
@@ -55,9 +57,14 @@ target is ASAP7 at 400 MHz, one clock shared with the core.
   vmsbf/vmsif/vmsof, viota, vid, the scalar moves (scalar results answered on the
   response port) and whole-register moves in the permutation unit, which also
   writes the mask destinations of the compares, vmadc and vmsbc.
+- Integer, widening integer, FP and widening FP reductions in the reduction
+  unit, the unordered sums in a fixed association order (a tree over each
+  lane's rows and slots, then across the lanes) and the ordered sums element by
+  element at one add per FMA latency.
 - Chaining at the granularity of one 256-bit row through a per-row scoreboard.
-- Unit-stride, strided, segment (unit-stride, strided and fault-only-first,
-  nf 2 to 8), whole-register, mask and fault-only-first loads and stores with
+- Unit-stride, strided, indexed (ordered and unordered, index EEW 8 to 64),
+  segment (unit-stride, strided, indexed and fault-only-first, nf 2 to 8),
+  whole-register, mask and fault-only-first loads and stores with
   precise traps, a 16-entry micro-TLB with 4 KiB, 2 MiB and 1 GiB
   pages, pre-translation of every page, 64-byte AXI4 bursts and misaligned
   elements.
@@ -94,8 +101,9 @@ tests of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) and
 the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
 copies only, see `doc/mutants.rst`), all in one run that ends with one
 `N passed, N failed` line. `.ci/run` installs what the run needs and calls
-`make ci` with one job per core. Other targets are `make synth`,
-`make synth-sb`, `make synth-fma`, `make accuracy`, `make traces` and
+`make ci` with one job per core. Other targets are `make synth` and the
+single-unit runs `make synth-sb`, `synth-fma`, `synth-fdiv`, `synth-perm`,
+`synth-lane` and `synth-lsu`, `make accuracy`, `make traces` and
 `make dvtop-coverage`.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, OpenSTA
@@ -117,91 +125,96 @@ and wires.
 | FMA-loop throughput, 64-byte aligned arrays | 3.6 FMAs per cycle | 4.00 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.57 over the whole run | `make test` (`fma_loop_64`) |
 | FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 3.76 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.38 over the whole run | `make test` (`fma_loop_16`) |
 | Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
-| Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | not met, indexed accesses are not built and vluxei64 is answered illegal | `make test` (`gather`) |
+| Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | 0.780 elements written to the lanes per cycle | `make test` (`gather`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | not measured, see known issues | `make synth` |
-| ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 146,066 cells (5,408 flip-flops), +751 ps worst slack, from a progress input to a read front | `make synth-sb` |
-| Flip-flops per unit (lane counts once) | none | FMA 2,577, register file 5,756, rest of lane 232, LSU 24,660 with 8 fakeregfile macros for the translation buffers, ev_sb 5,408, ev_seq 6,321, ev_cmt 734 | `make synth` (log of the stopped run) |
+| ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
+| ev_perm alone, same conditions | positive slack | 190,101 cells (18,291 flip-flops), +554 ps worst slack, from `dst_lim` through the mask writer's choice to the read request | `make synth-perm` |
+| ev_lsu alone, same conditions, before the indexed accesses were added | positive slack | 189,754 cells (27,714 flip-flops, 8 fakeregfile macros), +877 ps worst slack, inside the store address generator | `make synth-lsu` (its commands, run before the target was committed) |
+| One lane (lane 0) with its units, same conditions, with the previous ev_fdiv | positive slack | 194,705 cells (FMA 42,079, IALU 35,320, FDIV 27,032, CVT 23,689, register file 62,015), +509 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` (its commands, run before the target was committed) |
 | lint, elaboration and tests in CI, 8 cores | about 10 minutes | 22 minutes to the last top-level test, 37 minutes with the mutants (missed) | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 
 ## Known issues
 
-Tests listed in `dv/known_failures.list` fail on this design and do not fail
-CI.
+Tests listed in `dv/known_failures.list` fail on this design, or were changed
+after their last run, and do not fail CI.
 
-- The reduction instructions and indexed loads and stores (including indexed
-  segment accesses) are not built yet. ev_seq answers them illegal. The trace
-  test `trace_mem_access` fails for that reason (it holds indexed
-  instructions), and so does `gather`, so the gather target is not met.
+- The reduction unit runs the lane tree of the unordered sums on its own FMA,
+  not on the lanes' FMA and integer units as the plan has it, so a reduction
+  reads the source rows through its one VRF port and adds one 64-bit word per
+  cycle. It takes one instruction at a time and reads every source row even
+  when vl is small. It has no single-unit synthesis target.
+- Top-level tests changed after their last run are listed as known failures
+  until they have run: `red_flags`, `fp_rod`, `seg_access` and
+  `idx_index_hazard` (each had a testbench fault, now fixed) and `reset` (now
+  with 32 reads, a half-sent write burst and an MMU miss outstanding). The trace
+  test `trace_reductions` has not run on the ev_red that takes its instruction
+  at the queue handshake.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.57 and 3.38 FMAs per cycle).
-- Segment accesses are checked against the LSU unit testbench's own model
-  (`make -f dv/unit/lsu/lsu.mk test-lsu`, test `segment`). The top-level
-  reference model does not cover them yet, so no top-level test runs them.
-  They move one field per transfer, about one field per cycle. No mutant rows
-  have been drawn for the segment logic yet.
+- Segment accesses move one field per transfer, about one field per cycle.
+  The gather figure is about 4% over its target, because a read slot is held
+  about 42 cycles and 32 slots give a ceiling of about 0.76 to 0.78.
 - The permutation unit runs one instruction at a time and writes its first
   destination row only after its last source row has been read, so a chain
-  through a slide or gather waits for the whole source group. Its mask writer
-  cannot hold back the mask bits of the lane compares. A compare now starts
-  only when its mask destination may be written (`mask_blocked`), but a long
-  run of compares at fractional LMUL from two units while the VRF ports stay
-  busy could still overflow its two-row queues, which an assertion in
-  `ev_perm_chk` reports. No test covers that.
+  through a slide or gather waits for the whole source group. The mask rows of
+  the lane compares pass through a two-row queue per unit, guarded by credits
+  from the lane sequencer, so back-to-back compares at LMUL 1 or fractional
+  LMUL issue at two per round trip through the lane pipeline. No test measures
+  that rate.
 - A pending `vmv.x.s`, `vfmv.f.s`, `vcpop.m` or `vfirst.m` holds the responses
   of younger instructions, and entry closes when the four-entry response
   queue fills behind it (see the specification). No test measures this.
+- The ev_ialu multiplier is a plain AND array without Booth recoding, which
+  costs area. vzext and vsext by 4 and 8 register their source at whole-group
+  rate, so a younger writer of that source waits until they retire.
 - ev_fdiv gives every element slot its own recurrence (160 bits in all)
   instead of one 64-bit datapath segmented across the slots, and uses full
-  carry-propagate subtractions. The ev_ialu multiplier is a plain AND array
-  without Booth recoding. Both cost area. vzext and vsext by 4 and 8 register
-  their source at whole-group rate, so a younger writer of that source waits
-  until they retire.
-- Timing of ev_ialu, ev_cvt, ev_fdiv, ev_perm and the new lane structure has
-  no make target yet. Ad hoc slow-corner runs of the three lane units alone
-  showed positive slack, but those figures are not quoted here because no
-  committed target measured them.
-- ev_sb keeps a masked 16-way minimum tree per source slot and destination of
-  every ID (144 trees for 80 limits), because its interface hands every unit
-  the limits of all 16 IDs each cycle. It synthesizes to 146,066 cells
-  (`make synth-sb`), and its size cannot follow what the units consume until
-  that interface changes.
-- The whole design is not timed yet. The one run of `make synth` (Yosys with
-  the slang front end, ABC mapping to ASAP7, OpenSTA at the slow corner with
-  500 ps of input and output delay on every port), on the design before the
-  new lane units, was stopped by the out-of-memory killer after 81 minutes,
-  during ABC mapping, on a machine whose memory was taken by other jobs. Its
-  log gives mapped logic cells (flip-flops apart) for the units it reached:
-  ev_fma 39,800 and ev_vrf 40,500 per lane, ev_lsu_wr 41,100, ev_lsu_rd
-  29,400, ev_lsu_itab 11,400 per pipe, ev_lsu_ag 9,000 per pipe, ev_lsu_chk
-  9,500 and ev_utlb 5,600. The LSU came to about 167,000 cells (24,660
-  flip-flops) with the two 512-entry translation buffers in eight fakeregfile
-  macros. The lane fan-out path (every lane's micro-op valid from the ready of
-  all four) was timed only in a separate harness of four operand queues
-  (404 ps), not in the whole design.
+  carry-propagate subtractions. A rebuild as one segmented carry-save
+  recurrence passed its unit test, the accuracy run (0 mismatches in 1,000,000
+  each of vfdiv, vfrdiv and vfsqrt per format) and the lane test, but with it
+  the top-level test `random_units_b2b` (seed 42) ends with element 0 of v24
+  wrong, and with only that change undone the test passes. The rebuild was
+  therefore taken back out; its cause is not found. `make synth-fdiv` has not
+  been run on the ev_fdiv in the tree.
+- ev_sb computes the limits of all 16 IDs every cycle, because its interface
+  hands every unit the limits of every ID. Its minimum trees hold one leaf per
+  pair of a live ID and an older one (120 pairs). It synthesizes to 89,622
+  cells (`make synth-sb`), and its size cannot follow what the units consume
+  until that interface changes.
+- The whole design is not timed yet. `make synth` now maps one module at a
+  time. Its runs were stopped by the out-of-memory killer on a full machine,
+  and the last run had not finished when this version was committed. The lane
+  fan-out path (every lane's micro-op valid from the ready of all four) is
+  therefore still unmeasured across the lanes. Inside one lane the micro-op to
+  `uop.ready` takes about 200 ps and the valid to an operand queue entry about
+  322 ps (`make synth-lane`).
+- The store row buffer of the LSU write pipe (8 entries of about 597 bits,
+  about 4,800 bits) sits in flip-flops, although arrays over 4,096 bits should
+  map to a RAM macro. The read pipe carries five full 512-bit row registers
+  and a row queue, and the two instruction tables keep full records. Together
+  these are most of the LSU's 190,000 cells.
 - `make pnr` does not exist yet.
-- The CI run is over its budget. In a clean `.ci/run` on this eight-core
-  machine the checks and the top-level testbench build took 18 minutes, most
-  of the build compiling one 12 MB C++ file in one thread, and the top-level
-  tests another 4 minutes, of which `trace_int_fixed` alone takes 3 to 6.
+- The CI run is over its budget of about ten minutes for lint, elaboration and
+  tests. The top-level testbench is now compiled file by file, with the test
+  coroutine (about 12 MB of C++) unoptimized, but a build still takes 12 to 30
+  minutes on this machine depending on load.
 - The page checker may ask the MMU again for a page it already checked when
   one strided instruction touches more than 16 pages and the micro-TLB evicts
   the page in between.
-- The top-level test `masked_unmapped` does not reach its case: the mask it
-  loads covers only eight elements, so an element on the unmapped page is
-  active and both the model and the design answer a fault. The page checker's
-  unit test covers a masked access whose faults all lie on inactive elements.
 - The testbench checks `mem_busy_o` but does not model the core's scalar
-  accesses that it holds back.
-- The reset test resets the unit with 26 reads outstanding, not the 32 the
-  plan asks for.
+  accesses that it holds back. Its check of unordered indexed stores is per
+  byte, which is looser than the specification's one element per address, and
+  the coverage classes have no bins for indexed or segment accesses.
 - Coverage is collected (`make dvtop-coverage`) but no figure is enforced and
   CI does not run it.
+- Mutant row M042 survives and is waived as equivalent (see
+  `doc/mutants.rst`). No eqy or mcy proof of that equivalence was run.
 - The rows of the first mutant draw were committed after their first run had
   started. The table those runs used is byte for byte the committed one. The
-  rows of the second draw were committed before they ran.
+  rows of the later draws were committed before they ran.
