@@ -806,8 +806,8 @@ module ev_seq_tb;
     mem_case("vlse16", vmem(0, 0, 2, 0, 0, W16, 4), 64'd6, MEM_STRIDED, 16);
     mem_case("vsse32 masked v0", vmem(1, 0, 2, 0, 0, W32, 0), 64'd12, MEM_STRIDED, 16);
     expect_illegal("vle32 masked into v0", vmem(0, 0, 0, 0, 0, W32, 0));
-    expect_illegal("vluxei32", vmem(0, 0, 1, 1, 4, W32, 4));
-    expect_illegal("vloxei32", vmem(0, 0, 3, 1, 4, W32, 4));
+    mem_case("vluxei32", vmem(0, 0, 1, 1, 4, W32, 4), 0, MEM_IDX_UNO, 16);
+    mem_case("vloxei32", vmem(0, 0, 3, 1, 4, W32, 4), 0, MEM_IDX_ORD, 16);
     mem_case("vlseg2e32", vmem(0, 1, 0, 1, 0, W32, 4), 0, MEM_UNIT, 16);
     mem_case("vssseg3e16", vmem(1, 2, 2, 1, 0, W16, 4), 64'd10, MEM_STRIDED, 16);
     expect_illegal("vlseg8e64 emul 2", vmem(0, 7, 0, 1, 0, W64, 4));
@@ -871,7 +871,7 @@ module ev_seq_tb;
     read_csr("vstart after resume", CSR_VSTART, 0);
     expect_illegal("vfadd after resume odd vd", opf(VFADD, 0, 1, 3, 4, 6));
     drain();
-    if (ld_log.size() != 13 || st_log.size() != 5)
+    if (ld_log.size() != 15 || st_log.size() != 5)
       fail($sformatf("unit traffic ld %0d st %0d", ld_log.size(), st_log.size()));
     ld_log.delete();
     st_log.delete();
