@@ -140,20 +140,14 @@ and wires.
 
 ## Known issues
 
-Tests listed in `dv/known_failures.list` fail on this design, or were changed
-after their last run, and do not fail CI.
+Tests listed in `dv/known_failures.list` fail on this design and do not fail
+CI. The list is empty at present.
 
 - The reduction unit runs the lane tree of the unordered sums on its own FMA,
   not on the lanes' FMA and integer units as the plan has it, so a reduction
   reads the source rows through its one VRF port and adds one 64-bit word per
   cycle. It takes one instruction at a time and reads every source row even
   when vl is small. It has no single-unit synthesis target.
-- Top-level tests changed after their last run are listed as known failures
-  until they have run: `red_flags`, `fp_rod`, `seg_access` and
-  `idx_index_hazard` (each had a testbench fault, now fixed) and `reset` (now
-  with 32 reads, a half-sent write burst and an MMU miss outstanding). The trace
-  test `trace_reductions` has not run on the ev_red that takes its instruction
-  at the queue handshake.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.57 and 3.38 FMAs per cycle).
