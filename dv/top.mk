@@ -18,7 +18,7 @@ DVTOP_TB := dv/tb/ev_tb_pkg.sv dv/model/ev_ref_mem_pkg.sv dv/model/ev_fp_ref_pkg
 
 # Covergroups are always compiled; a run writes them only when given +COVERAGE_FILE
 DVTOP_JOBS ?= 2
-DVTOP_FLAGS := --cc --exe --main --timing --assert --coverage-user -j $(DVTOP_JOBS) --output-groups 0 \
+DVTOP_FLAGS := --binary --timing --assert --coverage-user -j $(DVTOP_JOBS) --build-jobs $(DVTOP_JOBS) \
   --top-module ev_tb_top \
   -Wno-fatal -Wno-lint -Wno-style -Idv/tb \
   --x-assign unique --x-initial unique
@@ -27,24 +27,12 @@ DVTOP_FLAGS := --cc --exe --main --timing --assert --coverage-user -j $(DVTOP_JO
 
 dvtop-build: $(DVTOP_BIN)
 
-# Verilator inlines every test task into the initial block's coroutine, the largest root
-# file by far. It runs once per test, so it is compiled without optimization, and with the
-# plain header, because a precompiled header only serves the flags it was built with.
-
 $(DVTOP_BIN): $(DVTOP_TB) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.sv' -o -name '*.f')
 	$(if $(DVTOP_FLISTS_MISSING),$(error missing file list: $(DVTOP_FLISTS_MISSING)))
 	mkdir -p $(DVTOP_BUILD)
 	$(VERILATOR) $(DVTOP_FLAGS) -Mdir $(DVTOP_BUILD)/obj -o ev_tb_top \
 	  $(DVTOP_RTL) $(DVTOP_TB) > $(DVTOP_BUILD)/build.log 2>&1 || \
 	  { tail -40 $(DVTOP_BUILD)/build.log; exit 1; }
-	big=$$(ls -S $(DVTOP_BUILD)/obj/Vev_tb_top___024root__[0-9]*.cpp | head -1) && \
-	  $(MAKE) -C $(DVTOP_BUILD)/obj -f Vev_tb_top.mk Vev_tb_top__pch.h.fast.gch \
-	  >> $(DVTOP_BUILD)/build.log 2>&1 && \
-	  $(MAKE) -C $(DVTOP_BUILD)/obj -f Vev_tb_top.mk OPT_FAST=-O0 \
-	  VK_PCH_I_FAST="-include Vev_tb_top__pch.h" $$(basename $$big .cpp).o \
-	  >> $(DVTOP_BUILD)/build.log 2>&1 && \
-	  $(MAKE) -C $(DVTOP_BUILD)/obj -f Vev_tb_top.mk -j $(DVTOP_JOBS) ev_tb_top \
-	  >> $(DVTOP_BUILD)/build.log 2>&1 || { tail -40 $(DVTOP_BUILD)/build.log; exit 1; }
 
 test-top: $(DVTOP_BIN)
 	DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py $(DVTOP_LIST) --known /dev/null \
