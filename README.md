@@ -195,9 +195,11 @@ CI. The list is empty at present.
   these are most of the LSU's 190,000 cells.
 - `make pnr` does not exist yet.
 - The CI run is over its budget of about ten minutes for lint, elaboration and
-  tests. The top-level testbench is now compiled file by file, with the test
-  coroutine (about 12 MB of C++) unoptimized, but a build still takes 12 to 30
-  minutes on this machine depending on load.
+  tests. The top-level testbench build compiles one 12 MB C++ file (every test
+  task inlined into one coroutine) in one thread. Compiling that file without
+  optimization cut the build to about 14 minutes with the unit tests beside
+  it, but made the trace tests several times slower (`trace_int_fixed` over
+  17 minutes), so it was taken back out.
 - The page checker may ask the MMU again for a page it already checked when
   one strided instruction touches more than 16 pages and the micro-TLB evicts
   the page in between.
