@@ -395,6 +395,9 @@ every active element of ``vslidedown`` zero. A gather index of VLMAX or more
 gives zero. ``vslide1down`` puts the scalar into element vl-1. The scalar of
 ``vslide1up``, ``vslide1down`` and ``vmv.s.x`` is truncated to SEW, and an FP
 scalar that is not properly NaN-boxed for SEW is the canonical NaN.
+``vmv.s.x`` and ``vfmv.s.f`` write element 0 whenever vstart is below vl, also
+when vstart is not zero, as RVV 1.0 defines them, and leave ``vd`` unchanged
+otherwise.
 
 ``vcompress.vm``, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``,
 ``vmsof.m`` and ``viota.m`` are illegal when vstart is not zero, as RVV 1.0

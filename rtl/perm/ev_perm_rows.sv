@@ -151,7 +151,8 @@ module ev_perm_rows
           plan[k].aux = iota_base_q + CNT_W'(iota_prefix[k]);
         end
         PERM_MV_S_X, PERM_FMV_S_F: begin
-          act = act && (i == '0);
+          // element 0 is written whenever vstart is below vl, also when vstart is not zero
+          act = (i == '0) && (EIDX_W'(vstart_i) < EIDX_W'(vl_i));
           plan[k].src = ESRC_SCALAR;
         end
         default: ;
