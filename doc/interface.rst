@@ -306,6 +306,41 @@ saturated (``vsaddu``, ``vsadd``, ``vssubu``, ``vssub``, ``vsmul``, ``vnclipu``,
 zero and the other IEEE exceptions set fflags the same way. Integer divide by
 zero and overflow give the RVV 1.0 results and raise nothing.
 
+Divide latency and issue rate
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every lane has one divide unit, which works on one 64-bit word of its lane at a
+time: one FP64 element, two FP32, four FP16, or one to eight integer elements.
+The latency counts the cycles from the word entering the unit to the first
+cycle in which its result can be written. The unit takes the next word in the
+cycle after its result has been written, so with free write ports a lane
+starts a word every latency plus one cycles, whatever the number of active
+elements in it.
+
+============================================================= ============== ==============
+instruction                                                   latency        issue interval
+============================================================= ============== ==============
+``vfdiv``, ``vfrdiv`` at FP16, FP32, FP64                     14, 20, 35     15, 21, 36
+``vfsqrt`` at FP16, FP32, FP64                                12, 19, 33     13, 20, 34
+``vdivu``, ``vdiv``, ``vremu``, ``vrem`` at SEW 8, 16, 32, 64 12, 16, 24, 40 13, 17, 25, 41
+``vfrec7``, ``vfrsqrt7``                                      5              6
+============================================================= ============== ==============
+
+The four lanes together therefore finish 16 FP16, 8 FP32 or 4 FP64 elements
+(32, 16, 8 or 4 integer elements at SEW 8 to 64) per issue interval. For
+example, a ``vfdiv.vv`` at FP32 with LMUL 1 and vl 16 has two words per lane,
+which take 2 x 21 cycles in the divide units. The latencies are the longest
+that the divide unit's own testbench measures for each operation and SEW
+(``make -f dv/unit/fdiv/fdiv.mk test-fdiv``, lines ``latency``).
+
+A word takes 5 cycles (issue interval 6) when none of its elements is active,
+and an FP divide or square root word also takes 5 cycles when every active
+element has its result without iteration: a NaN, infinite or zero operand, a
+negative radicand, a divisor that is a power of two, or a radicand that is an
+even power of two. The four lanes write a divide result in the same cycle, so
+a word waits until every lane has its result and each lane has a write port
+free for it.
+
 Memory instructions
 ~~~~~~~~~~~~~~~~~~~
 

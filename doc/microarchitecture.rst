@@ -479,9 +479,10 @@ Divide unit
 
 ``ev_fdiv`` computes vfdiv, vfrdiv, vfsqrt, vfrec7, vfrsqrt7, vdiv, vdivu, vrem
 and vremu for one lane. It holds one 64-bit word at a time. Every element slot
-has its own slice, and the slices of a word load together, step together and
-round together. Slot 0 is 64 bits wide, slot 1 is 32 bits, slots 2 and 3 are
-16 bits and slots 4 to 7 are 8 bits, so every format finds its slots:
+has its own slice for operand preparation and rounding, while the digit
+recurrence is one datapath shared by all of them. Slot 0 is 64 bits wide, slot
+1 is 32 bits, slots 2 and 3 are 16 bits and slots 4 to 7 are 8 bits, so every
+format finds its slots:
 
 ========= ================ =================
 SEW       FP slots         integer slots
@@ -492,29 +493,65 @@ SEW       FP slots         integer slots
 64        0 (FP64)         0
 ========= ================ =================
 
+The recurrence (``ev_fdiv_iter``) is 88 bits wide, cut into eight chunks of 11
+bits. The chunks of one element form a group, so a word has eight groups of 11
+bits at SEW 8, four of 22 at SEW 16, two of 44 at SEW 32 and one of 88 at SEW
+64. Group ``k`` belongs to slot ``k``. A residual sits at the top of its group
+with four integer bits (sign included), and every shift, carry and addition
+stops at the group boundaries. The width is set by the integer divide, which
+needs ``n + 3`` bits at SEW ``n`` (11 at SEW 8, 67 at SEW 64), while an FP64
+divide needs 59.
+
 A word moves through these steps:
 
 1. The operands are taken in the cycle after the handshake. An FP slice
    classifies them, normalizes subnormal significands with ``ev_lzc`` and
-   loads the recurrence. An integer slice loads the magnitudes of dividend and
-   divisor.
-2. The recurrence takes one radix-4 step per cycle. Each step shifts the
-   partial remainder left by two bits (four for the square root, which also
-   brings in four radicand bits) and subtracts the multiples 1, 2 and 3 of the
-   divisor in parallel, the multiple 3 as a three-operand subtraction. The
-   largest digit whose remainder stays non-negative is taken. The remainder
-   is therefore always exact, and the sticky bit is a nonzero remainder. For the
-   square root the multiples are ``8Q+1``, ``16Q+4`` and ``24Q+9`` of the root
-   ``Q`` formed so far.
-3. The quotient is normalized by at most one place, shifted right below the
+   loads its group. An integer slice registers the magnitudes of dividend and
+   divisor, and loads its group one cycle later, after it has normalized the
+   divisor to a leading one.
+2. The recurrence takes one radix-4 SRT step per cycle with digits -2 to 2.
+   The residual is kept in carry-save form, so a step is one 3:2 carry-save
+   add of the shifted residual and the digit multiple. Each group picks its
+   digit from an 8-bit estimate of its shifted residual (the top bits of sum
+   and carry added) and three divisor bits below the leading one, using the
+   threshold table in ``ev_fdiv_qds``. The quotient and the quotient minus one
+   unit are built on the fly, so no carry-propagate add is needed to assemble
+   them.
+3. A resolve step adds the residual and the residual plus divisor. A negative
+   residual takes the decremented quotient and the corrected remainder. The
+   sticky bit is a nonzero remainder.
+4. The quotient is normalized by at most one place, shifted right below the
    normal range with a sticky bit, and rounded. These are three cycles, one
    each.
 
-We divide the significand ``a`` by twice the divisor significand ``2b``, so
-the first remainder ``a`` is already below the divisor and no setup step is
-needed. ``n`` steps give ``2n - 1`` or ``2n`` quotient bits, one more than the
-precision in the worse case. The radicand exponent is made even first by
-doubling the significand when it is odd.
+We divide ``a/8`` by the divisor significand ``b``, both placed with the unit
+weight at the same bit. The first residual stays below a quarter of the
+divisor, inside the ``2b/3`` bound of the digit set, and ``n + 1`` steps give
+the same ``2n`` quotient bits as ``a / 2b`` would in ``n``. The square root
+starts from the root one and the residual ``x - 1`` with the radicand ``x`` in
+``[1/4, 1)``, after the exponent has been made even by halving the significand
+when it is odd. Its first digit comes from the radicand alone (thresholds
+-16/16 and -36/16 on ``4(x - 1)``), because the root one is not yet close
+enough to select with. From then on the root formed so far stands in for the
+divisor, and the multiples ``2S + 4^-j``, ``4S + 4^(1-j)`` and their negative
+counterparts are formed by appending bits to the root ``S`` or its decrement
+at the position of the new digit. The divide and integer quotients are
+shifted in at the bottom of their group instead.
+
+Integer divides run on magnitudes. The divisor is shifted left by ``s`` to
+its leading one, the dividend by the same ``s``, and the top ``n - 2`` bits of
+the shifted dividend form the first residual while the other ``n + 2`` bits
+enter the residual two per step, as in long division. ``n/2 + 1`` steps give
+``n + 2`` quotient bits, one step more than the quotient needs, so that the
+first residual is below a quarter of the divisor even for a divisor of one.
+The remainder is shifted back by ``s`` and the signs are applied in the
+normalization step.
+
+The digit thresholds were derived by working the selection intervals of the
+digit set with exact fractions for every divisor interval, with a margin for
+the square root, whose root differs from its final value during the first
+steps. The derivation and an exact model of the recurrence are not part of the
+repository. The testbench and the accuracy run below are the checks of record.
 
 Underflow is detected after rounding, and for these operations that takes no
 extra logic. A quotient of two ``p``-bit significands never lies strictly
@@ -539,33 +576,48 @@ tables are in ``ev_fdiv_est_pkg``, which ``rtl/fdiv/gen_est_tables.py``
 generates by running every table input through QEMU user mode at FP16, FP32
 and FP64. The generator stops when the three formats disagree.
 
-Integer divides run on magnitudes, and the signs are applied in the
-normalization step. Division by zero gives all ones and a remainder of the
-dividend. The most negative number divided by -1 gives itself and a remainder
-of 0 without special handling, because its magnitude fits the unsigned slice.
+Division by zero gives all ones and a remainder of the dividend. The most
+negative number divided by -1 gives itself and a remainder of 0 without special
+handling, because its magnitude fits the unsigned element.
 
-The latency runs from the input handshake to the first cycle in which the
-result can be taken. The next word is accepted one cycle after the result has
-been taken, so with a ready consumer a word issues every latency plus one
-cycles. The testbench prints the fewest and most cycles per operation and SEW
-(``make -f dv/unit/fdiv/fdiv.mk test-fdiv``, lines ``latency``):
+A word takes its step count plus 6 cycles from the input handshake to the
+first cycle in which the result can be taken for the FP operations, and plus 7
+for the integer ones, whose loads take one more cycle. The next word is
+accepted one cycle after the result has been taken. The specification gives
+the resulting latency and issue interval per format, and the step counts are:
 
-=================================== ============== ============== ==============
-operation                           steps          latency        issue interval
-=================================== ============== ============== ==============
-vfdiv, vfrdiv at FP16, FP32, FP64   7, 13, 28      12, 18, 33     13, 19, 34
-vfsqrt at FP16, FP32, FP64          6, 13, 27      11, 18, 32     12, 19, 33
-vdiv(u), vrem(u) at SEW 8 to 64     4, 8, 16, 32   9, 13, 21, 37  10, 14, 22, 38
-vfrec7, vfrsqrt7, early out         0              5              6
-=================================== ============== ============== ==============
+=================================== ==============
+operation                           steps
+=================================== ==============
+vfdiv, vfrdiv at FP16, FP32, FP64   8, 14, 29
+vfsqrt at FP16, FP32, FP64          6, 13, 27
+vdiv(u), vrem(u) at SEW 8 to 64     5, 9, 17, 33
+vfrec7, vfrsqrt7, early out         0
+=================================== ==============
+
+A word with no active slot, and an FP word whose every active slot has its
+result at once, goes from the prepare step straight to normalization and
+takes 5 cycles.
+
+Synthesized alone for the slow corner before placement (``make
+synth-fdiv``), ``ev_fdiv`` has 35,253 cells with 1,714 flops (3,980 um2) and
+a worst setup slack of +965 ps at 2.5 ns, with a fifth of the period taken
+outside the unit on every port. The worst path runs from the registered
+operation through the integer result of slot 1. The recurrence holds seven
+88-bit registers (residual sum and carry, divisor, quotient, its decrement,
+dividend stream and digit position). The per-slot unit this design replaced
+was only measured inside the lane (``make synth-lane``, 27,032 cells), so the
+two figures do not come from the same run, and the shared recurrence has not
+been shown to make the unit smaller.
 
 The unit testbench (``make -f dv/unit/fdiv/fdiv.mk test-fdiv``) feeds words
 with SoftFloat results for the FP operations, Python integers for the integer
 ones and an estimate model that computes each table entry from the midpoint of
 its input interval, with random active masks, input gaps, output backpressure
 and a reset in mid-traffic. It also runs every FP16 input of vfrec7 and
-vfrsqrt7. ``make accuracy`` runs one million inputs per format of vfdiv,
-vfrdiv and vfsqrt and 200,000 FP32 and FP64 estimates on the fast build.
+vfrsqrt7 and every pair of 8-bit operands of vdivu, vdiv, vremu and vrem.
+``make accuracy`` runs one million inputs per format of vfdiv, vfrdiv and
+vfsqrt and 200,000 FP32 and FP64 estimates on the fast build.
 
 Integer unit
 ------------

@@ -161,8 +161,8 @@ M031   ialu    control force_zero               ``ev_ialu.sv:53``            kil
 M032   ialu    data    force_one                ``ev_ialu_alu.sv:446``       killed, result mismatch
 M033   cvt     control constant_off_by_one      ``ev_cvt.sv:240``            killed, ``ev_cvt_chk`` assertion
 M034   cvt     data    swap_add_sub             ``ev_cvt_conv.sv:170``       killed, result mismatch
-M035   fdiv    control swap_logical_and_or      ``ev_fdiv.sv:60``            killed, result mismatch
-M036   fdiv    data    swap_logical_and_or      ``ev_fdiv_fp.sv:168``        survived, then killed (below)
+M035   fdiv    control swap_logical_and_or      ``ev_fdiv.sv:62``            killed, result mismatch
+M036   fdiv    data    swap_logical_and_or      ``ev_fdiv_fp.sv:207``        survived, then killed (below)
 M037   perm    control constant_off_by_one      ``ev_perm_mwr.sv:167``       killed, scalar value check
 M038   perm    data    force_zero               ``ev_perm_rows.sv:292``      killed, register data check
 ====== ======= ======= ======================== ============================ ===================================

@@ -1,7 +1,7 @@
 // Lane divide unit: FP divide and square root, the 7-bit estimates and integer
 // divide and remainder, one 64-bit word at a time. Every element slot has its
-// own slice, from 64 bits wide for slot 0 down to 8 bits for slots 4 to 7, and
-// the slices of a word step their radix-4 recurrences together. The step count
+// own preparation and rounding, and all of them share one radix-4 recurrence
+// that is cut into one group per element at the SEW boundaries. The step count
 // follows the operation and format, and a word whose active slots all have
 // special operands or exact results skips the recurrence.
 module ev_fdiv
@@ -31,10 +31,12 @@ module ev_fdiv
   localparam int unsigned SLOTS = 8;
   localparam int unsigned COUNT_W = 6;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_PREP,
+    ST_LOAD,
     ST_ITER,
+    ST_RESOLVE,
     ST_NORM,
     ST_SHIFT,
     ST_ROUND,
@@ -115,17 +117,28 @@ module ev_fdiv
 
   // Slices
   logic prep;
+  logic load;
   logic step;
+  logic resolve;
   logic norm;
   logic shift;
   logic [SLOTS-1:0] early;
   logic [SLOTS-1:0][63:0] slice_result;
   logic [SLOTS-1:0][FFLAGS_W-1:0] slice_fflags;
+  logic [SLOTS-1:0][REC_W-1:0] slot_rem;
+  logic [SLOTS-1:0][REC_W-1:0] slot_divisor;
+  logic [SLOTS-1:0][REC_W-1:0] slot_root;
+  logic [SLOTS-1:0][REC_W-1:0] slot_root_minus;
+  logic [SLOTS-1:0][REC_W-1:0] slot_stream;
+  logic [SLOTS-1:0][REC_W-1:0] slot_quot;
+  logic [SLOTS-1:0][REC_W-1:0] slot_rem_out;
 
-  assign prep  = state_q == ST_PREP;
-  assign step  = state_q == ST_ITER;
-  assign norm  = state_q == ST_NORM;
-  assign shift = state_q == ST_SHIFT;
+  assign prep    = state_q == ST_PREP;
+  assign load    = state_q inside {ST_PREP, ST_LOAD};
+  assign step    = state_q == ST_ITER;
+  assign resolve = state_q == ST_RESOLVE;
+  assign norm    = state_q == ST_NORM;
+  assign shift   = state_q == ST_SHIFT;
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_slice
     localparam int unsigned W = k == 0 ? 64 : k == 1 ? 32 : k < 4 ? 16 : 8;
@@ -135,29 +148,125 @@ module ev_fdiv
     ev_fdiv_slice #(
         .WIDTH(W)
     ) u_slice (
-        .clk_i   (clk_i),
-        .prep_i  (prep),
-        .step_i  (step),
-        .norm_i  (norm),
-        .shift_i (shift),
-        .op_i    (op_q),
-        .sew_i   (sew_q),
-        .rm_i    (rm_q),
-        .x_i     (x_elem[k][W-1:0]),
-        .y_i     (y_elem[k][W-1:0]),
-        .early_o (early[k]),
-        .result_o(result),
-        .fflags_o(slice_fflags[k])
+        .clk_i       (clk_i),
+        .prep_i      (prep),
+        .load_i      (load),
+        .norm_i      (norm),
+        .shift_i     (shift),
+        .op_i        (op_q),
+        .sew_i       (sew_q),
+        .rm_i        (rm_q),
+        .x_i         (x_elem[k][W-1:0]),
+        .y_i         (y_elem[k][W-1:0]),
+        .early_o     (early[k]),
+        .rem_o       (slot_rem[k]),
+        .divisor_o   (slot_divisor[k]),
+        .root_o      (slot_root[k]),
+        .root_minus_o(slot_root_minus[k]),
+        .stream_o    (slot_stream[k]),
+        .quot_i      (slot_quot[k]),
+        .rem_i       (slot_rem_out[k]),
+        .result_o    (result),
+        .fflags_o    (slice_fflags[k])
     );
 
     assign slice_result[k] = 64'(result);
   end
 
+  // Slot groups in the shared recurrence, slot k at chunk k times the group
+  // size, so slots 4 to 7 only take part at SEW 8
+  logic [ REC_W-1:0] rec_rem;
+  logic [ REC_W-1:0] rec_divisor;
+  logic [ REC_W-1:0] rec_root;
+  logic [ REC_W-1:0] rec_root_minus;
+  logic [ REC_W-1:0] rec_stream;
+  logic [ REC_W-1:0] rec_quot;
+  logic [ REC_W-1:0] rec_rem_out;
+  logic [CHUNKS-1:0] hold;
+
+  always_comb begin
+    rec_rem        = '0;
+    rec_divisor    = '0;
+    rec_root       = '0;
+    rec_root_minus = '0;
+    rec_stream     = '0;
+    hold           = '0;
+    slot_quot      = '0;
+    slot_rem_out   = '0;
+    case (sew_q)
+      SEW_8: begin
+        for (int k = 0; k < 8; k++) begin
+          rec_rem[k*CHUNK_W+:CHUNK_W]        = slot_rem[k][CHUNK_W-1:0];
+          rec_divisor[k*CHUNK_W+:CHUNK_W]    = slot_divisor[k][CHUNK_W-1:0];
+          rec_root[k*CHUNK_W+:CHUNK_W]       = slot_root[k][CHUNK_W-1:0];
+          rec_root_minus[k*CHUNK_W+:CHUNK_W] = slot_root_minus[k][CHUNK_W-1:0];
+          rec_stream[k*CHUNK_W+:CHUNK_W]     = slot_stream[k][CHUNK_W-1:0];
+          hold[k]                            = early[k];
+          slot_quot[k]                       = REC_W'(rec_quot[k*CHUNK_W+:CHUNK_W]);
+          slot_rem_out[k]                    = REC_W'(rec_rem_out[k*CHUNK_W+:CHUNK_W]);
+        end
+      end
+      SEW_16: begin
+        for (int k = 0; k < 4; k++) begin
+          rec_rem[k*2*CHUNK_W+:2*CHUNK_W]        = slot_rem[k][2*CHUNK_W-1:0];
+          rec_divisor[k*2*CHUNK_W+:2*CHUNK_W]    = slot_divisor[k][2*CHUNK_W-1:0];
+          rec_root[k*2*CHUNK_W+:2*CHUNK_W]       = slot_root[k][2*CHUNK_W-1:0];
+          rec_root_minus[k*2*CHUNK_W+:2*CHUNK_W] = slot_root_minus[k][2*CHUNK_W-1:0];
+          rec_stream[k*2*CHUNK_W+:2*CHUNK_W]     = slot_stream[k][2*CHUNK_W-1:0];
+          hold[k*2+:2]                           = {2{early[k]}};
+          slot_quot[k]                           = REC_W'(rec_quot[k*2*CHUNK_W+:2*CHUNK_W]);
+          slot_rem_out[k]                        = REC_W'(rec_rem_out[k*2*CHUNK_W+:2*CHUNK_W]);
+        end
+      end
+      SEW_32: begin
+        for (int k = 0; k < 2; k++) begin
+          rec_rem[k*4*CHUNK_W+:4*CHUNK_W]        = slot_rem[k][4*CHUNK_W-1:0];
+          rec_divisor[k*4*CHUNK_W+:4*CHUNK_W]    = slot_divisor[k][4*CHUNK_W-1:0];
+          rec_root[k*4*CHUNK_W+:4*CHUNK_W]       = slot_root[k][4*CHUNK_W-1:0];
+          rec_root_minus[k*4*CHUNK_W+:4*CHUNK_W] = slot_root_minus[k][4*CHUNK_W-1:0];
+          rec_stream[k*4*CHUNK_W+:4*CHUNK_W]     = slot_stream[k][4*CHUNK_W-1:0];
+          hold[k*4+:4]                           = {4{early[k]}};
+          slot_quot[k]                           = REC_W'(rec_quot[k*4*CHUNK_W+:4*CHUNK_W]);
+          slot_rem_out[k]                        = REC_W'(rec_rem_out[k*4*CHUNK_W+:4*CHUNK_W]);
+        end
+      end
+      default: begin
+        rec_rem         = slot_rem[0];
+        rec_divisor     = slot_divisor[0];
+        rec_root        = slot_root[0];
+        rec_root_minus  = slot_root_minus[0];
+        rec_stream      = slot_stream[0];
+        hold            = {CHUNKS{early[0]}};
+        slot_quot[0]    = rec_quot;
+        slot_rem_out[0] = rec_rem_out;
+      end
+    endcase
+  end
+
+  ev_fdiv_iter u_iter (
+      .clk_i       (clk_i),
+      .load_i      (load),
+      .step_i      (step),
+      .resolve_i   (resolve),
+      .sew_i       (sew_q),
+      .sqrt_i      (op_q == FDIV_SQRT),
+      .hold_i      (hold),
+      .rem_i       (rec_rem),
+      .divisor_i   (rec_divisor),
+      .root_i      (rec_root),
+      .root_minus_i(rec_root_minus),
+      .stream_i    (rec_stream),
+      .quot_o      (rec_quot),
+      .rem_o       (rec_rem_out)
+  );
+
   // Step count
-  logic [  SLOTS-1:0] live;
+  logic op_int;
+  logic [SLOTS-1:0] live;
   logic [COUNT_W-1:0] steps;
 
-  assign live = active_q & slot_used;
+  assign live   = active_q & slot_used;
+  assign op_int = op_q inside {FDIV_DIVU, FDIV_DIVS, FDIV_REMU, FDIV_REMS};
 
   always_comb begin
     case (op_q)
@@ -181,17 +290,27 @@ module ev_fdiv
           state_d = ST_PREP;
         end
       end
+      // The FP loads are ready in the prepare step. The integer loads need
+      // the registered magnitudes and take one more step.
       ST_PREP: begin
         count_d = steps;
-        state_d = steps == '0 ? ST_NORM : ST_ITER;
+        if (steps == '0) begin
+          state_d = ST_NORM;
+        end else if (op_int) begin
+          state_d = ST_LOAD;
+        end else begin
+          state_d = ST_ITER;
+        end
       end
+      ST_LOAD: state_d = ST_ITER;
       ST_ITER: begin
         count_d = count_q - COUNT_W'(1);
         if (count_q == COUNT_W'(1)) begin
-          state_d = ST_NORM;
+          state_d = ST_RESOLVE;
         end
       end
-      ST_NORM:  state_d = ST_SHIFT;
+      ST_RESOLVE: state_d = ST_NORM;
+      ST_NORM: state_d = ST_SHIFT;
       ST_SHIFT: state_d = ST_ROUND;
       ST_ROUND: state_d = ST_DONE;
       ST_DONE: begin
@@ -199,7 +318,7 @@ module ev_fdiv
           state_d = ST_IDLE;
         end
       end
-      default:  state_d = ST_IDLE;
+      default: state_d = ST_IDLE;
     endcase
   end
 

@@ -54,10 +54,10 @@ module ev_fdiv_chk
   // Every accepted word returns within the longest recurrence
   a_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && in_ready_o |->
-      ##[1:40] out_valid_o);
+      ##[1:48] out_valid_o);
 
   a_step_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step |-> count_q != '0 && count_q <= 6'd32);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step |-> count_q != '0 && count_q <= 6'd33);
 
 endmodule
 

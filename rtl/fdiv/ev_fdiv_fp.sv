@@ -7,7 +7,8 @@ module ev_fdiv_fp
   import ev_fdiv_pkg::*;
 #(
     parameter int unsigned WIDTH = 64,
-    parameter int unsigned PREC  = 53
+    parameter int unsigned PREC = 53,
+    parameter int unsigned GROUP_W = 88
 ) (
     input  logic                 clk_i,
     input  logic                 prep_i,
@@ -21,12 +22,12 @@ module ev_fdiv_fp
     input  logic  [   WIDTH-1:0] x_i,
     input  logic  [   WIDTH-1:0] y_i,
     input  logic  [   WIDTH-1:0] quot_i,
-    input  logic  [   WIDTH-1:0] rem_i,
+    input  logic                 rem_nz_i,
     output logic                 early_o,
-    output logic  [   WIDTH-1:0] rem_o,
-    output logic  [   WIDTH-1:0] stream_o,
-    output logic  [   WIDTH-1:0] divisor_o,
-    output logic  [   WIDTH-1:0] quot_o,
+    output logic  [ GROUP_W-1:0] rem_o,
+    output logic  [ GROUP_W-1:0] divisor_o,
+    output logic  [ GROUP_W-1:0] root_o,
+    output logic  [ GROUP_W-1:0] root_minus_o,
     output logic  [   WIDTH-1:0] result_o,
     output logic  [FFLAGS_W-1:0] fflags_o
 );
@@ -120,7 +121,6 @@ module ev_fdiv_fp
   logic [PREC-1:0] x_sig;
   logic [PREC-1:0] y_sig;
   logic [WIDTH-1:0] div_quot;
-  logic [WIDTH-1:0] root_quot;
   logic root_odd;
   logic div_exact;
   logic root_exact;
@@ -130,23 +130,19 @@ module ev_fdiv_fp
     x_sig = x_mant;
     y_sig = y_mant;
     div_quot = '0;
-    root_quot = '0;
     case (sew_i)
       SEW_16: begin
         x_sig = x_mant >> (PREC - 11);
         y_sig = y_mant >> (PREC - 11);
         div_quot = WIDTH'(x_sig) << 3;
-        root_quot = WIDTH'(1) << 11;
       end
       SEW_32: begin
         x_sig = x_mant >> (PREC >= 24 ? PREC - 24 : 0);
         y_sig = y_mant >> (PREC >= 24 ? PREC - 24 : 0);
         div_quot = WIDTH'(x_sig) << 2;
-        root_quot = WIDTH'(1) << (WIDTH >= 32 ? 25 : 0);
       end
       default: begin
-        div_quot  = WIDTH'(x_sig) << 3;
-        root_quot = WIDTH'(1) << (WIDTH >= 64 ? 53 : 0);
+        div_quot = WIDTH'(x_sig) << 3;
       end
     endcase
   end
@@ -157,19 +153,71 @@ module ev_fdiv_fp
   assign div_exact  = y_mant == MANT_ONE;
   assign root_exact = !root_odd && x_mant == MANT_ONE;
 
+  // Placement in the element group of g bits, with the unit weight at g - 4:
+  // divisor y in [1, 2), dividend x / 8, radicand in [1/4, 1) less the
+  // starting root of one
+  logic [GROUP_W-1:0] x_wide;
+  logic [GROUP_W-1:0] y_wide;
+  logic [GROUP_W-1:0] divisor_place;
+  logic [GROUP_W-1:0] dividend_place;
+  logic [GROUP_W-1:0] radicand_even;
+  logic [GROUP_W-1:0] radicand_place;
+  logic [GROUP_W-1:0] group_ones;
+  logic [GROUP_W-1:0] root_one;
+  logic [GROUP_W-1:0] root_half;
+
+  assign x_wide = GROUP_W'(x_sig);
+  assign y_wide = GROUP_W'(y_sig);
+
+  always_comb begin
+    case (sew_i)
+      SEW_16: begin
+        divisor_place  = y_wide << 8;
+        dividend_place = x_wide << 5;
+        radicand_even  = x_wide << 6;
+        group_ones     = GROUP_W'({22{1'b1}});
+        root_one       = GROUP_W'(1) << 18;
+      end
+      SEW_32: begin
+        divisor_place = y_wide << (PREC >= 24 ? 17 : 0);
+        dividend_place = x_wide << (PREC >= 24 ? 14 : 0);
+        radicand_even = x_wide << (PREC >= 24 ? 15 : 0);
+        group_ones = GROUP_W'({44{1'b1}});
+        root_one = GROUP_W'(1) << (PREC >= 24 ? 40 : 0);
+      end
+      default: begin
+        divisor_place = y_wide << (PREC >= 53 ? 32 : 0);
+        dividend_place = x_wide << (PREC >= 53 ? 29 : 0);
+        radicand_even = x_wide << (PREC >= 53 ? 30 : 0);
+        group_ones = '1;
+        root_one = GROUP_W'(1) << (PREC >= 53 ? 84 : 0);
+      end
+    endcase
+  end
+
+  assign radicand_place = root_odd ? radicand_even << 1 : radicand_even;
+  assign root_half = root_one >> 1;
+
   always_comb begin
     if (op_sqrt_i) begin
-      early_o = sqrt_nan || x_zero || x_inf || root_exact;
-      rem_o = '0;
-      stream_o = root_odd ? WIDTH'(x_mant) << (WIDTH - PREC) : WIDTH'(x_mant) << (WIDTH - PREC - 1);
+      early_o   = sqrt_nan || x_zero || x_inf || root_exact;
+      rem_o     = root_exact ? '0 : radicand_place | (group_ones & ~(root_one - 1'b1));
       divisor_o = '0;
-      quot_o = root_exact ? root_quot : '0;
     end else begin
       early_o   = div_nan || div_inf || div_zero || div_exact;
-      rem_o     = div_exact ? '0 : WIDTH'(x_sig);
-      stream_o  = '0;
-      divisor_o = WIDTH'({y_sig, 1'b0});
-      quot_o    = div_exact ? div_quot : '0;
+      rem_o     = div_exact ? '0 : dividend_place;
+      divisor_o = divisor_place;
+    end
+  end
+
+  // Quotient and decrement, a direct result where there is one
+  always_comb begin
+    if (op_sqrt_i) begin
+      root_o       = root_exact ? root_half : root_one;
+      root_minus_o = '0;
+    end else begin
+      root_o       = div_exact ? GROUP_W'(div_quot) : '0;
+      root_minus_o = group_ones;
     end
   end
 
@@ -254,7 +302,7 @@ module ev_fdiv_fp
       frame_shift_q <= frame_shift;
       lead_q        <= lead;
       denorm_q      <= denorm_dist > 0;
-      rem_nz_q      <= rem_i != '0;
+      rem_nz_q      <= rem_nz_i;
     end
   end
 

@@ -6,6 +6,20 @@ package ev_fdiv_pkg;
   // Signed exponent of the slices, wide enough for a quotient of two FP64 subnormals
   localparam int unsigned EXP_W = 14;
 
+  // Shared recurrence: eight chunks of 11 bits, grouped by SEW into one
+  // element residual each, with four integer bits and the sign on top
+  localparam int unsigned CHUNK_W = 11;
+  localparam int unsigned CHUNKS = 8;
+  localparam int unsigned REC_W = CHUNK_W * CHUNKS;
+  localparam int unsigned EST_W = 8;
+
+  // Radix-4 digit in {-2, -1, 0, 1, 2}
+  typedef struct packed {
+    logic neg;
+    logic one;
+    logic two;
+  } digit_t;
+
   function automatic int unsigned fmt_prec(vsew_e sew);
     case (sew)
       SEW_64:  return 53;
@@ -22,12 +36,13 @@ package ev_fdiv_pkg;
     endcase
   endfunction
 
-  // Divide steps: 2n - 1 quotient bits cover the precision and a guard bit
+  // Divide steps: the quotient of x / 8y in 2n + 2 bits equals that of x / 2y
+  // in 2n bits, which cover the precision and a guard bit
   function automatic int unsigned div_steps(vsew_e sew);
     case (sew)
-      SEW_64:  return 28;
-      SEW_32:  return 13;
-      default: return 7;
+      SEW_64:  return 29;
+      SEW_32:  return 14;
+      default: return 8;
     endcase
   endfunction
 
@@ -40,12 +55,14 @@ package ev_fdiv_pkg;
     endcase
   endfunction
 
+  // Integer steps: n + 2 quotient bits, so the first residual stays below a
+  // quarter of the normalized divisor even for a divisor of one
   function automatic int unsigned int_steps(vsew_e sew);
     case (sew)
-      SEW_64:  return 32;
-      SEW_32:  return 16;
-      SEW_16:  return 8;
-      default: return 4;
+      SEW_64:  return 33;
+      SEW_32:  return 17;
+      SEW_16:  return 9;
+      default: return 5;
     endcase
   endfunction
 

@@ -1,9 +1,11 @@
-// One element slot of ev_fdiv: operand preparation, the radix-4 recurrence and
-// the rounding of its result. The prepare step unpacks the operands, detects
-// special operands and loads the recurrence, or loads the result directly when
-// the divisor significand is one or the radicand a power of four. After the
-// last step we normalize, denormalize with a sticky bit and round, one stage
-// each. Integer divides run on the magnitudes and fix the signs at the end.
+// One element slot of ev_fdiv: operand preparation, the loads of its group in
+// the shared recurrence and the rounding of its result. The prepare step
+// unpacks the operands and detects special operands, and the load step places
+// the significands, or a direct result when the divisor significand is one or
+// the radicand a power of four. Integer divides run on the magnitudes with the
+// divisor normalized to a leading one, and fix the signs at the end. After the
+// resolve step we normalize, denormalize with a sticky bit and round, one
+// stage each.
 module ev_fdiv_slice
   import ev_pkg::*;
   import ev_fdiv_pkg::*;
@@ -12,7 +14,7 @@ module ev_fdiv_slice
 ) (
     input  logic                    clk_i,
     input  logic                    prep_i,
-    input  logic                    step_i,
+    input  logic                    load_i,
     input  logic                    norm_i,
     input  logic                    shift_i,
     input  fdiv_op_e                op_i,
@@ -21,13 +23,21 @@ module ev_fdiv_slice
     input  logic     [   WIDTH-1:0] x_i,
     input  logic     [   WIDTH-1:0] y_i,
     output logic                    early_o,
+    output logic     [   REC_W-1:0] rem_o,
+    output logic     [   REC_W-1:0] divisor_o,
+    output logic     [   REC_W-1:0] root_o,
+    output logic     [   REC_W-1:0] root_minus_o,
+    output logic     [   REC_W-1:0] stream_o,
+    input  logic     [   REC_W-1:0] quot_i,
+    input  logic     [   REC_W-1:0] rem_i,
     output logic     [   WIDTH-1:0] result_o,
     output logic     [FFLAGS_W-1:0] fflags_o
 );
 
   localparam bit HAS_FP = WIDTH >= 16;
   localparam int unsigned PREC = WIDTH >= 64 ? 53 : WIDTH >= 32 ? 24 : 11;
-  localparam int unsigned SHIFT_W = $clog2(WIDTH);
+  localparam int unsigned GROUP_W = WIDTH * CHUNK_W / 8;
+  localparam int unsigned COUNT_W = $clog2(WIDTH + 1);
 
   // Operation
   logic op_div;
@@ -48,7 +58,6 @@ module ev_fdiv_slice
   logic [63:0] x_wide;
   logic [63:0] y_wide;
   logic [WIDTH-1:0] elem_mask;
-  logic [SHIFT_W-1:0] elem_shift;
   logic x_neg;
   logic y_neg;
 
@@ -56,28 +65,24 @@ module ev_fdiv_slice
   assign y_wide = 64'(y_i);
 
   always_comb begin
-    elem_mask  = '1;
-    elem_shift = '0;
-    x_neg      = x_wide[WIDTH-1];
-    y_neg      = y_wide[WIDTH-1];
+    elem_mask = '1;
+    x_neg     = x_wide[WIDTH-1];
+    y_neg     = y_wide[WIDTH-1];
     case (sew_i)
       SEW_8: begin
-        elem_mask  = WIDTH'(8'hff);
-        elem_shift = SHIFT_W'(WIDTH - 8);
-        x_neg      = x_wide[7];
-        y_neg      = y_wide[7];
+        elem_mask = WIDTH'(8'hff);
+        x_neg     = x_wide[7];
+        y_neg     = y_wide[7];
       end
       SEW_16: begin
-        elem_mask  = WIDTH'(16'hffff);
-        elem_shift = SHIFT_W'(WIDTH >= 16 ? WIDTH - 16 : 0);
-        x_neg      = x_wide[15];
-        y_neg      = y_wide[15];
+        elem_mask = WIDTH'(16'hffff);
+        x_neg     = x_wide[15];
+        y_neg     = y_wide[15];
       end
       SEW_32: begin
-        elem_mask  = WIDTH'(32'hffff_ffff);
-        elem_shift = SHIFT_W'(WIDTH >= 32 ? WIDTH - 32 : 0);
-        x_neg      = x_wide[31];
-        y_neg      = y_wide[31];
+        elem_mask = WIDTH'(32'hffff_ffff);
+        x_neg     = x_wide[31];
+        y_neg     = y_wide[31];
       end
       default: ;
     endcase
@@ -93,55 +98,135 @@ module ev_fdiv_slice
   assign y_mag  = (y_neg ? -y_i : y_i) & elem_mask;
   assign y_zero = (y_i & elem_mask) == '0;
 
-  // Recurrence load values of the FP operations
-  logic fp_early;
-  logic [WIDTH-1:0] fp_rem;
-  logic [WIDTH-1:0] fp_stream;
-  logic [WIDTH-1:0] fp_divisor;
-  logic [WIDTH-1:0] fp_quot;
+  // Magnitudes held for the load step
+  logic [WIDTH-1:0] x_mag_q;
+  logic [WIDTH-1:0] y_mag_q;
 
-  // Recurrence
-  logic iter_load;
-  logic iter_step;
-  logic [WIDTH-1:0] load_rem;
-  logic [WIDTH-1:0] load_stream;
-  logic [WIDTH-1:0] load_divisor;
-  logic [WIDTH-1:0] load_quot;
-  logic [WIDTH-1:0] quot;
-  logic [WIDTH-1:0] rem;
+  always_ff @(posedge clk_i) begin
+    if (prep_i) begin
+      x_mag_q <= x_mag;
+      y_mag_q <= y_mag;
+    end
+  end
 
-  // A slice with a direct result holds it while the others step
-  assign iter_load    = prep_i;
-  assign iter_step    = step_i && !early_o;
-  assign load_rem     = op_int ? '0 : fp_rem;
-  assign load_stream  = op_int ? x_mag << elem_shift : fp_stream;
-  assign load_divisor = op_int ? y_mag : fp_divisor;
-  assign load_quot    = op_int ? '0 : fp_quot;
+  // Divisor normalization: the element is moved to the top of the slot, so
+  // the leading zero count is the shift of both operands
+  logic [WIDTH-1:0] y_top;
+  logic [COUNT_W-1:0] lead_zeros;
+  logic [COUNT_W-1:0] norm_shift_q;
+  logic unused_y_all_zero;
 
-  ev_fdiv_iter #(
+  always_comb begin
+    case (sew_i)
+      SEW_8:   y_top = y_mag_q << (WIDTH - 8);
+      SEW_16:  y_top = y_mag_q << (WIDTH >= 16 ? WIDTH - 16 : 0);
+      SEW_32:  y_top = y_mag_q << (WIDTH >= 32 ? WIDTH - 32 : 0);
+      default: y_top = y_mag_q;
+    endcase
+  end
+
+  ev_lzc #(
       .WIDTH(WIDTH)
-  ) u_iter (
-      .clk_i    (clk_i),
-      .load_i   (iter_load),
-      .step_i   (iter_step),
-      .sqrt_i   (op_sqrt),
-      .rem_i    (load_rem),
-      .stream_i (load_stream),
-      .divisor_i(load_divisor),
-      .quot_i   (load_quot),
-      .quot_o   (quot),
-      .rem_o    (rem)
+  ) u_lzc (
+      .data_i (y_top),
+      .count_o(lead_zeros),
+      .zero_o (unused_y_all_zero)
   );
 
-  assign early_o = op_est || (!op_int && fp_early);
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      norm_shift_q <= lead_zeros;
+    end
+  end
+
+  // Integer loads. With n bits and the normalized divisor d, the residual
+  // starts at the top n - 2 bits of x << s and the other n + 2 bits stream
+  // in two per step. The divisor has its leading one at g - 4 and its lowest
+  // bit at g - 3 - n.
+  logic [ 2*64-1:0] x_norm;
+  logic [WIDTH-1:0] y_norm;
+  logic [REC_W-1:0] int_rem;
+  logic [REC_W-1:0] int_divisor;
+  logic [REC_W-1:0] int_stream;
+
+  assign x_norm = 128'(x_mag_q) << lead_zeros;
+  assign y_norm = y_top << lead_zeros;
+
+  always_comb begin
+    case (sew_i)
+      SEW_8: begin
+        int_rem     = REC_W'(x_norm >> 10);
+        int_divisor = REC_W'(y_norm >> (WIDTH - 8));
+        int_stream  = REC_W'(x_norm[9:0]) << 1;
+      end
+      SEW_16: begin
+        int_rem     = REC_W'(x_norm >> 18) << 3;
+        int_divisor = REC_W'(y_norm >> (WIDTH >= 16 ? WIDTH - 16 : 0)) << 3;
+        int_stream  = REC_W'(x_norm[17:0]) << 4;
+      end
+      SEW_32: begin
+        int_rem     = REC_W'(x_norm >> 34) << 9;
+        int_divisor = REC_W'(y_norm >> (WIDTH >= 32 ? WIDTH - 32 : 0)) << 9;
+        int_stream  = REC_W'(x_norm[33:0]) << 10;
+      end
+      default: begin
+        int_rem     = REC_W'(x_norm >> 66) << 21;
+        int_divisor = REC_W'(y_norm) << 21;
+        int_stream  = REC_W'(x_norm[65:0]) << 22;
+      end
+    endcase
+  end
+
+  // FP loads
+  logic fp_early;
+  logic [GROUP_W-1:0] fp_rem;
+  logic [GROUP_W-1:0] fp_divisor;
+  logic [GROUP_W-1:0] fp_root;
+  logic [GROUP_W-1:0] fp_root_minus;
+
+  assign early_o      = op_est || (!op_int && fp_early);
+  assign rem_o        = op_int ? int_rem : REC_W'(fp_rem);
+  assign divisor_o    = op_int ? int_divisor : REC_W'(fp_divisor);
+  assign root_o       = op_int ? '0 : REC_W'(fp_root);
+  assign root_minus_o = op_int ? '1 : REC_W'(fp_root_minus);
+  assign stream_o     = op_int ? int_stream : '0;
+
+  // Results out of the group: the quotient low, the root below the unit
+  // weight, the remainder above the lowest live bit
+  logic [WIDTH-1:0] quot_elem;
+  logic [WIDTH-1:0] root_elem;
+  logic [WIDTH-1:0] rem_elem;
+  logic [REC_W-1:0] rem_live;
+
+  always_comb begin
+    case (sew_i)
+      SEW_8: begin
+        rem_live  = rem_i;
+        root_elem = '0;
+      end
+      SEW_16: begin
+        rem_live  = rem_i >> 3;
+        root_elem = WIDTH'(quot_i[17:6]);
+      end
+      SEW_32: begin
+        rem_live  = rem_i >> 9;
+        root_elem = WIDTH'(quot_i[39:14]);
+      end
+      default: begin
+        rem_live  = rem_i >> 21;
+        root_elem = WIDTH'(quot_i[83:30]);
+      end
+    endcase
+  end
+
+  logic unused_quot_top;
+
+  assign unused_quot_top = ^quot_i[REC_W-1:84];
+  assign quot_elem = WIDTH'(quot_i) & elem_mask;
+  assign rem_elem = WIDTH'(rem_live >> norm_shift_q) & elem_mask;
 
   // Integer result with the RISC-V answers for a zero divisor
-  logic [WIDTH-1:0] quot_elem;
-  logic [WIDTH-1:0] rem_elem;
   logic [WIDTH-1:0] int_result;
-
-  assign quot_elem = quot & elem_mask;
-  assign rem_elem  = rem & elem_mask;
 
   always_comb begin
     if (op_rem) begin
@@ -159,43 +244,44 @@ module ev_fdiv_slice
   if (HAS_FP) begin : g_fp
 
     ev_fdiv_fp #(
-        .WIDTH(WIDTH),
-        .PREC (PREC)
+        .WIDTH  (WIDTH),
+        .PREC   (PREC),
+        .GROUP_W(GROUP_W)
     ) u_fp (
-        .clk_i    (clk_i),
-        .prep_i   (prep_i),
-        .norm_i   (norm_i),
-        .shift_i  (shift_i),
-        .op_div_i (op_div),
-        .op_sqrt_i(op_sqrt),
-        .op_rec_i (op_i == FDIV_REC7),
-        .sew_i    (sew_i),
-        .rm_i     (rm_i),
-        .x_i      (x_i),
-        .y_i      (y_i),
-        .quot_i   (quot),
-        .rem_i    (rem),
-        .early_o  (fp_early),
-        .rem_o    (fp_rem),
-        .stream_o (fp_stream),
-        .divisor_o(fp_divisor),
-        .quot_o   (fp_quot),
-        .result_o (fp_result),
-        .fflags_o (fp_fflags)
+        .clk_i       (clk_i),
+        .prep_i      (prep_i),
+        .norm_i      (norm_i),
+        .shift_i     (shift_i),
+        .op_div_i    (op_div),
+        .op_sqrt_i   (op_sqrt),
+        .op_rec_i    (op_i == FDIV_REC7),
+        .sew_i       (sew_i),
+        .rm_i        (rm_i),
+        .x_i         (x_i),
+        .y_i         (y_i),
+        .quot_i      (op_sqrt ? root_elem : WIDTH'(quot_i)),
+        .rem_nz_i    (rem_i != '0),
+        .early_o     (fp_early),
+        .rem_o       (fp_rem),
+        .divisor_o   (fp_divisor),
+        .root_o      (fp_root),
+        .root_minus_o(fp_root_minus),
+        .result_o    (fp_result),
+        .fflags_o    (fp_fflags)
     );
 
   end else begin : g_no_fp
 
     logic unused_fp;
 
-    assign unused_fp  = ^{shift_i, rm_i, op_div};
-    assign fp_early   = 1'b1;
-    assign fp_rem     = '0;
-    assign fp_stream  = '0;
-    assign fp_divisor = '0;
-    assign fp_quot    = '0;
-    assign fp_result  = '0;
-    assign fp_fflags  = '0;
+    assign unused_fp     = ^{shift_i, rm_i, op_div, op_sqrt, root_elem};
+    assign fp_early      = 1'b1;
+    assign fp_rem        = '0;
+    assign fp_divisor    = '0;
+    assign fp_root       = '0;
+    assign fp_root_minus = '0;
+    assign fp_result     = '0;
+    assign fp_fflags     = '0;
 
   end
 

@@ -45,12 +45,14 @@ define fdiv_run
 endef
 
 # CI subset: every op and width with FDIV_COUNT elements and a reset in
-# mid-traffic, then the exhaustive FP16 estimates
+# mid-traffic, then the exhaustive FP16 estimates and 8-bit integer divides
 test-fdiv: $(FDIV_SIM)
 	$(PYTHON) $(FDIV_GEN) --count $(FDIV_COUNT) --seed $(FDIV_SEED) --out $(FDIV_DIR)/vectors.txt
 	$(call fdiv_run,$(FDIV_DIR)/vectors.txt,$(FDIV_DIR)/test-fdiv.log,+reset_at=2000)
 	$(PYTHON) $(FDIV_GEN) --exhaustive --seed $(FDIV_SEED) --out $(FDIV_DIR)/est16.txt
 	$(call fdiv_run,$(FDIV_DIR)/est16.txt,$(FDIV_DIR)/test-fdiv-est16.log,+ready=100 +gap=0)
+	$(PYTHON) $(FDIV_GEN) --exhaustive-int --seed $(FDIV_SEED) --out $(FDIV_DIR)/int8.txt
+	$(call fdiv_run,$(FDIV_DIR)/int8.txt,$(FDIV_DIR)/test-fdiv-int8.log,+ready=100 +gap=0)
 
 # FDIV_ACCURACY_COUNT elements per format of vfdiv, vfrdiv and vfsqrt, and
 # FDIV_EST_COUNT FP32 and FP64 estimates; one vector file per combination

@@ -424,6 +424,15 @@ def exhaustive_lines(op, width, seed):
             yield words(op, width, gen, rng, [(x, 0) for x in chunk], rm, (1 << slots) - 1)
 
 
+def integer_pairs_lines(op, seed):
+    """Every pair of 8-bit operands of one integer divide, eight to a word."""
+    rng = random.Random(f"{seed}:{op}:8:all")
+    gen = Generator(op, 8, rng)
+    pairs = [(x, y) for x in range(256) for y in range(256)]
+    for start in range(0, len(pairs), 8):
+        yield words(op, 8, gen, rng, pairs[start:start + 8], 0, 0xFF)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=2000, help="elements per format and op")
@@ -432,6 +441,8 @@ def main():
     parser.add_argument("--ops", help="comma-separated ops, every width")
     parser.add_argument("--exhaustive", action="store_true",
                         help="every FP16 input of vfrec7 and vfrsqrt7")
+    parser.add_argument("--exhaustive-int", action="store_true",
+                        help="every pair of 8-bit operands of the integer divides")
     parser.add_argument("--all-active", action="store_true",
                         help="every slot active, so every element is checked")
     parser.add_argument("--out", default="-")
@@ -440,7 +451,11 @@ def main():
         if estimate(Fmt(32), op, operand, 0)[0] != result:
             sys.exit(f"estimate model disagrees with the specification's {op} example")
     out = sys.stdout if args.out == "-" else open(args.out, "w")
-    if args.exhaustive:
+    if args.exhaustive_int:
+        for op in INT_OPS:
+            for line in integer_pairs_lines(op, args.seed):
+                out.write(line + "\n")
+    elif args.exhaustive:
         for op in ("rec7", "rsqrt7"):
             for line in exhaustive_lines(op, 16, args.seed):
                 out.write(line + "\n")
