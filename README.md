@@ -133,6 +133,7 @@ and wires.
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions | positive slack | 190,101 cells (18,291 flip-flops), +554 ps worst slack, from `dst_lim` through the mask writer's choice to the read request | `make synth-perm` |
 | ev_lsu alone, same conditions, before the indexed accesses were added | positive slack | 189,754 cells (27,714 flip-flops, 8 fakeregfile macros), +877 ps worst slack, inside the store address generator | `make synth-lsu` (its commands, run before the target was committed) |
+| ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units, same conditions, with the previous ev_fdiv | positive slack | 194,705 cells (FMA 42,079, IALU 35,320, FDIV 27,032, CVT 23,689, register file 62,015), +509 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` (its commands, run before the target was committed) |
 | lint, elaboration and tests in CI, 8 cores | about 10 minutes | 22 minutes to the last top-level test, 37 minutes with the mutants (missed) | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
@@ -167,15 +168,11 @@ CI. The list is empty at present.
 - The ev_ialu multiplier is a plain AND array without Booth recoding, which
   costs area. vzext and vsext by 4 and 8 register their source at whole-group
   rate, so a younger writer of that source waits until they retire.
-- ev_fdiv gives every element slot its own recurrence (160 bits in all)
-  instead of one 64-bit datapath segmented across the slots, and uses full
-  carry-propagate subtractions. A rebuild as one segmented carry-save
-  recurrence passed its unit test, the accuracy run (0 mismatches in 1,000,000
-  each of vfdiv, vfrdiv and vfsqrt per format) and the lane test, but with it
-  the top-level test `random_units_b2b` (seed 42) ends with element 0 of v24
-  wrong, and with only that change undone the test passes. The rebuild was
-  therefore taken back out; its cause is not found. `make synth-fdiv` has not
-  been run on the ev_fdiv in the tree.
+- The random top-level tests draw their instructions and the bus models'
+  delays from one generator, so a change of any unit's latency changes the
+  program a seed produces. Bisecting a random failure by undoing one unit at a
+  time is therefore not conclusive. This is how a `vmv.s.x` fault (element 0
+  not written when vstart was above 0) was first blamed on the divide unit.
 - ev_sb computes the limits of all 16 IDs every cycle, because its interface
   hands every unit the limits of every ID. Its minimum trees hold one leaf per
   pair of a live ID and an older one (120 pairs). It synthesizes to 89,622
