@@ -4,9 +4,17 @@ Design review
 The architecture plan was reviewed before any RTL was written, by working
 concrete cases through it. A second review of the plan later added cases R13 to
 R18, and a review of the lane units, the permutation unit and the segment
-accesses added R19 and R20. Every finding below changed the plan or the design, and each one is
+accesses added R19 and R20. A review of the reduction unit's scoreboard windows,
+the indexed accesses and the credits of the compare mask rows, worked from the
+specification alone, added R21 to R29. Rows R1 to R20 changed the plan or the
+design. Of the later rows, those whose fix reads "none" record a case that was
+worked through and found to be handled by the specification as written, so
+they name the rule that handles it and the test that keeps it. Each row is
 covered by the named top-level test (``make test``, ``dv/tests/top.list``) or
-run. The status of each test is in the README's known issues.
+run. The status of each test is in the README's known issues. The tests named
+by R20 to R29 (``rev_*`` and ``random_review_*``) are written but have not yet
+run on the design, so ``dv/known_failures.list`` lists them, and no row's
+"none" has been confirmed by simulation yet.
 
 .. list-table::
    :header-rows: 1
@@ -162,4 +170,98 @@ run. The status of each test is in the README's known issues.
      - minor
      - The specification now states the queue depth and that answers wait
        behind a pending value.
-     - none, the case is documented, not tested
+     - ``rev_pending_value`` (the three younger instructions are accepted
+       before the value, the fourth after it, every younger answer leaves
+       after it)
+   * - R21
+     - A reduction at LMUL 8 reads a ``vs2`` group that an older ``vfdiv`` is
+       still writing, and a ``vfmacc`` right behind it rewrites ``vs2``. The
+       reduction does not read its rows in order, so a release row by row, as
+       the lane units give, would let the ``vfmacc`` overwrite a row that is
+       still to be read (WAR). The same holds for ``vs1`` and for v0 when a
+       younger compare rewrites the mask.
+     - critical
+     - none. The reduction holds ``vs2``, ``vs1`` and v0 until it has read
+       every source row and releases them together (specification,
+       Reductions, Timing and windows), and it reads ``vs2`` only as the
+       ``vfdiv`` releases its rows.
+     - ``rev_red_window``, ``random_review_b2b``
+   * - R22
+     - The same reduction writes ``vd`` on the first register of ``vs2``, inside
+       ``vs2`` or on v0 under the mask, and the next instruction takes ``vd``
+       as its ``vs1`` while a ``vs1r.v`` stores it. Element 0 is written only at
+       the end, so a reader released before that reads the old value, and with
+       vl of 0 nothing is ever written.
+     - critical
+     - none. ``vd`` is released as a whole register once element 0 is
+       written, or at completion when vl is 0, and every source row is read
+       before that write, so an overlap with ``vs2`` or v0 reads the old values.
+     - ``rev_red_window``
+   * - R23
+     - A load into ``vs2`` faults at element 40 and the trap handler resumes it
+       from vstart 40, with the reduction right behind. A reduction with vstart
+       above 0 is illegal, so the resumed load must leave vstart at 0.
+     - major
+     - none. vstart returns to zero once an instruction is accepted (R4), so
+       the reduction is legal and reads all 64 elements after the load.
+     - ``rev_red_window``
+   * - R24
+     - A reset while an ordered sum at LMUL 8 holds ``vs2`` against a younger
+       ``vfmacc``. A window left over from before the reset would hold the first
+       writer of ``vs2`` after it forever.
+     - major
+     - none. After reset all queues are empty, and nothing is in flight. The
+       first instruction after reset is taken in its first cycle.
+     - ``rev_red_reset``
+   * - R25
+     - An indexed access whose index group an older ``vdivu`` is still writing,
+       with a ``vadd`` that rewrites the index group right behind it and a
+       ``vfmacc`` that rewrites the store data. The page checker reads the index
+       rows after dispatch, and the pipes move the data later, so the younger
+       writers must wait for both (WAR), and the checker must wait for the
+       divide (RAW).
+     - critical
+     - none. The answer comes after every older writer of the index rows has
+       written them and every element has been checked, and entry stays closed
+       until the answer (specification, Memory instructions and Issue port),
+       so a younger writer of the index enters only after the check. The data
+       group is a source under the scoreboard like that of any store.
+     - ``rev_idx_window``, ``idx_index_hazard``
+   * - R26
+     - The same rules close the issue port for as long as the older writer of
+       an index group takes. A ``vdivu`` at SEW 64 and LMUL 8 (16 elements per
+       lane at 38 cycles each, about 600 cycles) in front of a gather keeps
+       every younger instruction out, also those of idle units.
+     - minor
+     - none, a throughput limit of the specification as written. The test
+       prints the answer time of a gather behind a ``vdivu`` at LMUL 4.
+     - ``rev_idx_window`` (answer time printed, no figure is specified)
+   * - R27
+     - A gather whose data group is its own index group (equal widths) or
+       starts at its lowest register (SEW 32 data, index EEW 64), as RVV
+       allows. The gather writes rows that hold indices it has still to use.
+     - major
+     - none. Every index row is read and checked before the answer and
+       before the first data row is written.
+     - ``rev_idx_window``
+   * - R28
+     - Every kind of indexed access faults at element k, and the handler makes
+       a new index group with a ``vdivu`` and resumes from vstart k. Elements
+       below k must stay as the first run left them, and the resumed run must
+       read the new index rows.
+     - major
+     - none. The fault rules of the specification (R5) and the index hazard
+       of R25 together give the result.
+     - ``rev_idx_window``, ``idx_faults``
+   * - R29
+     - Compares at LMUL 1 and 1/2 back to back into v0 (masked, and ``vmadc``
+       with v0 as carry in) and into v1 to v3, with masked FMAs that read v0
+       between them, while loads hold the VRF write port under AXI and response
+       backpressure. A compare whose mask row cannot enter the two-row queue
+       must not issue, or its row is lost as in R19.
+     - critical
+     - none. The credits of R19 hold a compare step until the queue has a free
+       entry, so the compares only wait. No figure is specified for the rate of
+       short compares (two per round trip through the lane pipeline), and the
+       test prints it.
+     - ``rev_compare_rate`` (rate printed), ``mask_blocked``

@@ -30,7 +30,9 @@ file                             contents
 ``dv/tb/ev_top_tests.svh``       the named tests (the lane-unit and permutation tests
                                  are in ``ev_unit_tests.svh``, the reductions in
                                  ``ev_red_tests.svh``, round to odd and the NaN
-                                 compares in ``ev_fp_tests.svh``)
+                                 compares in ``ev_fp_tests.svh``, the cases of the
+                                 design review's rows R20 to R29 in
+                                 ``ev_review_tests.svh``)
 ``dv/tb/ev_mem_tests.svh``       the tests and random streams of indexed and segment
                                  accesses, and the AXI address monitor
 ``dv/tb/ev_trace_replay.svh``    the trace reader
@@ -185,10 +187,16 @@ Stores in element order (strided, segment, ordered indexed) write the model
 image in that order, so the last active element wins. For an unordered indexed
 store, where the interface specification leaves the order free, a byte that the
 store's active elements write with different values is kept as undecided with
-the list of those values. The final memory comparison accepts any of them, the
-AXI write check accepts any of them, a later store to the byte decides it
-again, and a load of an undecided byte makes the register byte unknown to the
-model, so it is not compared.
+the list of those values. Active elements that start on the same address, and
+whose bytes no element of another address writes, are also kept together as
+one choice, because one whole element wins there. The final memory comparison
+accepts a byte of such a span only when the whole span on the bus equals one
+of those elements, and any listed value for the other undecided bytes (partly
+overlapping elements, where the specification names no winner). The AXI write
+check accepts any listed value for each byte, a later store to a byte decides it
+again and ends its choice, and a load of an undecided byte makes the register
+byte unknown to the model, so it is not compared. ``rev_idx_window`` checks once
+that the comparison refuses a span put together from two elements.
 
 The comparators check every response (kind, value, cause, element, tval),
 fflags as the OR of all ``fflags_valid_o`` updates and vxsat as any
@@ -396,10 +404,67 @@ red_illegal             the illegal reductions (vstart, frm, SEW, widening at SE
                         ``vs1`` on v0 and inside ``vs2``
 random_red_*            the ``random_units`` stream with 30% reductions on any
                         registers, step and back-to-back
+rev_red_window          24 rounds at SEW 16, 32 and 64 and LMUL 8, back to back on a
+                        noisy bus: a ``vmflt`` into v0 (masked rounds), a ``vfdiv``
+                        that writes ``vs2``, the reduction, and right behind it a
+                        ``vfmacc`` that rewrites ``vs2``, a ``vmfle`` that rewrites
+                        v0, a load that rewrites ``vs1``, a ``vfredosum`` that takes
+                        ``vd`` as its ``vs1`` and a ``vs1r.v`` of ``vd``, in both
+                        orders; ``vd`` and ``vs1`` on ``v1``/``v2``, on the first
+                        register of ``vs2``, inside ``vs2`` and on v0 under the mask;
+                        vl of 0, random and VLMAX; an illegal reduction behind them;
+                        then a load into ``vs2`` that faults at element 40, is resumed
+                        from vstart 40 and is followed at once by two reductions
+rev_red_reset           reset while a ``vfredosum`` at LMUL 8 holds ``vs2`` against a
+                        younger ``vfmacc``, an instruction in the first cycle after
+                        reset, then the same sequence to completion
+rev_idx_window          12 rounds at SEW 64 and LMUL 4, index EEW 64, 32 and 16,
+                        back to back at 20 to 40 cycles latency under backpressure: a
+                        ``vdivu`` makes the index group, a ``vfmul``/``vfmacc`` chain
+                        the store data and a compare v0, then a gather and a scatter
+                        (ordered and unordered, masked and unmasked, repeated
+                        offsets) read them while a ``vadd``, a ``vfmacc`` and a
+                        compare rewrite all three right behind; the gathered group
+                        is read by a ``vfadd`` and a store, a second scatter goes
+                        through the new index, and gathers whose data group is their
+                        own index group (equal widths, and SEW 32 at its lowest
+                        register) follow a ``vdivu``; the answer time of the gather
+                        behind the divide is printed. Then every kind of indexed
+                        access faults at element 5 to 26, the handler makes a new
+                        index with a ``vdivu`` and resumes from vstart
+rev_compare_rate        48 ``vmfeq``, ``vmslt`` and ``vmadc`` back to back at SEW 32
+                        LMUL 1 and 1/2 and SEW 16 LMUL 1, into one mask register and
+                        into six; the compares per cycle from the first acceptance to
+                        drained are printed (the specification gives no figure).
+                        Then eight rounds of compares into v0 (masked, and
+                        ``vmadc`` with v0 as carry in), v1 to v3, with masked
+                        ``vfmacc`` and ``vfmsac`` reading v0 between them, loads,
+                        a store of a mask register, AXI and response backpressure
+rev_pending_value       ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` and ``vfirst.m`` of a
+                        register that a ``vfsqrt`` of a ``vfdiv`` result writes, at
+                        LMUL 8, followed by a vset*, a load and a ``vfadd`` and a
+                        fourth instruction (``csrr vl``): the three are accepted
+                        before the value leaves, the fourth only after it, and every
+                        younger response, the load's no-fault answer included, leaves
+                        after the value; the same with response backpressure, where
+                        only the order and values are checked
+random_review_*         random streams (back-to-back and memory-wait, 400
+                        instructions) of reductions, divides, indexed and segment
+                        accesses, compares and FMAs with unit-stride and strided
+                        accesses, vset* and vstart writes, on a noisy bus with
+                        faulting pages and an SLVERR window; destinations stay below
+                        the index groups v24 to v31
 trace                   replay of ``+TRACE=<file>``
 trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace
 ======================= ===========================================================
+
+The tests ``rev_red_window``, ``rev_red_reset``, ``rev_idx_window``,
+``rev_compare_rate``, ``rev_pending_value`` and ``random_review_*`` have not yet
+run on the design, and the check of unordered stores by whole elements and the
+``cg_segidx`` bins have not yet run in the top-level testbench. The reference
+model with that check was built alone and passes every committed trace
+(``make -f dv/tests/traces.mk model-traces``).
 
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are
@@ -413,23 +478,29 @@ Cover points
 
 The testbench collects these covergroups (``ev_tb_cov``):
 
-============ ===================================== ====================================
-covergroup   sampled                               points and crosses
-============ ===================================== ====================================
-``cg_insn``  every accepted instruction, with the   class (vset, CSR, multiply-add,
-             vtype and vstart in force before it    widening multiply-add, add/sub/mul,
-                                                    widening add/sub/mul, each load and
-                                                    store kind, other) x SEW x LMUL,
-                                                    class x masked, class x vstart
-                                                    above 0
-``cg_fp``    every accepted FP instruction          operation x ``.vv``/``.vf`` form,
-                                                    frm (five modes and reserved)
-``cg_resp``  every response taken                   kind x issue mode, fault cause x
-                                                    faulting element 0 or later
-``cg_axi``   every R beat and B response            direction x OKAY, SLVERR, DECERR
-``cg_mmu``   every MMU answer                       page size x no fault, page fault,
-                                                    access fault
-============ ===================================== ====================================
+============== ===================================== ====================================
+covergroup     sampled                               points and crosses
+============== ===================================== ====================================
+``cg_insn``    every accepted instruction, with the   class (vset, CSR, multiply-add,
+               vtype and vstart in force before it    widening multiply-add, add/sub/mul,
+                                                      widening add/sub/mul, each load and
+                                                      store kind with the indexed and
+                                                      segment kinds, other) x SEW x LMUL,
+                                                      class x masked, class x vstart
+                                                      above 0
+``cg_fp``      every accepted FP instruction          operation x ``.vv``/``.vf`` form,
+                                                      frm (five modes and reserved)
+``cg_resp``    every response taken                   kind x issue mode, fault cause x
+                                                      faulting element 0 or later
+``cg_axi``     every R beat and B response            direction x OKAY, SLVERR, DECERR
+``cg_mmu``     every MMU answer                       page size x no fault, page fault,
+                                                      access fault
+``cg_segidx``  every indexed and segment access       kind (unit-stride, strided,
+               accepted with a legal vtype            unordered and ordered indexed,
+                                                      fault-only-first) x load or store
+                                                      x nf 1 to 8, and indexed kind x
+                                                      load or store x index EEW
+============== ===================================== ====================================
 
 The testbench is always built with ``--coverage-user``, and a run writes its
 counts only when given ``+COVERAGE_FILE=<file>``. ``make dvtop-coverage`` runs the
@@ -437,8 +508,9 @@ CI list that way and prints, from the summed data files, the bins hit per cover
 point and cross with the ones not hit (the counts are read from the data files,
 because ``get_coverage()`` returns 0 in Verilator). Some bins cannot be hit: a
 SEW above LMUL times ELEN is a reserved vtype, so the instruction runs with vill
-set and is not counted at any SEW, and the classes without a mask bit (vset, CSR,
-whole-register and mask loads and stores) are never masked. No coverage figure is
+set and is not counted at any SEW, the classes without a mask bit (vset, CSR,
+whole-register and mask loads and stores) are never masked, and the
+fault-only-first kind of ``cg_segidx`` has no store bins to hit. No coverage figure is
 enforced, and CI does not run the coverage target.
 
 The rest of the plan is covered by construction in the named tests: vl 0 and vl
@@ -492,8 +564,8 @@ passes.
 
 Reductions are generated by the ``random_units`` streams only when their
 reduction share is set (``random_red_*`` use 30%, the older streams 0%).
-Segment and indexed accesses are generated only by the ``random_segidx_*``
-streams, so the older streams keep their instruction mix.
+Segment and indexed accesses are generated only by the ``random_segidx_*`` and
+``random_review_*`` streams, so the older streams keep their instruction mix.
 
 Proofs
 ~~~~~~

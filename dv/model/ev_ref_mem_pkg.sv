@@ -37,6 +37,14 @@ package ev_ref_mem_pkg;
   // until a later store writes the byte again
   byte unsigned undecided[longint unsigned][$];
 
+  // Elements of one unordered indexed store on one address: one of them stands whole, so the
+  // bytes of their span are checked together. Candidate c holds byte k of the span at
+  // choice_values[id][c * span + k].
+  longint unsigned choice_pas[int][$];
+  byte unsigned choice_values[int][$];
+  int choice_of[longint unsigned];
+  int next_choice = 0;
+
   function automatic void clear_all();
     pt4k.delete();
     pt2m.delete();
@@ -45,6 +53,9 @@ package ev_ref_mem_pkg;
     bus_mem.delete();
     expected_writes.delete();
     undecided.delete();
+    choice_pas.delete();
+    choice_values.delete();
+    choice_of.delete();
   endfunction
 
   // Untouched memory reads as a hash of its address
@@ -72,17 +83,46 @@ package ev_ref_mem_pkg;
     bus_mem[pa] = value;
   endfunction
 
+  // A later write to any byte of a choice ends it; the other bytes keep their own lists
+  function automatic void drop_choice(int id);
+    foreach (choice_pas[id][k]) choice_of.delete(choice_pas[id][k]);
+    choice_pas.delete(id);
+    choice_values.delete(id);
+  endfunction
+
+  function automatic void add_choice(longint unsigned pas[$], byte unsigned values[$]);
+    foreach (pas[k]) if (choice_of.exists(pas[k])) drop_choice(choice_of[pas[k]]);
+    choice_pas[next_choice] = pas;
+    choice_values[next_choice] = values;
+    foreach (pas[k]) choice_of[pas[k]] = next_choice;
+    next_choice++;
+  endfunction
+
   function automatic void model_write(longint unsigned pa, byte unsigned value);
     model_mem[pa] = value;
     expected_writes[pa].push_back(value);
     undecided.delete(pa);
+    if (choice_of.exists(pa)) drop_choice(choice_of[pa]);
+  endfunction
+
+  // Bus bytes of a choice's span that equal one candidate whole
+  function automatic bit choice_whole(int id);
+    int span = choice_pas[id].size();
+    for (int c = 0; c < choice_values[id].size() / span; c++) begin
+      bit match = 1;
+      foreach (choice_pas[id][k]) if (bus_read(choice_pas[id][k]) != choice_values[id][c*span+k]) match = 0;
+      if (match) return 1;
+    end
+    return 0;
   endfunction
 
   // A bus byte that the model allows
   function automatic bit bus_byte_allowed(longint unsigned pa, byte unsigned value);
     if (undecided.exists(pa)) begin
-      foreach (undecided[pa][k]) if (undecided[pa][k] == value) return 1;
-      return 0;
+      bit listed = 0;
+      foreach (undecided[pa][k]) if (undecided[pa][k] == value) listed = 1;
+      if (listed && choice_of.exists(pa)) return choice_whole(choice_of[pa]);
+      return listed;
     end
     return value == model_read(pa);
   endfunction

@@ -598,6 +598,36 @@ package ev_ref_model_pkg;
       end
     end
 
+    // Elements of an unordered store on one start address leave one of them whole. Bytes that
+    // an element of another address also writes keep the looser check of each byte.
+    if (store && unordered) begin
+      int same_start[longint unsigned][$];
+      same_start.delete();
+      for (int i = int'(vstart); i < ((fault_index < 0) ? int'(vl) : fault_index); i++)
+      if (vm || mask_bit(i)) same_start[seg_addr[i]].push_back(i);
+      foreach (same_start[address]) begin
+        longint unsigned pas[$];
+        byte unsigned values[$];
+        bit usable = same_start[address].size() > 1;
+        pas.delete();
+        values.delete();
+        for (int b = 0; b < segment_bytes && usable; b++) begin
+          logic [3:0] cause;
+          longint unsigned pa = translate(address + longint'(b), store, cause);
+          pas.push_back(pa);
+          if (writes[pa].size() != same_start[address].size() || writes_wild.exists(pa)) usable = 0;
+        end
+        if (!usable) continue;
+        foreach (same_start[address][e]) begin
+          for (int f = 0; f < nf; f++) begin
+            for (int k = 0; k < data_eb; k++)
+            values.push_back(group_byte(vd + f * field_regs, same_start[address][e] * data_eb + k));
+          end
+        end
+        add_choice(pas, values);
+      end
+    end
+
     if (fault_index < 0) begin
       vstart = 0;
       r.kind = RESP_NOFAULT;

@@ -46,6 +46,24 @@ module ev_tb_cov
   localparam int CL_PERM = 21;
   localparam int CL_MASK = 22;
   localparam int CL_SCALAR = 23;
+  localparam int CL_LOAD_IDX_UNORD = 24;
+  localparam int CL_LOAD_IDX_ORD = 25;
+  localparam int CL_STORE_IDX_UNORD = 26;
+  localparam int CL_STORE_IDX_ORD = 27;
+  localparam int CL_LOAD_SEG = 28;
+  localparam int CL_LOAD_SEG_STRIDED = 29;
+  localparam int CL_LOAD_SEG_IDX = 30;
+  localparam int CL_LOAD_SEG_FF = 31;
+  localparam int CL_STORE_SEG = 32;
+  localparam int CL_STORE_SEG_STRIDED = 33;
+  localparam int CL_STORE_SEG_IDX = 34;
+
+  // Kinds of the indexed and segment accesses
+  localparam int MK_UNIT = 0;
+  localparam int MK_STRIDED = 1;
+  localparam int MK_IDX_UNORD = 2;
+  localparam int MK_IDX_ORD = 3;
+  localparam int MK_FF = 4;
 
   // Class of an instruction of the integer, conversion, divide and permutation units
   function automatic int unit_class_of(logic [31:0] insn);
@@ -94,11 +112,20 @@ module ev_tb_cov
     end
     if ((insn[6:0] == OPC_LOADFP || store) && insn[14:12] inside {3'b000, 3'b101, 3'b110, 3'b111}
         && !insn[28]) begin
-      if (mop == 2) return store ? CL_STORE_STRIDED : CL_LOAD_STRIDED;
-      if (mop != 0) return CL_OTHER;
+      bit segment = insn[31:29] != 0;
+      if (mop == 1 || mop == 3) begin
+        if (segment) return store ? CL_STORE_SEG_IDX : CL_LOAD_SEG_IDX;
+        if (mop == 3) return store ? CL_STORE_IDX_ORD : CL_LOAD_IDX_ORD;
+        return store ? CL_STORE_IDX_UNORD : CL_LOAD_IDX_UNORD;
+      end
+      if (mop == 2) begin
+        if (segment) return store ? CL_STORE_SEG_STRIDED : CL_LOAD_SEG_STRIDED;
+        return store ? CL_STORE_STRIDED : CL_LOAD_STRIDED;
+      end
       if (umop == 5'b01000) return store ? CL_STORE_WHOLE : CL_LOAD_WHOLE;
       if (umop == 5'b01011) return store ? CL_STORE_MASK : CL_LOAD_MASK;
-      if (umop == 5'b10000 && !store) return CL_LOAD_FF;
+      if (umop == 5'b10000 && !store) return segment ? CL_LOAD_SEG_FF : CL_LOAD_FF;
+      if (umop == 0 && segment) return store ? CL_STORE_SEG : CL_LOAD_SEG;
       if (umop == 0) return store ? CL_STORE_UNIT : CL_LOAD_UNIT;
     end
     if (insn[6:0] == OPC_OPV) return unit_class_of(insn);
@@ -134,6 +161,17 @@ module ev_tb_cov
       bins perm = {CL_PERM};
       bins mask = {CL_MASK};
       bins scalar = {CL_SCALAR};
+      bins load_idx_unord = {CL_LOAD_IDX_UNORD};
+      bins load_idx_ord = {CL_LOAD_IDX_ORD};
+      bins store_idx_unord = {CL_STORE_IDX_UNORD};
+      bins store_idx_ord = {CL_STORE_IDX_ORD};
+      bins load_seg = {CL_LOAD_SEG};
+      bins load_seg_strided = {CL_LOAD_SEG_STRIDED};
+      bins load_seg_idx = {CL_LOAD_SEG_IDX};
+      bins load_seg_ff = {CL_LOAD_SEG_FF};
+      bins store_seg = {CL_STORE_SEG};
+      bins store_seg_strided = {CL_STORE_SEG_STRIDED};
+      bins store_seg_idx = {CL_STORE_SEG_IDX};
     }
     cp_sew: coverpoint sew {bins e8 = {8}; bins e16 = {16}; bins e32 = {32}; bins e64 = {64};}
     cp_lmul: coverpoint lmul_code {
@@ -212,7 +250,26 @@ module ev_tb_cov
     x_size_outcome: cross cp_size, cp_outcome;
   endgroup
 
+  // Indexed and segment accesses: kind x direction x fields, and the index EEW of the indexed
+  // kinds. Fault-only-first exists for loads only.
+  covergroup cg_segidx with function sample (int kind, bit store, int nf, int index_eew);
+    cp_kind: coverpoint kind {
+      bins unit = {MK_UNIT};
+      bins strided = {MK_STRIDED};
+      bins idx_unord = {MK_IDX_UNORD};
+      bins idx_ord = {MK_IDX_ORD};
+      bins ff = {MK_FF};
+    }
+    cp_indexed: coverpoint kind {bins idx_unord = {MK_IDX_UNORD}; bins idx_ord = {MK_IDX_ORD};}
+    cp_dir: coverpoint store {bins load = {0}; bins store = {1};}
+    cp_nf: coverpoint nf {bins nf[] = {[1 : 8]};}
+    cp_index_eew: coverpoint index_eew {bins e8 = {8}; bins e16 = {16}; bins e32 = {32}; bins e64 = {64};}
+    x_kind_dir_nf: cross cp_kind, cp_dir, cp_nf;
+    x_indexed_dir_eew: cross cp_indexed, cp_dir, cp_index_eew;
+  endgroup
+
   cg_insn insn_cov = new;
+  cg_segidx segidx_cov = new;
   cg_fp   fp_cov = new;
   cg_resp resp_cov = new;
   cg_axi  axi_cov = new;
@@ -223,12 +280,21 @@ module ev_tb_cov
     int cls = class_of(insn);
     bit vill = ev_ref_model_pkg::vill();
     bit has_vm = cls inside {[CL_FMA : CL_WFARITH], CL_LOAD_UNIT, CL_LOAD_STRIDED, CL_LOAD_FF,
-                             CL_STORE_UNIT, CL_STORE_STRIDED, [CL_IALU : CL_SCALAR]};
+                             CL_STORE_UNIT, CL_STORE_STRIDED, [CL_IALU : CL_STORE_SEG_IDX]};
     insn_cov.sample(cls, vill ? 0 : ev_ref_model_pkg::sew(),
                     vill ? -1 : int'(ev_ref_model_pkg::vtype[2:0]), has_vm && !insn[25],
                     ev_ref_model_pkg::vstart != 0);
     if (cls inside {[CL_FMA : CL_WFARITH]})
       fp_cov.sample(fp_op_of(insn), insn[14:12] == F3_OPFVF, int'(frm));
+    if (cls inside {[CL_LOAD_IDX_UNORD : CL_STORE_SEG_IDX]} && !vill) begin
+      int mop = int'(insn[27:26]);
+      int kind = (mop == 1) ? MK_IDX_UNORD : (mop == 3) ? MK_IDX_ORD : (mop == 2) ? MK_STRIDED :
+          (cls == CL_LOAD_SEG_FF) ? MK_FF : MK_UNIT;
+      int index_eew = (insn[14:12] == 3'b000) ? 8 : (insn[14:12] == 3'b101) ? 16 :
+          (insn[14:12] == 3'b110) ? 32 : 64;
+      segidx_cov.sample(kind, insn[6:0] == OPC_STOREFP, int'(insn[31:29]) + 1,
+                        (mop == 1 || mop == 3) ? index_eew : 0);
+    end
   endfunction
 
   always @(posedge clk_i) begin

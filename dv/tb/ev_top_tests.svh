@@ -1073,6 +1073,7 @@
   `include "ev_unit_tests.svh"
   `include "ev_red_tests.svh"
   `include "ev_fp_tests.svh"
+  `include "ev_review_tests.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -1136,6 +1137,14 @@
       "random_red_b2b": random_units(600, MODE_B2B, 1, 30);
       "fp_rod": test_fp_rod();
       "fp_compare_snan": test_fp_compare_snan();
+      "rev_red_window": test_rev_red_window();
+      "rev_red_reset": test_rev_red_reset();
+      "rev_idx_window": test_rev_idx_window();
+      "rev_compare_rate": test_rev_compare_rate();
+      "rev_pending_value": test_rev_pending_value();
+      "random_review_b2b": random_review(400, MODE_B2B);
+      "random_review_memwait": random_review(400, MODE_MEMWAIT);
+      "random_review_long": random_review(3000, MODE_B2B);
       default: begin
         bit found;
         run_mem_test(name, found);
