@@ -393,6 +393,65 @@ pipe's table until its last B response, where it keeps ordering against younger
 loads and holds ``wr_busy_o``, which ``ev_cmt`` adds to ``mem_busy_o`` and so to
 ``drained_o``.
 
+LSU storage
+~~~~~~~~~~~
+
+Arrays of more than 4,096 bits are kept in ``ev_ram_1r1w``, which synthesis
+maps to ``fakeregfile_128x64`` macros (128 words of 64 bits, one read and one
+write per cycle, read data in the cycle after the address). Smaller arrays stay
+in flip-flops. In the LSU that gives the following split.
+
+=============================== ========================= ======================
+array                           size                      kept in
+=============================== ========================= ======================
+translations, one per pipe      512 x 47 bits             4 macros each
+indexed addresses, one per pipe 512 x 64 bits             4 macros each
+read plan and B plan            40 x 109 bits each        2 macros each
+W plan                          40 x 109 bits             1 macro
+instruction table, one per pipe 8 records                 flip-flops
+store row buffer                8 x (256 + 53) bits       flip-flops
+=============================== ========================= ======================
+
+The W plan never reads the address of a transfer, which fills one of the two
+64-bit columns, so synthesis drops that macro. ``make synth-lsu`` maps
+``ev_lsu`` to 148,738 cells, of them 19,604 flip-flops, and 21 macros, with
++742.7 ps of worst slack before placement. The worst path runs from the read
+address generator's transfer register through the order check against older
+stores back into the generator's walk.
+
+A plan queue (``ev_lsu_planq``) holds one ``xfer_t`` for every transfer that
+has left the address generator and not yet been matched with its beats or its
+B response, so it needs the 32 slots of its channel and a few entries for
+transfers without a burst. Its pop side reads a three-entry flop queue that is
+filled ahead from the RAM. While the RAM is empty a push goes straight into the
+flop queue, so an entry can be popped in the cycle after its push, as from
+``ev_fifo``, and the read latency of the macro only matters once the queue has
+backed up. At most one word is in flight from the RAM, and a word read ahead
+always finds room. ``make -f dv/unit/lsu/lsu.mk test-lsu-planq`` runs the queue
+beside an ``ev_fifo`` of the same depth with random push and pop rates and
+resets, and checks that both give the same outputs in every cycle.
+
+The instruction table keeps only what the pipe reads. A unit-stride access
+walks from its first active byte and needs only the page offset of its base
+(for row numbers and the rotate amount), while a strided access walks from its
+base, so one 64-bit field holds whichever address the walk starts from. The
+first row follows from ``lo_byte``, and of the last byte's address we keep the
+low 13 bits, which the order checks and the 8 KiB block count use. The records
+are not reset, because the pipe acts on a record only between the table's head
+and tail.
+
+The store row buffer holds at most eight rows, which is about 2,500 bits, so it
+stays in flip-flops. The tag of a row is written in the cycle the row is
+requested and its data when the response returns, in the same place, so the
+tag is held once.
+
+The read pipe keeps one register per beat stage. The R beat is rotated on its
+way from the R queue into the beat register, the assembly register builds the
+destination row, and the row mask is formed at the head of the emit queue as
+the row goes into the write register. So a beat is held in the R queue, the
+beat register, the assembly register, the emit queue and the write register,
+and no stage keeps a plain copy of the one before.
+
 Completion
 ----------
 

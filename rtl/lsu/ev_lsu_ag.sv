@@ -100,8 +100,8 @@ module ev_lsu_ag
     piece.strided = cur.strided;
     piece_last = 1'b0;
 
-    lo_touched = !(first_q && cur.va_lo[BEAT_OFF_W]);
-    hi_touched = !((blocks_q == '0) && !cur.va_last[BEAT_OFF_W]);
+    lo_touched = !(first_q && cur.first_va[BEAT_OFF_W]);
+    hi_touched = !((blocks_q == '0) && !cur.last_off[BEAT_OFF_W]);
     block_addr = {addr_q[VADDR_W-1:BLOCK_OFF_W], !lo_touched, BEAT_OFF_W'(0)};
 
     elem_bytes = PIECE_LEN_W'(sew_bytes(cur.eew));
@@ -123,8 +123,8 @@ module ev_lsu_ag
       piece.addr = block_addr;
       piece.seg = seg_q;
       piece.row = REL_ROW_W'(block_addr[PAGE_OFFSET_W-1:BEAT_OFF_W] -
-                             cur.base[PAGE_OFFSET_W-1:BEAT_OFF_W]);
-      piece.rot = STORE ? BEAT_OFF_W'(-cur.base[BEAT_OFF_W-1:0]) : cur.base[BEAT_OFF_W-1:0];
+                             cur.base_off[PAGE_OFFSET_W-1:BEAT_OFF_W]);
+      piece.rot = STORE ? BEAT_OFF_W'(-cur.base_off[BEAT_OFF_W-1:0]) : cur.base_off[BEAT_OFF_W-1:0];
       piece.start = '0;
       piece.len = PIECE_LEN_W'(ROW_BYTES);
       piece_last = blocks_q == '0;
@@ -155,7 +155,7 @@ module ev_lsu_ag
 
   // blocks after the first, modulo the 8 KiB window the 7-bit fields span
   logic [PAGE_OFFSET_W-BLOCK_OFF_W:0] block_span;
-  assign block_span = cur.va_last[PAGE_OFFSET_W:BLOCK_OFF_W] - cur.va_lo[PAGE_OFFSET_W:BLOCK_OFF_W];
+  assign block_span = cur.last_off[PAGE_OFFSET_W:BLOCK_OFF_W] - cur.first_va[PAGE_OFFSET_W:BLOCK_OFF_W];
 
   // An indexed element ends only once the address of the next one is there
   logic elem_done;
@@ -201,15 +201,15 @@ module ev_lsu_ag
             if (cur.empty) begin
               state_q <= AG_MARK;
             end else if (!cur.strided) begin
-              addr_q  <= {cur.va_lo[VADDR_W-1:BLOCK_OFF_W], BLOCK_OFF_W'(0)};
+              addr_q  <= {cur.first_va[VADDR_W-1:BLOCK_OFF_W], BLOCK_OFF_W'(0)};
               state_q <= AG_WALK;
             end else if (cur.indexed) begin
               addr_q <= addr_i;
               field_addr_q <= addr_i;
               state_q <= AG_WALK;
             end else begin
-              addr_q <= cur.base;
-              field_addr_q <= cur.base;
+              addr_q <= cur.first_va;
+              field_addr_q <= cur.first_va;
               state_q <= (cur.vstart != '0) ? AG_MUL : AG_WALK;
             end
           end

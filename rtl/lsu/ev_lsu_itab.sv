@@ -76,6 +76,8 @@ module ev_lsu_itab
   always_comb begin
     logic signed [3:0] emul_log;
     logic [GRP_BYTE_W-1:0] hi_last;
+    logic [VADDR_W-1:0] va_lo;
+    logic [VADDR_W-1:0] va_last;
 
     prep = '0;
     prep.id = prep_instr_q.id;
@@ -90,7 +92,6 @@ module ev_lsu_itab
     prep.vstart = prep_instr_q.vstart;
     prep.limit = prep_limit_q;
     prep.vd = prep_instr_q.vd;
-    prep.base = prep_instr_q.base;
     prep.stride = (prep_instr_q.mode == MEM_STRIDED) ? prep_instr_q.stride :
         XLEN'({1'b0, prep.nf} + 4'd1) << prep.eew;
     prep.other_before = prep_other_q;
@@ -119,16 +120,18 @@ module ev_lsu_itab
     prep.lo_byte = GRP_BYTE_W'(prep_instr_q.vstart) << prep.eew;
     prep.hi_byte = GRP_BYTE_W'(prep_limit_q) << prep.eew;
     hi_last = prep.hi_byte - GRP_BYTE_W'(1);
-    prep.first_row = REL_ROW_W'(prep.lo_byte >> BEAT_OFF_W);
     prep.last_row = REL_ROW_W'(hi_last >> BEAT_OFF_W);
-    prep.va_lo = prep_instr_q.base + VADDR_W'(prep.lo_byte);
-    prep.va_last = prep_instr_q.base + VADDR_W'(hi_last);
+    va_lo = prep_instr_q.base + VADDR_W'(prep.lo_byte);
+    va_last = prep_instr_q.base + VADDR_W'(hi_last);
+    prep.first_va = prep.strided ? prep_instr_q.base : va_lo;
+    prep.base_off = prep_instr_q.base[PAGE_OFFSET_W-1:0];
+    prep.last_off = va_last[PAGE_OFFSET_W:0];
     if (prep.empty) begin
       prep.reads = '0;
     end else if (prep.seg) begin
       prep.reads = SEQ_W'(prep_limit_q - VL_W'(prep_instr_q.vstart)) * SEQ_W'({1'b0, prep.nf} + 4'd1);
     end else begin
-      prep.reads = SEQ_W'(prep.last_row - prep.first_row) + 1'b1;
+      prep.reads = SEQ_W'(prep.last_row - first_row(prep.lo_byte)) + 1'b1;
     end
 
     // ranges of a unit-stride access: at most two 4 KiB frames
@@ -137,13 +140,13 @@ module ev_lsu_itab
     prep_range.all_mem = prep.strided;
     prep_range.order = taken_o;
     prep_range.seg_used[0] = 1'b1;
-    prep_range.seg_lo[0] = prep.va_lo[PAGE_OFFSET_W-1:0];
-    prep_range.seg_hi[0] = prep.va_last[PAGE_OFFSET_W-1:0];
-    if (prep.va_lo[VADDR_W-1:PAGE_OFFSET_W] != prep.va_last[VADDR_W-1:PAGE_OFFSET_W]) begin
+    prep_range.seg_lo[0] = va_lo[PAGE_OFFSET_W-1:0];
+    prep_range.seg_hi[0] = va_last[PAGE_OFFSET_W-1:0];
+    if (va_lo[VADDR_W-1:PAGE_OFFSET_W] != va_last[VADDR_W-1:PAGE_OFFSET_W]) begin
       prep_range.seg_hi[0]   = '1;
       prep_range.seg_used[1] = 1'b1;
       prep_range.seg_lo[1]   = '0;
-      prep_range.seg_hi[1]   = prep.va_last[PAGE_OFFSET_W-1:0];
+      prep_range.seg_hi[1]   = va_last[PAGE_OFFSET_W-1:0];
     end
   end
 
@@ -160,12 +163,10 @@ module ev_lsu_itab
       taken_q <= '0;
       complete_q <= '0;
       for (int i = 0; i < TAB_DEPTH; i++) begin
-        entry_q[i] <= '0;
         range_q[i] <= '0;
       end
     end else begin
       if (prep_valid_q) begin
-        entry_q[tail_q[TAB_IDX_W-1:0]] <= prep;
         range_q[tail_q[TAB_IDX_W-1:0]] <= prep_range;
         complete_q[tail_q[TAB_IDX_W-1:0]] <= 1'b0;
         tail_q <= tail_q + 1'b1;
@@ -183,6 +184,11 @@ module ev_lsu_itab
         if (frame_unused_i) range_q[frame_tab_i].seg_used[frame_seg_i] <= 1'b0;
       end
     end
+  end
+
+  // A record is acted on only while it is live, so the records need no reset
+  always_ff @(posedge clk_i) begin
+    if (prep_valid_q) entry_q[tail_q[TAB_IDX_W-1:0]] <= prep;
   end
 
   // taken_o counts instructions whose range is visible to the other pipe

@@ -59,12 +59,14 @@ package ev_lsu_pkg;
     logic [REL_ROW_W-1:0]     rows;
     logic [GRP_BYTE_W-1:0]    lo_byte;
     logic [GRP_BYTE_W-1:0]    hi_byte;
-    logic [REL_ROW_W-1:0]     first_row;
     logic [REL_ROW_W-1:0]     last_row;
-    logic [XLEN-1:0]          base;
+    // a unit-stride access walks from its first active byte and keeps the page
+    // offset of its base for row numbers and rotation, a strided one walks from its base
+    logic [VADDR_W-1:0]       first_va;
+    logic [PAGE_OFFSET_W-1:0] base_off;
     logic [XLEN-1:0]          stride;
-    logic [VADDR_W-1:0]       va_lo;
-    logic [VADDR_W-1:0]       va_last;
+    // low bits of the last byte address, for the 8 KiB block span and the page offset
+    logic [PAGE_OFFSET_W:0]   last_off;
     logic [ORD_W-1:0]         other_before;
     // segment accesses: fields after the first, log2 of the rows per field, and
     // the store data reads of the instruction, one per segment field
@@ -116,6 +118,11 @@ package ev_lsu_pkg;
     row_tag_t         tag;
     logic [ROW_W-1:0] data;
   } row_buf_t;
+
+  // First row of the group byte range
+  function automatic logic [REL_ROW_W-1:0] first_row(logic [GRP_BYTE_W-1:0] lo_byte);
+    return REL_ROW_W'(lo_byte >> BEAT_OFF_W);
+  endfunction
 
   // Signed distance test of two order counts: a is at or past b
   function automatic logic ord_reached(logic [ORD_W-1:0] a, logic [ORD_W-1:0] b);

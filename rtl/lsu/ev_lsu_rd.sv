@@ -118,8 +118,8 @@ module ev_lsu_rd
       .two_beats_i  (cand.two_beats),
       .clip_lo_i    (!cand.strided && cand.first),
       .clip_hi_i    (!cand.strided && cand.last),
-      .first_byte_i (entry[cand.tab].va_lo[PAGE_OFFSET_W-1:0]),
-      .last_byte_i  (entry[cand.tab].va_last[PAGE_OFFSET_W-1:0]),
+      .first_byte_i (entry[cand.tab].first_va[PAGE_OFFSET_W-1:0]),
+      .last_byte_i  (entry[cand.tab].last_off[PAGE_OFFSET_W-1:0]),
       .before_i     (entry[cand.tab].other_before),
       .other_taken_i(other_taken_i),
       .range_i      (other_range_i),
@@ -178,18 +178,20 @@ module ev_lsu_rd
 
   // Plan queue
   logic plan_valid;
+  // Transfers and table entries are whole structs; each stage reads only its own fields.
+  /* verilator lint_off UNUSEDSIGNAL */
   xfer_t plan;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic plan_pop;
 
   logic [$clog2(PLAN_DEPTH+1)-1:0] unused_plan_count;
 
-  ev_fifo #(
+  ev_lsu_planq #(
       .DEPTH (PLAN_DEPTH),
       .data_t(xfer_t)
   ) u_plan (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
       .push_valid_i(cand_valid && cand_ready),
       .push_ready_o(plan_push_ready),
       .push_data_i (cand),
@@ -234,62 +236,18 @@ module ev_lsu_rd
 
   assign axi.r_ready = rq_space && rst_ni;
 
-  // Beat stage: R beat or plan-only step
+  // Beat stage: an R beat or a plan-only step, rotated into row position on its
+  // way in, so the beat is held once
   logic beat_idx_q;
-  logic s1_valid_q;
-  // Transfers and table entries are whole structs; each stage reads only its own fields.
-  /* verilator lint_off UNUSEDSIGNAL */
-  xfer_t s1_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic s1_second_q;
-  logic s1_last_q;
-  logic [ROW_W-1:0] s1_data_q;
-  logic s1_free;
-  logic s1_take;
   logic plan_data;
   logic plan_last_beat;
+  logic beat_take;
+  logic [REL_ROW_W-1:0] beat_row;
+  logic [ROW_W-1:0] rot_data;
+  logic [ROW_BYTES-1:0] rot_unused;
+  logic [ROW_BYTES-1:0] lo_mask;
+  logic [ROW_BYTES-1:0] hi_mask;
 
-  assign plan_data = plan.kind == XFER_DATA;
-  assign plan_last_beat = !plan.two_beats || beat_idx_q;
-  assign s1_take = s1_free && plan_valid && (!plan_data || rq_valid);
-  assign rq_pop = s1_free && plan_valid && plan_data;
-  assign plan_pop = s1_take && (plan_last_beat || (plan.kind == XFER_MARKER));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      beat_idx_q <= 1'b0;
-    end else if (s1_take && (plan.kind != XFER_MARKER)) begin
-      beat_idx_q <= !plan_last_beat;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_q <= '0;
-      s1_second_q <= 1'b0;
-      s1_last_q <= 1'b0;
-      s1_data_q <= '0;
-    end else if (s1_free) begin
-      s1_valid_q <= s1_take;
-      if (s1_take) begin
-        s1_q <= plan;
-        s1_second_q <= beat_idx_q;
-        s1_last_q <= plan.last && plan_last_beat;
-        s1_data_q <= plan_data ? rq_head.data : '0;
-      end
-    end
-  end
-
-  // bus errors and the end of R data of an instruction
-  assign err_valid_o = s1_take && plan_data && rq_head.resp[1];
-  assign err_addr_o = {
-    plan.addr[PADDR_W-1:BEAT_OFF_W] + (PADDR_W - BEAT_OFF_W)'(beat_idx_q), BEAT_OFF_W'(0)
-  };
-  assign complete_valid = s1_take && ((plan.kind == XFER_MARKER) || (plan.last && plan_last_beat));
-  assign complete_tab = plan.tab;
-
-  // Rotate stage
   logic s2_valid_q;
   logic s2_marker_q;
   logic s2_last_q;
@@ -301,40 +259,47 @@ module ev_lsu_rd
   logic s2_beyond_q;
   logic s2_free;
   logic s2_consume;
-  logic [ROW_W-1:0] rot_data;
-  logic [ROW_BYTES-1:0] rot_unused;
-  logic [ROW_BYTES-1:0] lo_mask;
-  logic [ROW_BYTES-1:0] hi_mask;
-  logic [REL_ROW_W-1:0] s1_row;
+
+  assign plan_data = plan.kind == XFER_DATA;
+  assign plan_last_beat = !plan.two_beats || beat_idx_q;
+  assign beat_take = s2_free && plan_valid && (!plan_data || rq_valid);
+  assign rq_pop = s2_free && plan_valid && plan_data;
+  assign plan_pop = beat_take && (plan_last_beat || (plan.kind == XFER_MARKER));
+  assign beat_row = plan.row + REL_ROW_W'(beat_idx_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      beat_idx_q <= 1'b0;
+    end else if (beat_take && (plan.kind != XFER_MARKER)) begin
+      beat_idx_q <= !plan_last_beat;
+    end
+  end
 
   ev_lsu_rot u_rot (
-      .data_i  (s1_data_q),
+      .data_i  (plan_data ? rq_head.data : '0),
       .mask_i  ('0),
-      .amount_i(s1_q.rot),
+      .amount_i(plan.rot),
       .data_o  (rot_data),
       .mask_o  (rot_unused)
   );
 
   always_comb begin
-    s1_row  = s1_q.row + REL_ROW_W'(s1_second_q);
     lo_mask = '0;
     hi_mask = '0;
     for (int b = 0; b < ROW_BYTES; b++) begin
-      if (s1_q.strided) begin
-        lo_mask[b] = (BEAT_OFF_W'(b) >= s1_q.start) &&
-            (PIECE_LEN_W'(b) < PIECE_LEN_W'(s1_q.start) + s1_q.len);
+      if (plan.strided) begin
+        lo_mask[b] = (BEAT_OFF_W'(b) >= plan.start) &&
+            (PIECE_LEN_W'(b) < PIECE_LEN_W'(plan.start) + plan.len);
       end else begin
-        lo_mask[b] = PIECE_LEN_W'(b) < (PIECE_LEN_W'(ROW_BYTES) - PIECE_LEN_W'(s1_q.rot));
-        hi_mask[b] = !lo_mask[b] && (s1_row != '0);
+        lo_mask[b] = PIECE_LEN_W'(b) < (PIECE_LEN_W'(ROW_BYTES) - PIECE_LEN_W'(plan.rot));
+        hi_mask[b] = !lo_mask[b] && (beat_row != '0);
       end
     end
-    if (s1_q.kind != XFER_DATA) begin
+    if (!plan_data) begin
       lo_mask = '0;
       hi_mask = '0;
     end
   end
-
-  assign s1_free = !s1_valid_q || s2_free;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -348,19 +313,27 @@ module ev_lsu_rd
       s2_hi_q <= '0;
       s2_beyond_q <= 1'b0;
     end else if (s2_free) begin
-      s2_valid_q <= s1_valid_q;
-      if (s1_valid_q) begin
-        s2_marker_q <= s1_q.kind == XFER_MARKER;
-        s2_last_q <= s1_last_q;
-        s2_tab_q <= s1_q.tab;
-        s2_row_q <= s1_row;
+      s2_valid_q <= beat_take;
+      if (beat_take) begin
+        s2_marker_q <= plan.kind == XFER_MARKER;
+        s2_last_q <= plan.last && plan_last_beat;
+        s2_tab_q <= plan.tab;
+        s2_row_q <= beat_row;
         s2_data_q <= rot_data;
         s2_lo_q <= lo_mask;
         s2_hi_q <= hi_mask;
-        s2_beyond_q <= s1_row >= entry[s1_q.tab].rows;
+        s2_beyond_q <= beat_row >= entry[plan.tab].rows;
       end
     end
   end
+
+  // bus errors and the end of R data of an instruction
+  assign err_valid_o = beat_take && plan_data && rq_head.resp[1];
+  assign err_addr_o = {
+    plan.addr[PADDR_W-1:BEAT_OFF_W] + (PADDR_W - BEAT_OFF_W)'(beat_idx_q), BEAT_OFF_W'(0)
+  };
+  assign complete_valid = beat_take && ((plan.kind == XFER_MARKER) || (plan.last && plan_last_beat));
+  assign complete_tab = plan.tab;
 
   // Row assembly with a one-row carry. The last row of an instruction waits in
   // the carry with its final flag and leaves together with the first beat of
@@ -370,17 +343,8 @@ module ev_lsu_rd
   logic [REL_ROW_W-1:0] part_row_q;
   logic [ROW_W-1:0] part_data_q;
   logic [ROW_BYTES-1:0] part_rcv_q;
-
-  logic e1_valid_q;
-  logic e1_has_row_q;
-  logic e1_final_q;
-  logic [TAB_IDX_W-1:0] e1_tab_q;
-  logic [REL_ROW_W-1:0] e1_row_q;
-  logic [ROW_W-1:0] e1_data_q;
-  logic [ROW_BYTES-1:0] e1_rcv_q;
-  logic e1_free;
-
   logic [TAB_IDX_W-1:0] part_tab_q;
+  logic e2_free;
 
   logic asm_emit;
   logic asm_has_row;
@@ -498,7 +462,7 @@ module ev_lsu_rd
       .push_ready_o(emitq_space),
       .push_data_i (emit_in),
       .pop_valid_o (emitq_valid),
-      .pop_ready_i (e1_free),
+      .pop_ready_i (e2_free),
       .pop_data_o  (emitq_head),
       .count_o     (unused_emitq_count)
   );
@@ -551,38 +515,16 @@ module ev_lsu_rd
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      e1_valid_q <= 1'b0;
-      e1_has_row_q <= 1'b0;
-      e1_final_q <= 1'b0;
-      e1_tab_q <= '0;
-      e1_row_q <= '0;
-      e1_data_q <= '0;
-      e1_rcv_q <= '0;
-    end else if (e1_free) begin
-      e1_valid_q <= emitq_valid;
-      if (emitq_valid) begin
-        e1_has_row_q <= emit_has_row;
-        e1_final_q <= emit_final;
-        e1_tab_q <= emit_tab;
-        e1_row_q <= emit_row;
-        e1_data_q <= emit_data;
-        e1_rcv_q <= emit_rcv;
-      end
-    end
-  end
-
-  // Row mask and write
-  lsu_instr_t e1_instr;
+  // Row mask and write, straight from the head of the emit queue
+  lsu_instr_t emit_instr;
   logic [ROW_BYTES-1:0] row_mask;
 
-  assign e1_instr = entry[e1_tab_q];
+  assign emit_instr = entry[emit_tab];
 
   ev_lsu_rowmask u_rowmask (
-      .instr_i(e1_instr),
+      .instr_i(emit_instr),
       .v0_i   (v0_i),
-      .row_i  (e1_row_q),
+      .row_i  (emit_row),
       .mask_o (row_mask)
   );
 
@@ -598,7 +540,6 @@ module ev_lsu_rd
   logic [ROW_BYTES-1:0] e2_be_q;
   logic e2_write;
   logic e2_done;
-  logic e2_free;
   logic lim_ok;
 
   assign e2_write = e2_valid_q && e2_has_row_q && (e2_be_q != '0);
@@ -610,7 +551,6 @@ module ev_lsu_rd
   assign vrf_wr.be = e2_be_q;
   assign e2_done = e2_valid_q && (!e2_write || (lim_ok && vrf_wr.ready));
   assign e2_free = !e2_valid_q || e2_done;
-  assign e1_free = !e1_valid_q || e2_free;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -625,17 +565,17 @@ module ev_lsu_rd
       e2_data_q <= '0;
       e2_be_q <= '0;
     end else if (e2_free) begin
-      e2_valid_q <= e1_valid_q;
-      if (e1_valid_q) begin
-        e2_has_row_q <= e1_has_row_q;
-        e2_final_q <= e1_final_q;
-        e2_seg_q <= e1_instr.seg;
-        e2_id_q <= e1_instr.id;
-        e2_row_q <= e1_row_q;
-        e2_rows_q <= e1_instr.rows;
-        e2_abs_q <= ROW_IDX_W'({e1_instr.vd, 1'b0}) + ROW_IDX_W'(e1_row_q);
-        e2_data_q <= e1_data_q;
-        e2_be_q <= (e1_row_q < e1_instr.rows) ? (e1_rcv_q & row_mask) : '0;
+      e2_valid_q <= emitq_valid;
+      if (emitq_valid) begin
+        e2_has_row_q <= emit_has_row;
+        e2_final_q <= emit_final;
+        e2_seg_q <= emit_instr.seg;
+        e2_id_q <= emit_instr.id;
+        e2_row_q <= emit_row;
+        e2_rows_q <= emit_instr.rows;
+        e2_abs_q <= ROW_IDX_W'({emit_instr.vd, 1'b0}) + ROW_IDX_W'(emit_row);
+        e2_data_q <= emit_data;
+        e2_be_q <= (emit_row < emit_instr.rows) ? (emit_rcv & row_mask) : '0;
       end
     end
   end

@@ -104,7 +104,10 @@ module ev_lsu_wr
   logic rb_pop;
   logic pend_push_ready;
   logic pend_valid;
+  // only the table index and row of a returning row are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   row_tag_t pend_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rb_push_ready;
 
   assign rr_instr = entry[rr_ptr_q[TAB_IDX_W-1:0]];
@@ -153,7 +156,7 @@ module ev_lsu_wr
           rr_ptr_q <= rr_ptr_q + 1'b1;
         end else begin
           rr_started_q <= 1'b1;
-          rr_row_q <= rr_instr.first_row;
+          rr_row_q <= first_row(rr_instr.lo_byte);
           rr_elem_q <= VL_W'(rr_instr.vstart);
           rr_field_q <= '0;
           rr_seq_q <= '0;
@@ -167,7 +170,7 @@ module ev_lsu_wr
         rr_field_q <= '0;
         rr_seq_q   <= '0;
         if ((rr_ptr_q + 1'b1 != tail) && !rr_next.empty) begin
-          rr_row_q <= rr_next.first_row;
+          rr_row_q <= first_row(rr_next.lo_byte);
         end else begin
           rr_started_q <= 1'b0;
         end
@@ -192,46 +195,56 @@ module ev_lsu_wr
     end
   end
 
-  // tags of requested rows, paired with the responses in order
-  logic [$clog2(ROWBUF_DEPTH+1)-1:0] unused_pend_count;
-  logic [$clog2(ROWBUF_DEPTH+1)-1:0] unused_rowbuf_count;
-  logic [  $clog2(PLAN_DEPTH+1)-1:0] unused_wplan_count;
-  logic [  $clog2(PLAN_DEPTH+1)-1:0] unused_bplan_count;
+  // Row buffer. A row's tag is written when the row is requested and its data
+  // when the response comes back, in the same place, so the tag is held once.
+  // Space is reserved at the request, so neither write can find the place taken.
+  localparam int unsigned ROWBUF_PTR_W = $clog2(ROWBUF_DEPTH);
 
-  ev_fifo #(
-      .DEPTH (ROWBUF_DEPTH),
-      .data_t(row_tag_t)
-  ) u_pend (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(rr_hs),
-      .push_ready_o(pend_push_ready),
-      .push_data_i ('{tab: rr_ptr_q[TAB_IDX_W-1:0], row: rr_row, seq: rr_seq_q, be: rr_mask}),
-      .pop_valid_o (pend_valid),
-      .pop_ready_i (vrf_rd.resp_valid),
-      .pop_data_o  (pend_tag),
-      .count_o     (unused_pend_count)
-  );
-
+  logic [$clog2(PLAN_DEPTH+1)-1:0] unused_wplan_count;
+  logic [$clog2(PLAN_DEPTH+1)-1:0] unused_bplan_count;
+  row_tag_t rb_tag_q[ROWBUF_DEPTH];
+  logic [ROW_W-1:0] rb_data_q[ROWBUF_DEPTH];
+  logic [ROWBUF_PTR_W-1:0] req_ptr_q;
+  logic [ROWBUF_PTR_W-1:0] resp_ptr_q;
+  logic [ROWBUF_PTR_W-1:0] head_ptr_q;
+  logic [ROWBUF_CNT_W-1:0] arrived_q;
   logic rb_valid;
   row_buf_t rb;
 
-  ev_fifo #(
-      .DEPTH (ROWBUF_DEPTH),
-      .data_t(row_buf_t)
-  ) u_rowbuf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(vrf_rd.resp_valid),
-      .push_ready_o(rb_push_ready),
-      .push_data_i ('{tag: pend_tag, data: vrf_rd.resp_data}),
-      .pop_valid_o (rb_valid),
-      .pop_ready_i (rb_pop),
-      .pop_data_o  (rb),
-      .count_o     (unused_rowbuf_count)
-  );
+  assign pend_push_ready = reserved_q < ROWBUF_CNT_W'(ROWBUF_DEPTH);
+  assign pend_valid = reserved_q != arrived_q;
+  assign rb_push_ready = arrived_q < ROWBUF_CNT_W'(ROWBUF_DEPTH);
+  assign pend_tag = rb_tag_q[resp_ptr_q];
+  assign rb_valid = arrived_q != '0;
+  assign rb.tag = rb_tag_q[head_ptr_q];
+  assign rb.data = rb_data_q[head_ptr_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      req_ptr_q  <= '0;
+      resp_ptr_q <= '0;
+      head_ptr_q <= '0;
+      arrived_q  <= '0;
+    end else begin
+      if (rr_hs) req_ptr_q <= req_ptr_q + 1'b1;
+      if (vrf_rd.resp_valid) resp_ptr_q <= resp_ptr_q + 1'b1;
+      if (rb_pop) head_ptr_q <= head_ptr_q + 1'b1;
+      arrived_q <= arrived_q + ROWBUF_CNT_W'(vrf_rd.resp_valid) - ROWBUF_CNT_W'(rb_pop);
+    end
+  end
+
+  // tags and rows need no reset
+  always_ff @(posedge clk_i) begin
+    if (rr_hs) begin
+      rb_tag_q[req_ptr_q] <= '{
+          tab: rr_ptr_q[TAB_IDX_W-1:0],
+          row: rr_row,
+          seq: rr_seq_q,
+          be: rr_mask
+      };
+    end
+    if (vrf_rd.resp_valid) rb_data_q[resp_ptr_q] <= vrf_rd.resp_data;
+  end
 
   // Address generator
   logic  cand_valid;
@@ -278,8 +291,8 @@ module ev_lsu_wr
       .two_beats_i  (cand.two_beats),
       .clip_lo_i    (!cand.strided && cand.first),
       .clip_hi_i    (!cand.strided && cand.last),
-      .first_byte_i (entry[cand.tab].va_lo[PAGE_OFFSET_W-1:0]),
-      .last_byte_i  (entry[cand.tab].va_last[PAGE_OFFSET_W-1:0]),
+      .first_byte_i (entry[cand.tab].first_va[PAGE_OFFSET_W-1:0]),
+      .last_byte_i  (entry[cand.tab].last_off[PAGE_OFFSET_W-1:0]),
       .before_i     (entry[cand.tab].other_before),
       .other_taken_i(other_taken_i),
       .range_i      (other_range_i),
@@ -351,13 +364,12 @@ module ev_lsu_wr
   /* verilator lint_on UNUSEDSIGNAL */
   logic  bp_pop;
 
-  ev_fifo #(
+  ev_lsu_planq #(
       .DEPTH (PLAN_DEPTH),
       .data_t(xfer_t)
   ) u_wplan (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
       .push_valid_i(cand_take),
       .push_ready_o(wplan_push_ready),
       .push_data_i (cand),
@@ -367,13 +379,12 @@ module ev_lsu_wr
       .count_o     (unused_wplan_count)
   );
 
-  ev_fifo #(
+  ev_lsu_planq #(
       .DEPTH (PLAN_DEPTH),
       .data_t(xfer_t)
   ) u_bplan (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
       .push_valid_i(cand_take && ((cand.kind != XFER_PHANTOM) || cand.last)),
       .push_ready_o(bplan_push_ready),
       .push_data_i (cand),
@@ -438,8 +449,8 @@ module ev_lsu_wr
   assign w_gate = !wp_data || beat_idx_q || (aw_sent_q != w_started_q);
 
   always_comb begin
-    need_lo = (beat_row >= wp_instr.first_row) && (beat_row <= wp_instr.last_row);
-    need_hi = (beat_row != '0) && (prev_row >= wp_instr.first_row) &&
+    need_lo = (beat_row >= first_row(wp_instr.lo_byte)) && (beat_row <= wp_instr.last_row);
+    need_hi = (beat_row != '0) && (prev_row >= first_row(wp_instr.lo_byte)) &&
         (prev_row <= wp_instr.last_row);
     beat_go = 1'b0;
     pop_carry = 1'b0;

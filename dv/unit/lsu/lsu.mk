@@ -6,7 +6,7 @@ LSU_DIR := $(BUILD)/lsu
 LSU_SIM := $(LSU_DIR)/obj/Vtb_ev_lsu
 LSU_SEEDS ?= 1 2 3 4 5 6 7 8
 
-.PHONY: test-lsu lsu-sim lsu-perf
+.PHONY: test-lsu lsu-sim lsu-perf test-lsu-planq
 
 lsu-sim: $(LSU_SIM)
 
@@ -29,3 +29,22 @@ test-lsu: $(LSU_SIM)
 # streaming vle64/vse64 at LMUL 8, 40-cycle memory, no backpressure
 lsu-perf: $(LSU_SIM)
 	$(LSU_SIM) +test=perf | grep "perf\|PASS\|FAIL"
+
+# ev_lsu_planq cycle by cycle against ev_fifo, random rates, with resets
+LSU_PLANQ_SIM := $(LSU_DIR)/planq/Vtb_ev_lsu_planq
+
+$(LSU_PLANQ_SIM): dv/unit/lsu/planq.f dv/unit/lsu/tb_ev_lsu_planq.sv rtl/lsu/ev_lsu_planq*.sv \
+  rtl/common/ev_fifo*.sv rtl/common/ev_ram_1r1w.sv
+	mkdir -p $(LSU_DIR)/planq
+	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_ev_lsu_planq -Mdir $(LSU_DIR)/planq -f dv/unit/lsu/planq.f \
+	  > $(LSU_DIR)/planq/build.log 2>&1 || { tail -40 $(LSU_DIR)/planq/build.log; exit 1; }
+
+test-lsu-planq: $(LSU_PLANQ_SIM)
+	@set -e; for s in 1 2 3; do \
+	  $(LSU_PLANQ_SIM) +seed=$$s > $(LSU_DIR)/planq/seed$$s.log 2>&1 || true; \
+	  grep -q "^PASS tb_ev_lsu_planq" $(LSU_DIR)/planq/seed$$s.log \
+	    || { grep -m5 "ERROR\|FAIL\|Assertion" $(LSU_DIR)/planq/seed$$s.log; \
+	         echo "FAIL tb_ev_lsu_planq seed $$s"; exit 1; }; \
+	  grep "^planq:" $(LSU_DIR)/planq/seed$$s.log; \
+	done; echo "PASS test-lsu-planq"
