@@ -201,6 +201,9 @@ state is the start in the idle state, which clears ``piece_q`` first. So no
 test can see the change. We waive the row for that reason. It is the only
 waived row, and no eqy or mcy proof of the equivalence was run.
 
+M030 left the table when the read pipe lost its e1 stage, because its line in
+``ev_lsu_rd.sv`` went away with it, so 41 rows remain.
+
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

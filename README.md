@@ -122,8 +122,8 @@ and wires.
 | FMA accuracy, 39 format and operation combinations | 0 mismatches in 1,000,000 triples each | 0 mismatches in 39,000,000 triples | `make accuracy` |
 | ev_cvt accuracy, 96 format and operation combinations | 0 mismatches in 1,000,000 inputs each | 0 mismatches in 96,000,000 inputs | `make accuracy` (`accuracy-cvt`) |
 | ev_fdiv accuracy, vfdiv, vfrdiv and vfsqrt at FP16, FP32 and FP64 | 0 mismatches in 1,000,000 inputs each | 0 mismatches in 9,000,000 inputs; vfrec7 and vfrsqrt7 0 mismatches in 200,000 each at FP32 and FP64 and over every FP16 input | `make accuracy` (`accuracy-fdiv`), `make test` (`fdiv_unit`) |
-| FMA-loop throughput, 64-byte aligned arrays | 3.6 FMAs per cycle | 4.00 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.57 over the whole run | `make test` (`fma_loop_64`) |
-| FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 3.76 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.38 over the whole run | `make test` (`fma_loop_16`) |
+| FMA-loop throughput, 64-byte aligned arrays | 3.6 FMAs per cycle | 4.00 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.58 over the whole run | `make test` (`fma_loop_64`) |
+| FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 3.76 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.39 over the whole run | `make test` (`fma_loop_16`) |
 | Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
 | Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | 0.780 elements written to the lanes per cycle | `make test` (`gather`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
@@ -132,7 +132,7 @@ and wires.
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | not measured, see known issues | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions | positive slack | 190,101 cells (18,291 flip-flops), +554 ps worst slack, from `dst_lim` through the mask writer's choice to the read request | `make synth-perm` |
-| ev_lsu alone, same conditions, before the indexed accesses were added | positive slack | 189,754 cells (27,714 flip-flops, 8 fakeregfile macros), +877 ps worst slack, inside the store address generator | `make synth-lsu` (its commands, run before the target was committed) |
+| ev_lsu alone, same conditions | positive slack | 148,738 cells (19,604 flip-flops, 21 fakeregfile macros), +742.7 ps worst slack, from the read address generator through the order check back into its walk | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units, same conditions, with the previous ev_fdiv | positive slack | 194,705 cells (FMA 42,079, IALU 35,320, FDIV 27,032, CVT 23,689, register file 62,015), +509 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` (its commands, run before the target was committed) |
 | lint, elaboration and tests in CI, 8 cores | about 10 minutes | 22 minutes to the last top-level test, 37 minutes with the mutants (missed) | `.ci/run` |
@@ -151,7 +151,7 @@ CI. The list is empty at present.
   when vl is small. It has no single-unit synthesis target.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
-  40-cycle memory, they are lower (3.57 and 3.38 FMAs per cycle).
+  40-cycle memory, they are lower (3.58 and 3.39 FMAs per cycle).
 - Segment accesses move one field per transfer, about one field per cycle.
   The gather figure is about 4% over its target, because a read slot is held
   about 42 cycles and 32 slots give a ceiling of about 0.76 to 0.78.
@@ -185,11 +185,10 @@ CI. The list is empty at present.
   therefore still unmeasured across the lanes. Inside one lane the micro-op to
   `uop.ready` takes about 200 ps and the valid to an operand queue entry about
   322 ps (`make synth-lane`).
-- The store row buffer of the LSU write pipe (8 entries of about 597 bits,
-  about 4,800 bits) sits in flip-flops, although arrays over 4,096 bits should
-  map to a RAM macro. The read pipe carries five full 512-bit row registers
-  and a row queue, and the two instruction tables keep full records. Together
-  these are most of the LSU's 190,000 cells.
+- ev_lsu is 148,738 cells (`make synth-lsu`). Its largest blocks are the two
+  instruction tables (about 12,300 cells each), the page checker (17,371) and
+  the address generators (about 10,000 each). The store row buffer (8 rows,
+  2,472 bits) is under the 4,096-bit limit and stays in flip-flops.
 - `make pnr` does not exist yet.
 - The CI run is over its budget of about ten minutes for lint, elaboration and
   tests. The top-level testbench build compiles one 12 MB C++ file (every test
