@@ -354,7 +354,7 @@ module tb_ev_perm;
         for (int bit_pos = 8 << in.sew; bit_pos < 64; bit_pos++) value[bit_pos] = 1'b1;
       end
       PERM_MV_S_X, PERM_FMV_S_F: begin
-        if (vstart == 0 && vl > 0) set_elem(img, in.vd, in.sew, 0, in.scalar);
+        if (vstart < vl) set_elem(img, in.vd, in.sew, 0, in.scalar);
       end
       PERM_MV_NR: begin
         for (int i = vstart; i < vl; i++)
