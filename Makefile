@@ -25,10 +25,13 @@ endif
 
 all: ci
 
-# Lint, elaboration, the tests and the mutants in one run, with one summary line
+# Lint, elaboration, the tests and the mutants in one run, with one summary line. The three
+# chains run side by side, so the mutants and the checks fill the cores while the top-level
+# testbench builds, and only the top-level tests wait for that build.
 ci:
-	BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py dv/ci.list \
-	  dv/tests.list $(DVTOP_LIST) dv/mutants/ci.list --jobs $(JOBS) --logdir $(BUILD)/logs
+	BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py \
+	  dv/tests.list $(DVTOP_LIST) + dv/mutants/ci.list + dv/ci.list --jobs $(JOBS) \
+	  --logdir $(BUILD)/logs
 
 lint: lint-verilator lint-slang
 	@echo "lint: PASS"

@@ -524,22 +524,100 @@ CI and longer runs
 
 ``.ci/run`` is what CI calls on a clean clone. It installs what the run needs
 (ccache from Debian and softfloatpy from PyPI) and runs ``make ci`` with one job
-per core. ``make ci`` hands ``dv/ci.list``, ``dv/tests.list``,
-``dv/tests/top.list`` and ``dv/mutants/ci.list`` to ``dv/run_tests.py`` in one
-run, so its last line (``N passed, N failed``) counts every check. The run has
-three stages, and a stage starts when the one before it has finished:
+per core. ``make ci`` hands the lists to ``dv/run_tests.py`` in one run, so its
+last line (``N passed, N failed``) counts every check. The lists form three
+chains that share the jobs and run side by side:
 
-1. lint, elaboration, the build of the top-level testbench and every unit test,
-   side by side,
-2. the top-level tests of ``dv/tests/top.list``, a minute on one core,
-3. the mutant rows of the units in ``dv/mutants/ci_units.txt``, which
-   ``dv/mutants/run.py`` runs in parallel, each on its own copy of the tree.
+1. ``dv/tests.list`` and ``dv/tests/top.list``: the build of the top-level
+   testbench and the unit tests, then the top-level tests once the build and
+   the unit tests are done,
+2. ``dv/mutants/ci.list``: the mutant rows of the units in
+   ``dv/mutants/ci_units.txt``,
+3. ``dv/ci.list``: lint, elaboration and the proofs (three at a time).
 
-A failed build step stops the later stages, and their tests count as failed.
-Every Verilator build compiles through ccache, so the runtime library and every
-model file that a mutant leaves unchanged are compiled once and then shared by
-the unit builds and the mutant copies. ``make test`` runs stages 1 and 2 without
-lint, elaboration and the mutants.
+Within a chain a ``---`` line waits for everything above it, and a failed build
+step fails the rest of its own chain. The mutants and the checks therefore fill
+the cores while the testbench builds. ``dv/mutants/run.py`` runs the unmutated
+test of each unit first and starts a unit's rows as soon as that run has
+passed. Every Verilator build compiles through ccache, so the runtime library
+and every model file that a mutant leaves unchanged are compiled once and then
+shared by the unit builds and the mutant copies. ``make test`` runs the first
+chain alone.
+
+The top-level testbench runs every test task in a process of its own
+(``EV_TEST`` in ``dv/tb/ev_tb_top.sv``), which Verilator turns into a coroutine
+of its own. With all tasks in one process, Verilator inlined every test into
+a single 22 MB function that compiled in one thread and took 7.9 GB to
+verilate. Verilator now joins its output files into at most ``DVTOP_GROUPS``
+(24) compile units of fast code and as many of slow code, which build in
+parallel.
+
+Stage times
+~~~~~~~~~~~
+
+The figures below were measured on the eight-core, 23 GB build machine while
+other builds and syntheses ran on it, so they vary by a factor of up to two
+between runs. The whole ``make ci`` was not timed here.
+
+The build of the top-level testbench (``make dvtop-build``) takes about 290 s
+of CPU to verilate, most of it on one thread, and 1,760 s of CPU to compile at
+``-Os``. The largest compile unit takes about 110 s of CPU, so the compilation
+spreads evenly over the jobs, and verilation now peaks at 2.1 GB.
+
+========================================= ======================= ===================
+run (make target)                         wall time               peak memory
+========================================= ======================= ===================
+``make dvtop-build``, ``DVTOP_JOBS=4``    34.7 min (2,050 s CPU)  2.1 GB
+``make dvtop-build``, 2, 4 and 8 jobs     19.5, 12.2 and 8.5 min  computed from the
+                                                                  CPU of each unit
+``make lint-verilator``                   4.5 min                 1.9 GB
+``make elab``                             5.7 min                 5.2 GB
+``make formal``, ``JOBS=3``               4.0 min
+``make mutants-ci``, ``MUTANT_JOBS=3``    48.4 min (7,570 s CPU)  0.8 GB per process
+``make test-top`` lines, 76 tests, summed 57 min
+``trace_int_fixed``                       439 s and 459 s
+``red_widen_limits``                      320 s and 370 s
+``trace_fp_cvt_div``                      310 s
+``random_units_b2b``                      17 s and 29 s
+========================================= ======================= ===================
+
+Where a test has two times, they come from two builds of the same sources at
+different loads. The 2, 4 and 8 job figures of the build add the verilation to
+the measured CPU time of each compile unit, packed onto that many idle cores.
+They were not measured.
+
+By these figures, and about 2,000 s for the unit tests (an estimate, not
+measured), the whole ``make ci`` needs about 16,000 s of CPU, so it cannot end
+in under about 33 minutes on eight cores. The mutant runs are about half of
+that. Lint, elaboration and the tests are bounded by the verilation on one
+thread (about 5 minutes), the compilation and the longest top-level test, which
+comes to about 15 minutes on an idle machine. Neither CI budget (ten minutes for
+lint, elaboration and tests, half an hour for the whole run) is met.
+
+The top-level tests are slow because the whole design simulates at about 250
+cycles per second. ``trace_int_fixed`` runs 105,506 cycles for 1,137
+instructions, since every instruction with a vector result is followed by a
+dump and a compare of all 32 registers. A profile of that test also spends
+about a quarter of its time in the AXI slave's check of written bytes. That
+check scans a list of every value ever stored to the byte, so it grows with
+every dump to the same area. ``red_widen_limits`` issues 800 reductions in step
+mode, and its profile is the design's own evaluation.
+
+The mutant runs reuse compiled objects: ccache answered 314 of the 655
+compilations of ``make mutants-ci`` from the cache, so a row recompiles about
+four files after its unit's unmutated run. The rows compile at ``-O0``, but in
+the slow units the simulation, not the build, is most of a row. A full build
+and run of the unit test at ``-Os`` took 2.5 min for the LSU, 3.8 min for the
+reduction unit, 2.5 min for the FMA and 4.6 min for the lane, against 6.6, 6.1,
+4.0 and 5.5 min for their unmutated runs at ``-O0`` in ``make mutants-ci``.
+The whole table was not run at ``-Os`` (``--optimized``).
+
+Verilator lint spends 101 s of its 269 s in breaking cycles of its dataflow
+optimizer. ``-fno-dfg`` halves the lint time, but then Verilator reports nine
+``UNOPTFLAT`` warnings on arrays that the optimizer resolves, so lint keeps the
+default. Yosys elaboration spends its time evenly in ``read_slang``,
+``opt_clean`` and ``check`` (about 72 s each). No shorter run with the same
+checks was found for either.
 
 ``make test-top`` builds the testbench in ``build/dvtop`` and runs
 ``dv/tests/top.list`` alone. ``make test-top-long`` runs

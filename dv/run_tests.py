@@ -3,7 +3,9 @@
 
 A list line is `name | command`. A line `---` waits for everything above it.
 Names starting with `build:` are build steps: they must succeed but are not
-counted as tests.
+counted as tests. A `+` between list files starts a new chain: its lines wait
+only for the lines above them in their own chain. The chains share the jobs,
+and their first lines are queued in turn so that every chain starts at once.
 """
 import argparse
 import concurrent.futures
@@ -29,6 +31,16 @@ def read_lists(paths):
                 sys.exit(f"unparsed line in {path}: {line}")
             stages[-1].append((name.strip(), command.strip()))
     return [stage for stage in stages if stage]
+
+
+def read_chains(paths):
+    chains = [[]]
+    for path in paths:
+        if path == "+":
+            chains.append([])
+        else:
+            chains[-1].append(path)
+    return [read_lists(chain) for chain in chains if chain]
 
 
 def read_known(path):
@@ -65,25 +77,53 @@ def main():
     logdir = pathlib.Path(args.logdir)
     logdir.mkdir(parents=True, exist_ok=True)
     known = read_known(args.known)
-    passed, failed, known_failed, fixed, broken_steps = [], [], [], [], []
+    passed, failed, known_failed, fixed = [], [], [], []
     logs = {}
 
     begin = time.time()
-    for number, stage in enumerate(read_lists(args.lists), 1):
-        if broken_steps:
+    chains = read_chains(args.lists)
+    names = [name for chain in chains for stage in chain for name, _ in stage]
+    if len(set(names)) != len(names):
+        sys.exit("a name appears twice in the lists")
+    position = [0] * len(chains)
+    waiting = [0] * len(chains)
+    broken = [False] * len(chains)
+    running = {}
+
+    def next_stage(number):
+        # the chain's next stage, after failing at once every stage behind a failed build step
+        while position[number] < len(chains[number]):
+            stage = chains[number][position[number]]
+            position[number] += 1
+            if not broken[number]:
+                waiting[number] = len(stage)
+                return stage
             for name, _ in stage:
                 failed.append(name)
                 print(f"{name:40s} {'FAIL (build step failed)':30s}", flush=True)
-            continue
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = [pool.submit(run_one, name, command, logdir) for name, command in stage]
-            for future in concurrent.futures.as_completed(futures):
+        return []
+
+    def submit(pool, number, name, command):
+        running[pool.submit(run_one, name, command, logdir)] = number
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # the first stages are queued in turn, one line of each chain at a time, so that every
+        # chain starts at once
+        first = [next_stage(number) for number in range(len(chains))]
+        for row in range(max((len(stage) for stage in first), default=0)):
+            for number, stage in enumerate(first):
+                if row < len(stage):
+                    submit(pool, number, *stage[row])
+        while running:
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                number = running.pop(future)
                 name, ok, seconds, log = future.result()
                 logs[name] = log
                 if name.startswith("build:"):
                     state = "done" if ok else "FAIL"
                     if not ok:
-                        broken_steps.append(name)
+                        broken[number] = True
                         failed.append(name)
                 elif ok and name in known:
                     fixed.append(name)
@@ -98,7 +138,12 @@ def main():
                     failed.append(name)
                     state = "FAIL"
                 print(f"{name:40s} {state:30s} {seconds:7.1f} s  {log}", flush=True)
-        print(f"stage {number} done at {time.time() - begin:.0f} s", flush=True)
+                waiting[number] -= 1
+                if waiting[number] == 0:
+                    print(f"chain {number + 1} stage {position[number]} done at "
+                          f"{time.time() - begin:.0f} s", flush=True)
+                    for name, command in next_stage(number):
+                        submit(pool, number, name, command)
 
     for name in failed:
         if name in logs:

@@ -16,10 +16,13 @@ DVTOP_TB := dv/tb/ev_tb_pkg.sv dv/model/ev_ref_mem_pkg.sv dv/model/ev_fp_ref_pkg
   dv/model/ev_ref_model_pkg.sv dv/tb/ev_axi_slave_bfm.sv dv/tb/ev_mmu_bfm.sv \
   dv/tb/ev_issue_bfm.sv dv/tb/ev_tb_cov.sv dv/tb/ev_tb_top.sv dv/tb/ev_tb_dpi.cpp
 
-# Covergroups are always compiled; a run writes them only when given +COVERAGE_FILE
+# Covergroups are always compiled; a run writes them only when given +COVERAGE_FILE.
+# Verilator joins its output files into DVTOP_GROUPS compile units. The number is fixed, not
+# the job count, so that the units balance over any number of jobs and ccache can reuse them.
 DVTOP_JOBS ?= 2
+DVTOP_GROUPS ?= 24
 DVTOP_FLAGS := --binary --timing --assert --coverage-user -j $(DVTOP_JOBS) --build-jobs $(DVTOP_JOBS) \
-  --top-module ev_tb_top \
+  --output-groups $(DVTOP_GROUPS) --top-module ev_tb_top \
   -Wno-fatal -Wno-lint -Wno-style -Idv/tb \
   --x-assign unique --x-initial unique
 

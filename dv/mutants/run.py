@@ -9,7 +9,7 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = "dv/mutants/mutants.tsv"
@@ -190,8 +190,10 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     files = tree_files()
 
-    # unmutated run of every unit first, so a kill means the mutant and not the tree
+    # an unmutated run of every unit, so a kill means the mutant and not the tree
     tests = sorted({(r["unit"], r["test"]) for r in rows})
+    if len({unit for unit, _ in tests}) != len(tests):
+        sys.exit("the rows of one unit name different tests")
     baseline = {}
 
     def run_baseline(item):
@@ -203,11 +205,6 @@ def main():
         if status == "pass" and not args.keep:
             shutil.rmtree(dest)
         return unit, status, seconds
-
-    with ThreadPoolExecutor(args.jobs) as pool:
-        for unit, status, seconds in pool.map(run_baseline, tests):
-            baseline[unit] = (status, seconds)
-            print(f"unmutated {unit}: {status} in {seconds / 60:.1f} min", flush=True)
 
     def run_row(row):
         status, seconds = baseline[row["unit"]]
@@ -234,11 +231,32 @@ def main():
             shutil.rmtree(dest)
         return row, outcome, note, spent
 
+    # a unit's rows start when its own unmutated run has passed, so they share its compiled
+    # objects and do not wait for the other units; the units with most rows start first
+    rows_of = {}
+    for row in rows:
+        rows_of.setdefault(row["unit"], []).append(row)
+    tests.sort(key=lambda item: -len(rows_of[item[0]]))
     results = []
     with ThreadPoolExecutor(args.jobs) as pool:
-        for row, outcome, note, spent in pool.map(run_row, rows):
-            results.append((row, outcome, note, spent))
-            print(f"{row['id']} {row['unit']} {outcome} ({spent / 60:.1f} min)", flush=True)
+        pending = {pool.submit(run_baseline, item): "base" for item in tests}
+        while pending:
+            done, _ = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                kind = pending.pop(future)
+                if kind == "base":
+                    unit, status, seconds = future.result()
+                    baseline[unit] = (status, seconds)
+                    print(f"unmutated {unit}: {status} in {seconds / 60:.1f} min", flush=True)
+                    for row in rows_of[unit]:
+                        pending[pool.submit(run_row, row)] = "row"
+                else:
+                    row, outcome, note, spent = future.result()
+                    results.append((row, outcome, note, spent))
+                    print(f"{row['id']} {row['unit']} {outcome} ({spent / 60:.1f} min)",
+                          flush=True)
+    order = {row["id"]: number for number, row in enumerate(rows)}
+    results.sort(key=lambda result: order[result[0]["id"]])
 
     print()
     print(f"{'id':6} {'unit':8} {'class':8} {'operator':22} {'outcome':22} {'min':>5}  where")

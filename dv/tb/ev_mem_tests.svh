@@ -495,19 +495,43 @@
     u_issue.mode = MODE_STEP;
   endtask
 
-  task automatic run_mem_test(input string name, output bit found);
-    found = 1;
-    case (name)
-      "idx_scatter_ordered": test_idx_scatter_ordered();
-      "idx_scatter_unordered": test_idx_scatter_unordered();
-      "idx_faults": test_idx_faults();
-      "idx_index_hazard": test_idx_index_hazard();
-      "seg_access": test_seg_access();
-      "seg_ff": test_seg_ff();
-      "random_segidx_step": random_segidx_stream(150, MODE_STEP, 1);
-      "random_segidx_b2b": random_segidx_stream(600, MODE_B2B, 1);
-      "random_segidx_memwait": random_segidx_stream(600, MODE_MEMWAIT, 1);
-      "random_segidx_long": random_segidx_stream(4000, MODE_B2B, 1);
-      default: found = 0;
+  // Test processes
+  `EV_TEST("idx_scatter_ordered", test_idx_scatter_ordered())
+  `EV_TEST("idx_scatter_unordered", test_idx_scatter_unordered())
+  `EV_TEST("idx_faults", test_idx_faults())
+  `EV_TEST("idx_index_hazard", test_idx_index_hazard())
+  `EV_TEST("seg_access", test_seg_access())
+  `EV_TEST("seg_ff", test_seg_ff())
+
+  initial begin
+    bit chosen;
+    int count;
+    issue_mode_e mode;
+    test_processes++;
+    wait (test_start);
+    chosen = 1;
+    case (test_name)
+      "random_segidx_step": begin
+        count = 150;
+        mode  = MODE_STEP;
+      end
+      "random_segidx_b2b": begin
+        count = 600;
+        mode  = MODE_B2B;
+      end
+      "random_segidx_memwait": begin
+        count = 600;
+        mode  = MODE_MEMWAIT;
+      end
+      "random_segidx_long": begin
+        count = 4000;
+        mode  = MODE_B2B;
+      end
+      default: chosen = 0;
     endcase
-  endtask
+    if (chosen) begin
+      tests_chosen++;
+      random_segidx_stream(count, mode, 1);
+    end
+    test_processes_done++;
+  end

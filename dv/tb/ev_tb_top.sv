@@ -291,6 +291,33 @@ module ev_tb_top;
     end
   end
 
+  // Test dispatch. Every test task runs in a process of its own, which Verilator turns into a
+  // coroutine of its own, so the tests compile in parallel instead of as one function.
+  // run_test starts all the processes and waits until each has finished or passed.
+  int test_processes = 0;
+  int test_processes_done = 0;
+  int tests_chosen = 0;
+  bit test_start = 0;
+
+  task automatic run_test(input string name);
+    test_start = 1;
+    wait (test_processes_done == test_processes);
+    if (tests_chosen == 0) tb_error($sformatf("unknown test %s", name));
+    if (tests_chosen > 1) tb_error($sformatf("test %s runs in %0d processes", name, tests_chosen));
+  endtask
+
+  // A process for one test task without arguments that vary by name
+  `define EV_TEST(NAME, CALL) \
+  initial begin \
+    test_processes++; \
+    wait (test_start); \
+    if (test_name == NAME) begin \
+      tests_chosen++; \
+      CALL; \
+    end \
+    test_processes_done++; \
+  end
+
   `include "ev_tb_util.svh"
   `include "ev_top_tests.svh"
 

@@ -1075,80 +1075,199 @@
   `include "ev_fp_tests.svh"
   `include "ev_review_tests.svh"
 
-  task automatic run_test(input string name);
-    case (name)
-      "smoke": test_smoke();
-      "csr": test_csr();
-      "fma_fp16": test_fma(16);
-      "fma_fp32": test_fma(32);
-      "fma_fp64": test_fma(64);
-      "fma_widen": test_fma_widen();
-      "rdn_cancel": test_rdn_cancel();
-      "random_step": random_stream(150, MODE_STEP, 1);
-      "random_b2b": random_stream(600, MODE_B2B, 1);
-      "random_memwait": random_stream(600, MODE_MEMWAIT, 1);
-      "random_quiet": random_stream(600, MODE_B2B, 0, 0, 31, 0);
-      "random_long": random_stream(5000, MODE_B2B, 1);
-      "chaining": test_chaining();
-      "hazards": test_hazards();
-      "illegal_behind_long": test_illegal_behind_long();
-      "trap_holdoff": test_trap_holdoff();
-      "resume_vstart": test_resume_vstart();
-      "flags": test_flags();
-      "mem_faults": test_mem_faults();
-      "ff": test_ff();
-      "straddle": test_straddle();
-      "offsets": test_offsets();
-      "mem_overlap": test_mem_overlap();
-      "axi_errors": test_axi_errors();
-      "tlb_flush": test_tlb_flush();
-      "masked_unmapped": test_masked_unmapped();
-      "masked_unmapped_segidx": test_masked_unmapped(1);
-      "stale_translation": test_stale_translation();
-      "strided_in_beat": test_strided_in_beat();
-      "answer_latency": test_answer_latency();
-      "mem_busy": test_mem_busy();
-      "fma_loop_64": fma_loop(0, 64);
-      "fma_loop_16": fma_loop(16, 64);
-      "gather": test_gather();
-      "reset": test_reset();
-      "page_sizes": test_page_sizes();
-      "trace": test_trace();
-      "fixed_point": test_fixed_point();
-      "int_extremes": test_int_extremes();
-      "fp_convert": test_fp_convert();
-      "perm": test_perm();
-      "vrgather_rate": test_vrgather_rate();
-      "reset_units": test_reset_units();
-      "mask_blocked": test_mask_blocked();
-      "random_units_step": random_units(150, MODE_STEP, 1);
-      "random_units_b2b": random_units(600, MODE_B2B, 1);
-      "random_units_memwait": random_units(600, MODE_MEMWAIT, 1);
-      "random_units_long": random_units(4000, MODE_B2B, 1);
-      "red_osum_nan": test_red_osum_nan();
-      "red_usum_cancel": test_red_usum_cancel();
-      "red_widen_limits": test_red_widen_limits();
-      "red_int_wrap": test_red_int_wrap();
-      "red_masked_none": test_red_masked_none();
-      "red_chain": test_red_chain();
-      "red_flags": test_red_flags();
-      "red_illegal": test_red_illegal();
-      "random_red_step": random_units(150, MODE_STEP, 1, 30);
-      "random_red_b2b": random_units(600, MODE_B2B, 1, 30);
-      "fp_rod": test_fp_rod();
-      "fp_compare_snan": test_fp_compare_snan();
-      "rev_red_window": test_rev_red_window();
-      "rev_red_reset": test_rev_red_reset();
-      "rev_idx_window": test_rev_idx_window();
-      "rev_compare_rate": test_rev_compare_rate();
-      "rev_pending_value": test_rev_pending_value();
-      "random_review_b2b": random_review(400, MODE_B2B);
-      "random_review_memwait": random_review(400, MODE_MEMWAIT);
-      "random_review_long": random_review(3000, MODE_B2B);
-      default: begin
-        bit found;
-        run_mem_test(name, found);
-        if (!found) tb_error($sformatf("unknown test %s", name));
+  // Test processes
+  `EV_TEST("smoke", test_smoke())
+  `EV_TEST("csr", test_csr())
+  `EV_TEST("fma_widen", test_fma_widen())
+  `EV_TEST("rdn_cancel", test_rdn_cancel())
+  `EV_TEST("chaining", test_chaining())
+  `EV_TEST("hazards", test_hazards())
+  `EV_TEST("illegal_behind_long", test_illegal_behind_long())
+  `EV_TEST("trap_holdoff", test_trap_holdoff())
+  `EV_TEST("resume_vstart", test_resume_vstart())
+  `EV_TEST("flags", test_flags())
+  `EV_TEST("mem_faults", test_mem_faults())
+  `EV_TEST("ff", test_ff())
+  `EV_TEST("straddle", test_straddle())
+  `EV_TEST("offsets", test_offsets())
+  `EV_TEST("mem_overlap", test_mem_overlap())
+  `EV_TEST("axi_errors", test_axi_errors())
+  `EV_TEST("tlb_flush", test_tlb_flush())
+  `EV_TEST("stale_translation", test_stale_translation())
+  `EV_TEST("strided_in_beat", test_strided_in_beat())
+  `EV_TEST("answer_latency", test_answer_latency())
+  `EV_TEST("mem_busy", test_mem_busy())
+  `EV_TEST("gather", test_gather())
+  `EV_TEST("reset", test_reset())
+  `EV_TEST("page_sizes", test_page_sizes())
+  `EV_TEST("trace", test_trace())
+  `EV_TEST("fixed_point", test_fixed_point())
+  `EV_TEST("int_extremes", test_int_extremes())
+  `EV_TEST("fp_convert", test_fp_convert())
+  `EV_TEST("perm", test_perm())
+  `EV_TEST("vrgather_rate", test_vrgather_rate())
+  `EV_TEST("reset_units", test_reset_units())
+  `EV_TEST("mask_blocked", test_mask_blocked())
+  `EV_TEST("red_osum_nan", test_red_osum_nan())
+  `EV_TEST("red_usum_cancel", test_red_usum_cancel())
+  `EV_TEST("red_widen_limits", test_red_widen_limits())
+  `EV_TEST("red_int_wrap", test_red_int_wrap())
+  `EV_TEST("red_masked_none", test_red_masked_none())
+  `EV_TEST("red_chain", test_red_chain())
+  `EV_TEST("red_flags", test_red_flags())
+  `EV_TEST("red_illegal", test_red_illegal())
+  `EV_TEST("fp_rod", test_fp_rod())
+  `EV_TEST("fp_compare_snan", test_fp_compare_snan())
+  `EV_TEST("rev_red_window", test_rev_red_window())
+  `EV_TEST("rev_red_reset", test_rev_red_reset())
+  `EV_TEST("rev_idx_window", test_rev_idx_window())
+  `EV_TEST("rev_compare_rate", test_rev_compare_rate())
+  `EV_TEST("rev_pending_value", test_rev_pending_value())
+
+  initial begin
+    int count;
+    issue_mode_e mode;
+    test_processes++;
+    wait (test_start);
+    count = 0;
+    mode  = MODE_B2B;
+    case (test_name)
+      "random_review_b2b": count = 400;
+      "random_review_memwait": begin
+        count = 400;
+        mode  = MODE_MEMWAIT;
       end
+      "random_review_long": count = 3000;
+      default: ;
     endcase
-  endtask
+    if (count != 0) begin
+      tests_chosen++;
+      random_review(count, mode);
+    end
+    test_processes_done++;
+  end
+
+  // Tests that share a task differ in its arguments only, so the task is placed once
+  initial begin
+    int sew;
+    test_processes++;
+    wait (test_start);
+    sew = 0;
+    case (test_name)
+      "fma_fp16": sew = 16;
+      "fma_fp32": sew = 32;
+      "fma_fp64": sew = 64;
+      default: ;
+    endcase
+    if (sew != 0) begin
+      tests_chosen++;
+      test_fma(sew);
+    end
+    test_processes_done++;
+  end
+
+  initial begin
+    bit chosen;
+    int count;
+    issue_mode_e mode;
+    bit noisy;
+    test_processes++;
+    wait (test_start);
+    chosen = 1;
+    noisy = 1;
+    case (test_name)
+      "random_step": begin
+        count = 150;
+        mode  = MODE_STEP;
+      end
+      "random_b2b": begin
+        count = 600;
+        mode  = MODE_B2B;
+      end
+      "random_memwait": begin
+        count = 600;
+        mode  = MODE_MEMWAIT;
+      end
+      "random_quiet": begin
+        count = 600;
+        mode  = MODE_B2B;
+        noisy = 0;
+      end
+      "random_long": begin
+        count = 5000;
+        mode  = MODE_B2B;
+      end
+      default: chosen = 0;
+    endcase
+    // the quiet run also injects no errors
+    if (chosen) begin
+      tests_chosen++;
+      random_stream(count, mode, noisy, 0, 31, noisy);
+    end
+    test_processes_done++;
+  end
+
+  initial begin
+    bit chosen;
+    int count;
+    issue_mode_e mode;
+    int red_pct;
+    test_processes++;
+    wait (test_start);
+    chosen  = 1;
+    red_pct = 0;
+    case (test_name)
+      "random_units_step": begin
+        count = 150;
+        mode  = MODE_STEP;
+      end
+      "random_units_b2b": begin
+        count = 600;
+        mode  = MODE_B2B;
+      end
+      "random_units_memwait": begin
+        count = 600;
+        mode  = MODE_MEMWAIT;
+      end
+      "random_units_long": begin
+        count = 4000;
+        mode  = MODE_B2B;
+      end
+      "random_red_step": begin
+        count   = 150;
+        mode    = MODE_STEP;
+        red_pct = 30;
+      end
+      "random_red_b2b": begin
+        count   = 600;
+        mode    = MODE_B2B;
+        red_pct = 30;
+      end
+      default: chosen = 0;
+    endcase
+    if (chosen) begin
+      tests_chosen++;
+      random_units(count, mode, 1, red_pct);
+    end
+    test_processes_done++;
+  end
+
+  initial begin
+    test_processes++;
+    wait (test_start);
+    if (test_name == "masked_unmapped" || test_name == "masked_unmapped_segidx") begin
+      tests_chosen++;
+      test_masked_unmapped(test_name == "masked_unmapped_segidx");
+    end
+    test_processes_done++;
+  end
+
+  initial begin
+    test_processes++;
+    wait (test_start);
+    if (test_name == "fma_loop_64" || test_name == "fma_loop_16") begin
+      tests_chosen++;
+      fma_loop(test_name == "fma_loop_16" ? 16 : 0, 64);
+    end
+    test_processes_done++;
+  end
