@@ -30,8 +30,8 @@ package ev_ref_mem_pkg;
   byte unsigned model_mem[longint unsigned];
   byte unsigned bus_mem[longint unsigned];
 
-  // Every value a vector store may write to a physical byte
-  byte unsigned expected_writes[longint unsigned][$];
+  // Every value a vector store may write to a physical byte, one bit per value
+  bit [255:0] expected_writes[longint unsigned];
 
   // Bytes that an unordered indexed store wrote with more than one value; any of them may stand
   // until a later store writes the byte again
@@ -100,7 +100,7 @@ package ev_ref_mem_pkg;
 
   function automatic void model_write(longint unsigned pa, byte unsigned value);
     model_mem[pa] = value;
-    expected_writes[pa].push_back(value);
+    expected_writes[pa][value] = 1'b1;
     undecided.delete(pa);
     if (choice_of.exists(pa)) drop_choice(choice_of[pa]);
   endfunction

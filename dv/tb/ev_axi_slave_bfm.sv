@@ -239,8 +239,7 @@ module ev_axi_slave_bfm
             automatic byte unsigned value = wdata[8*k+:8];
             automatic bit ok = 0;
             if (ev_ref_model_pkg::wild_bytes.exists(pa)) ok = 1;
-            else if (expected_writes.exists(pa))
-              foreach (expected_writes[pa][q]) if (expected_writes[pa][q] == value) ok = 1;
+            else if (expected_writes.exists(pa)) ok = expected_writes[pa][value];
             if (!ok)
               tb_error($sformatf("AXI W: byte 0x%0h written with 0x%02h, no store writes that",
                                  pa, value));
