@@ -190,12 +190,13 @@ CI. The list is empty at present.
   the address generators (about 10,000 each). The store row buffer (8 rows,
   2,472 bits) is under the 4,096-bit limit and stays in flip-flops.
 - `make pnr` does not exist yet.
-- The CI run is over its budget of about ten minutes for lint, elaboration and
-  tests. The top-level testbench build compiles one 12 MB C++ file (every test
-  task inlined into one coroutine) in one thread. Compiling that file without
-  optimization cut the build to about 14 minutes with the unit tests beside
-  it, but made the trace tests several times slower (`trace_int_fixed` over
-  17 minutes), so it was taken back out.
+- CI is over both of its budgets. Lint, elaboration and tests need about 15
+  minutes on eight idle cores (an estimate from single runs on a shared
+  machine), bounded by the single-threaded verilation of the top-level
+  testbench (about 5 minutes), its compile and `trace_int_fixed` (about 7
+  minutes). `make ci` needs about 16,000 s of CPU, half of it for the mutants.
+  The design simulates at about 250 cycles per second. The CI section of
+  `doc/verification.rst` gives the stage times.
 - The page checker may ask the MMU again for a page it already checked when
   one strided instruction touches more than 16 pages and the micro-TLB evicts
   the page in between.
