@@ -886,77 +886,171 @@ Reduction unit
 widening forms. It has one read port and one write port into the four lanes
 (``red_rd`` and ``red_wr``, served after the LSU and ``ev_perm``), the RED unit
 queue (``ev_red_if``, whole ``red_instr_t`` records with their ID), a progress
-port to ``ev_sb`` and a done port with flags to ``ev_cmt``. The requirements
-place the lane tree of the unordered sums on the lane FMAs. In this version it
-does not: every add of a reduction, the lane tree included, runs on ``ev_red``'s
-own ``ev_fma`` instance, and the lane FMAs are never used by a reduction.
+port to ``ev_sb``, a done port with flags to ``ev_cmt``, and one
+``ev_red_lane_if`` per lane to the reduction engine of that lane. Every
+reduction except the ordered sums is split in two. Each lane reduces its own
+elements on its own units (the lane tree, steps 1 and 2 of the association
+order), and ``ev_red`` adds the four lane results and ``vs1[0]`` (steps 3
+and 4) on its own ``ev_fma`` instance or integer datapath. The ordered sums
+run wholly on ``ev_red``'s FMA.
 
 The unit takes one instruction at a time. It reads v0 (both rows, only when the
 instruction is masked), row 0 of vs1 and then every row of the vs2 group, 2·LMUL
 rows or one row for a fractional LMUL, each once ``src_lim`` allows it. A tag
 queue of four entries routes the responses. For each vs2 row the unit works out
-which elements are active (below vl, and mask bit set or vm) and hands the row
-with its 32 active bits to one of two datapaths. When every response is in, it
-reports the one step of the instruction read, which releases vs2, vs1 and v0
-together, as the scoreboard registration (``steps`` of 1, plain rate) arranges.
-The result goes into element 0 of row ``2·vd`` with byte enables for that element
-only, as soon as ``dst_lim`` allows it. The write progress then reports both
-rows of vd, and done carries the flags. With vl of 0 nothing is computed or
-written, and vd is released with the done.
+which elements are active (below vl, and mask bit set or vm). A row of an
+ordered sum goes with its 32 active bits to the FP sum datapath. Any other row
+is registered and each lane gets its own word with the active bits of its
+elements. When every response is in, the unit reports the one step of the
+instruction read, which releases vs2, vs1 and v0 together, as the scoreboard
+registration (``steps`` of 1, plain rate) arranges. The result goes into
+element 0 of row ``2·vd`` with byte enables for that element only, as soon as
+``dst_lim`` allows it. The write progress then reports both rows of vd, and
+done carries the flags. With vl of 0 nothing is written, and vd is released
+with the done.
+
+Lane port
+^^^^^^^^^
+
+``ev_red_lane_if`` carries the instruction fields (held for the whole
+instruction), one vs2 word per row, and the lane's result back. Both directions
+leave from flops, so no lane's valid depends on another lane's ready.
+
+=============== =========== ============================================================
+signal          direction   meaning
+=============== =========== ============================================================
+``op``,         to lane     operation, SEW, widening, rounding mode and log2 of the
+``sew``,                    number of vs2 rows (0 for a fractional LMUL, 1 to 4 for
+``widen``,                  LMUL 1 to 8)
+``frm``,
+``rows_log``
+``row_valid``   to lane     one vs2 word of this lane, rows in order
+``row_word``    to lane     the word
+``row_active``  to lane     one bit per element of the word at SEW
+``row_taken``   to ev_red   a word left the lane's row queue (a credit)
+``res_valid``   to ev_red   the lane tree is done
+``res_word``    to ev_red   its value in element 0 at the result width
+``res_present`` to ev_red   the lane had at least one active element
+``res_fflags``  to ev_red   flags of the lane's adds
+=============== =========== ============================================================
+
+The row queue of a lane holds four words (``RED_LANE_ROWS``). ``ev_red``
+keeps a credit count per lane and requests a vs2 row only while every lane has
+a credit, so a response always finds room.
+
+Lane tree
+^^^^^^^^^
+
+The engine (``ev_lane_red``) sits beside the unit input flops of each lane.
+A vs2 word is widened as it enters the row queue for ``vfwredusum``,
+``vwredsum`` and ``vwredsumu``. We split it into a low and a high word of
+2·SEW values (source slots 0 to n/2-1 and n/2 to n-1), and each half runs its
+own tree (a stream). An item is a word with one valid bit per slot and its
+level in the tree. Each cycle the front takes one item, a result of the lane
+unit ahead of a new row:
+
+* Rows. Levels 0 to ``rows_log``-1 pair items of the same stream in arrival
+  order. The first of a pair waits in a buffer of one word per level and
+  stream, the second issues the add. Rows arrive in row order and adds return
+  in issue order, so this is the balanced tree in row order.
+* Slots. Each further level adds the word to itself shifted down by 1, 2 and
+  then 4 slots, keeping slots 0, 2, 4, 6, then 0 and 4, then 0. This adds
+  slots (0, 1) and (2, 3) first and then those sums, in the SIMD datapath.
+* Halves. The widening forms add the low and the high word at one more level,
+  which is the last pair of the slot tree of the source slots.
+
+An add borrows the input slot of the lane FMA (``vfredusum``,
+``vfwredusum``), the IALU (the integer reductions) or the CVT (``vfmax`` and
+``vfmin`` for ``vfredmax`` and ``vfredmin``) in a cycle in which the lane's own
+micro-op does not load that unit. The tag of such an add is marked ``red``, and
+its result goes back to the engine, never to the write calendar, the done ports
+or the mask ports. Up to eight adds are in flight or waiting as results. The
+engine keeps the operands of every add in flight. A slot whose two inputs are
+both valid takes the unit's result and its flags. A slot with one valid input
+takes that input as it was, without flags, and a slot with none stays invalid.
+This is the pass-through of one-input nodes, so the FMA's flags for unused
+slots are dropped. The CVT gets the two-input slots as its active slots, so it
+flags only those. When the item reaches the last level, its slot 0 and valid
+bit go to ``ev_red`` with the ORed flags. ``ev_lane_red_chk`` asserts that
+no row, add or result queue overflows, that every unit result belongs to an
+add in flight, and that nothing is left in the engine when the result leaves.
+
+``ev_red`` collects the four lane results and passes them, as one row of four
+words with only element 0 of each word active, to the datapaths below at the
+result width. For ``ev_red_fsum`` this row runs as a fractional LMUL, so the
+rows and slots levels pass every value through and only the lanes levels and
+``vs1[0]`` add. The flags of the lanes are ORed into the done.
+
+Timing of the lane tree
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A level that waits for an add costs the unit latency plus two cycles (the
+input flops and the result queue): seven cycles on the FMA, six on the IALU
+and five on the CVT. Rows reach a lane at most one per cycle, because ``ev_red``
+reads one vs2 row per cycle through ``red_rd``, so the rows step takes about R
+cycles for R rows. With the read port free, the lane tree of a reduction with R
+rows and S slot levels (S = 3, 2, 1, 0 at a result width of 8, 16, 32, 64
+bits, plus one for the widening forms) ends about R + 7·(log2 R + S) cycles
+after its first row on the FMA. The table gives these estimates for the FMA
+forms. They are derived from the pipeline depths and were not measured.
+
+=============== =============== =============== ===============
+SEW / LMUL      LMUL 1 (R = 2)  LMUL 8 (R = 16) fractional
+=============== =============== =============== ===============
+FP16            2 + 7·3 = 23    16 + 7·6 = 58   1 + 7·2 = 15
+FP32            2 + 7·2 = 16    16 + 7·5 = 51   1 + 7·1 = 8
+FP64            2 + 7·1 = 9     16 + 7·4 = 44   1
+=============== =============== =============== ===============
+
+The lane tree issues at most one add per cycle and per lane, R - 1 adds over
+the rows and S over the slots for each stream. After it ``ev_red_fsum`` walks one rows level and
+four, three or two slots and lanes levels for FP16, FP32 and FP64 on its own
+FMA, then the scalar. Only the last two of those levels and the scalar add,
+but every level waits for the FMA, about six cycles each, also where it only
+passes values through. A lane
+micro-op that takes the unit every cycle holds the engine back until the unit
+is free again.
 
 Integer and min/max datapath
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``ev_red_int`` merges every row, as it arrives, into a 512-bit accumulator of
-elements at the result width (SEW, or 2·SEW for ``vwredsum`` and
-``vwredsumu``, whose elements are sign- or zero-extended first). Inactive
-elements are replaced by the neutral element of the operation (0, all ones, the
-most negative or most positive value, or the canonical NaN for the FP forms).
-After the last row the accumulator is folded in halves, 512 bits to 256 and so
-on down to one element, one fold per cycle, and ``vs1[0]`` is merged last. The
-element operation is one SIMD word unit (``ev_red_alu``) per 64 bits, with the
-four element widths computed side by side and selected. The FP maximum and
-minimum treat a NaN as missing, so the canonical NaN is neutral, order -0 below
-+0 by comparing sign-magnitude keys, and NV is the OR of the signaling NaNs
-among the active elements and ``vs1[0]``, raised only when an element is
-active. With no active element the result is ``vs1[0]`` as it was read.
+``ev_red_int`` merges the row of lane results into a 512-bit accumulator of
+elements at the result width. Inactive elements are replaced by the neutral
+element of the operation (0, all ones, the most negative or most positive
+value, or the canonical NaN for the FP forms). The accumulator is then folded
+in halves, 512 bits to 256 and so on down to one element, one fold per cycle,
+and ``vs1[0]`` is merged last. The element operation is one SIMD word unit
+(``ev_red_alu``) per 64 bits, with the four element widths computed side by
+side and selected. The FP maximum and minimum treat a NaN as missing, so the
+canonical NaN is neutral, order -0 below +0 by comparing sign-magnitude keys,
+and NV is the OR of the lanes' flags and of the signaling NaNs among the lane
+results and ``vs1[0]``, raised only when an element is active. With no active
+element the result is ``vs1[0]`` as it was read.
 
 FP sums
 ^^^^^^^
 
-``ev_red_fsum`` keeps the vs2 rows in a buffer of 64 words (row ``r``, lane
-``l`` at word ``4r + l``) with a valid bit per value. The unordered sum walks
-the tree of the specification level by level. A level issues one SIMD add per
-cycle (four FP16, two FP32 or one FP64 node), reads its operands from the
+``ev_red_fsum`` keeps the rows it gets in a buffer of 64 words (row ``r``, lane
+``l`` at word ``4r + l``) with a valid bit per value. For the unordered sums
+this is the single row of lane results, and for the ordered sums every vs2 row.
+The unordered sum walks its tree level by level. A level issues one SIMD add
+per cycle (four FP16, two FP32 or one FP64 node), reads its operands from the
 buffer and writes the node values back in place. The next level starts issuing
 while the adds of the previous one are still in the FMA, and each of its adds
 waits only until the adds that write its two operand words have come back.
-Adds return in order, so a count of returned adds per level decides this. A
-value is marked valid when it holds at least one active element. After the
-FMA, each slot takes the sum when both inputs were valid, and otherwise the one
-valid input as it was, without its flags, which gives the pass-through of
-one-input nodes. The levels are:
+Adds return in order, so a count of returned adds per level decides this. After
+the FMA, each slot takes the sum when both inputs were valid, and otherwise the
+one valid input as it was, without its flags. The levels are:
 
-* Rows. Words ``2m`` and ``2m+1`` of each lane are added slot by slot, until
-  one word per lane is left. A fractional LMUL runs as two rows whose second
-  row holds no active element, which gives the same tree.
+* Rows. A fractional LMUL runs as two rows whose second row holds no active
+  element, so this level passes the lane results through.
 * Slots and lanes. The four lane words, taken in lane order as one list of
   values, are halved by adding values ``2k`` and ``2k+1`` until one is left.
-  Because the slots of a lane come before the next lane in that list, this is
-  exactly the slot tree followed by the lane tree.
+  Only slot 0 of each lane word is valid, so the slot levels pass values
+  through and the last two levels add lanes (0, 1) and (2, 3), then the two
+  sums.
 * Scalar. The last value is added to ``vs1[0]``, or ``vs1[0]`` passes when the
   tree has no value.
-
-The widening sums widen the two rows of the first row level exactly as they
-are read (one half of the source slots per add, so each word pair takes two
-adds), and from then on the buffer holds 2·SEW words of eight virtual lanes,
-(lane, half). The result of the first widening level goes to the row that the
-add read, which the second add of the same pair reads one cycle later, before
-the first result is written. With every element active, ``vfredusum`` at
-FP64 and LMUL 8 takes 32 + 16 + 8 + 4 adds over the rows, 2 + 1 over the
-lanes and one for ``vs1[0]``. The last few levels hold one or two adds each and
-wait for the FMA latency between them, so a small reduction is bound by the
-depth of the tree rather than by the number of adds.
 
 The ordered sums use the FMA as an accumulator. A two-stage picker takes the
 lowest valid bit of the buffer (the next active element in element order),
@@ -970,7 +1064,9 @@ Verification
 
 The unit testbench (``make -f dv/unit/red/red.mk test-red``) runs ``ev_red``
 against a VRF model with random read and write ready and random scoreboard
-limits that open after a random delay. Its cases come from
+limits that open after a random delay. Each of its four lanes is the reduction
+engine with its own ``ev_fma``, ``ev_ialu`` and ``ev_cvt``, whose input slot a
+lane micro-op takes in a random 30% of the cycles. Its cases come from
 ``dv/unit/red/gen_vectors.py``, which computes the expected ``vd[0]`` and
 fflags with SoftFloat for the FP adds and Python integers for the rest, and
 follows the association order of the specification. Every reduction runs at
@@ -984,6 +1080,16 @@ to the write offer. Over the three seeds of ``test-red`` (2,352 cases each)
 this is at most five cycles per active element plus 6, and the testbench fails
 a case above five per element plus 16. One seed resets the unit in the middle
 of an instruction and offers the next instruction in the first cycle after the
-reset. ``ev_red`` has not been synthesized or timed, so its 2.5 ns paths
-(the operand select of the tree, which reads the buffer and widens, and the
-FMA feedback of the ordered sum) are unmeasured.
+reset. The lane unit testbench (``make -f dv/unit/lane/lane.mk test-lane``)
+also runs the reduction engines of its four lanes: 32 cases per seed of the
+integer reductions on the IALU (with and without a ``vadd.vv`` holding the
+IALU), ``vfredmax`` on the CVT and ``vfredusum`` on the testbench's FMA, at
+random SEW and row counts. Each lane's result is checked against the
+reduction of that lane's active elements computed by the testbench.
+
+``make synth-red`` synthesizes ``ev_red`` alone at 2.5 ns at the slow corner
+(the lane engines are part of ``make synth-lane``). It gives 161,286 cells, of
+which 42,571 are its FMA, with a worst slack of +756 ps before placement. Most
+of the rest is the 64-word buffer of ``ev_red_fsum`` and the 512-bit
+accumulator of ``ev_red_int``, which now see at most one row of lane results
+except for the ordered sums.

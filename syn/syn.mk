@@ -7,9 +7,10 @@ SB_SYN_DIR ?= $(BUILD)/syn/sb
 FDIV_SYN_DIR ?= $(BUILD)/syn/fdiv
 PERM_SYN_DIR ?= $(BUILD)/syn/perm
 LANE_SYN_DIR ?= $(BUILD)/syn/lane
+RED_SYN_DIR ?= $(BUILD)/syn/red
 LSU_SYN_DIR ?= $(BUILD)/syn/lsu
 
-.PHONY: synth synth-sb synth-fma synth-fdiv synth-perm synth-lane synth-lsu
+.PHONY: synth synth-sb synth-fma synth-fdiv synth-perm synth-red synth-lane synth-lsu
 
 # ev_top at 2.5 ns before placement, cells per unit in stat.txt, worst paths in timing.rpt
 synth:
@@ -64,3 +65,11 @@ synth-perm:
 	  yosys -q -l $(PERM_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_perm_syn SYN_DIR=$(PERM_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(PERM_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(PERM_SYN_DIR)
+
+# ev_red alone at 2.5 ns through a flat-port wrapper; the lane trees are in synth-lane
+synth-red:
+	mkdir -p $(RED_SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_red_syn SYN_F=syn/red.f SYN_DIR=$(RED_SYN_DIR) \
+	  yosys -q -l $(RED_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_red_syn SYN_DIR=$(RED_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(RED_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(RED_SYN_DIR)

@@ -11,34 +11,35 @@ module ev_lane
 #(
     parameter int unsigned LANE = 0
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
-           ev_uop_if.lane                                                 uop,
-           ev_vrf_wr_if.lane                                              lsu_wr,
-           ev_vrf_rd_if.lane                                              lsu_rd,
-           ev_vrf_wr_if.lane                                              perm_wr,
-           ev_vrf_rd_if.lane                                              perm_rd,
-           ev_vrf_wr_if.lane                                              red_wr,
-           ev_vrf_rd_if.lane                                              red_rd,
-           ev_v0_if.src                                                   v0_wr,
-           ev_v0_if.dst                                                   v0_bcast,
-    output logic             [XCHG_OPNDS-1:0][    LANE_W-1:0]             xchg_word_o,
-    input  logic             [ NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words_i,
-           ev_prog_if.unit                                                fma_prog,
-           ev_prog_if.unit                                                ialu_prog,
-           ev_prog_if.unit                                                cvt_prog,
-           ev_prog_if.unit                                                fdiv_prog,
-           ev_done_if.unit                                                fma_done,
-           ev_done_if.unit                                                ialu_done,
-           ev_done_if.unit                                                cvt_done,
-           ev_done_if.unit                                                fdiv_done,
-           ev_mask_if.src                                                 ialu_mask,
-           ev_mask_if.src                                                 cvt_mask,
-    output logic                                                          fdiv_in_free_o,
-    input  logic                                                          fdiv_issue_ok_i,
-    output logic                                                          fdiv_wr_valid_o,
-    output logic                                                          fdiv_wr_ready_o,
-    input  logic                                                          fdiv_wr_go_i
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+           ev_uop_if.lane                                                   uop,
+           ev_vrf_wr_if.lane                                                lsu_wr,
+           ev_vrf_rd_if.lane                                                lsu_rd,
+           ev_vrf_wr_if.lane                                                perm_wr,
+           ev_vrf_rd_if.lane                                                perm_rd,
+           ev_vrf_wr_if.lane                                                red_wr,
+           ev_vrf_rd_if.lane                                                red_rd,
+           ev_red_lane_if.lane                                              red_lane,
+           ev_v0_if.src                                                     v0_wr,
+           ev_v0_if.dst                                                     v0_bcast,
+    output logic               [XCHG_OPNDS-1:0][    LANE_W-1:0]             xchg_word_o,
+    input  logic               [ NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words_i,
+           ev_prog_if.unit                                                  fma_prog,
+           ev_prog_if.unit                                                  ialu_prog,
+           ev_prog_if.unit                                                  cvt_prog,
+           ev_prog_if.unit                                                  fdiv_prog,
+           ev_done_if.unit                                                  fma_done,
+           ev_done_if.unit                                                  ialu_done,
+           ev_done_if.unit                                                  cvt_done,
+           ev_done_if.unit                                                  fdiv_done,
+           ev_mask_if.src                                                   ialu_mask,
+           ev_mask_if.src                                                   cvt_mask,
+    output logic                                                            fdiv_in_free_o,
+    input  logic                                                            fdiv_issue_ok_i,
+    output logic                                                            fdiv_wr_valid_o,
+    output logic                                                            fdiv_wr_ready_o,
+    input  logic                                                            fdiv_wr_go_i
 );
 
   // Decode at entry
@@ -131,6 +132,7 @@ module ev_lane
   assign iss_opnd[XCHG_VS2] = iss_vs2[LANE_W-1:0];
   assign iss_opnd[XCHG_VD] = iss_vd;
 
+  assign iss_tag.red = 1'b0;
   assign iss_tag.id = iss_uop.id;
   assign iss_tag.last = iss_uop.last;
   assign iss_tag.step = iss_uop.step;
@@ -140,6 +142,7 @@ module ev_lane
   assign iss_tag.sew = iss_uop.sew;
   assign iss_tag.active = iss_active;
 
+  assign iss_fma_tag.red = 1'b0;
   assign iss_fma_tag.id = iss_uop.id;
   assign iss_fma_tag.last = iss_uop.last;
   assign iss_fma_tag.step = iss_uop.step;
@@ -160,6 +163,87 @@ module ev_lane
   assign iss_ialu = iss_valid & (iss_unit == LANE_UNIT_W'(LU_IALU));
   assign iss_cvt  = iss_valid & (iss_unit == LANE_UNIT_W'(LU_CVT));
   assign iss_fdiv = iss_valid & (iss_unit == LANE_UNIT_W'(LU_FDIV));
+
+  // Reduction engine; its adds take a unit's input slot when the lane leaves it free
+  logic red_req;
+  red_unit_e red_unit;
+  logic red_grant;
+  logic [LANE_W-1:0] red_a;
+  logic [LANE_W-1:0] red_c;
+  logic [LANE_BYTES-1:0] red_both;
+  vsew_e red_esize;
+  fp_fmt_e red_fmt;
+  ialu_op_e red_ialu_op;
+  cvt_op_e red_cvt_op;
+  logic [2:0] red_frm;
+  logic red_fma_go;
+  logic red_ialu_go;
+  logic red_cvt_go;
+  logic red_fma_back;
+  logic red_ialu_back;
+  logic red_cvt_back;
+  logic fma_unit_valid;
+  logic [LANE_W-1:0] fma_out_result;
+  logic [FMA_SLOTS-1:0][FFLAGS_W-1:0] fma_out_fflags;
+  logic ialu_out_valid;
+  logic [LANE_W-1:0] ialu_out_result;
+  logic cvt_out_valid;
+  logic [LANE_W-1:0] cvt_out_result;
+  logic [FFLAGS_W-1:0] cvt_out_fflags;
+
+  always_comb begin
+    unique case (red_unit)
+      RU_FMA:  red_grant = ~iss_fma;
+      RU_IALU: red_grant = ~iss_ialu;
+      default: red_grant = ~iss_cvt;
+    endcase
+  end
+
+  assign red_fma_go  = red_req & red_grant & (red_unit == RU_FMA);
+  assign red_ialu_go = red_req & red_grant & (red_unit == RU_IALU);
+  assign red_cvt_go  = red_req & red_grant & (red_unit == RU_CVT);
+
+  ev_lane_red u_red (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .red          (red_lane),
+      .req_valid_o  (red_req),
+      .req_unit_o   (red_unit),
+      .req_grant_i  (red_grant),
+      .req_a_o      (red_a),
+      .req_c_o      (red_c),
+      .req_both_o   (red_both),
+      .req_esize_o  (red_esize),
+      .req_fmt_o    (red_fmt),
+      .req_ialu_op_o(red_ialu_op),
+      .req_cvt_op_o (red_cvt_op),
+      .req_frm_o    (red_frm),
+      .fma_valid_i  (red_fma_back),
+      .fma_result_i (fma_out_result),
+      .fma_fflags_i (fma_out_fflags),
+      .ialu_valid_i (red_ialu_back),
+      .ialu_result_i(ialu_out_result),
+      .cvt_valid_i  (red_cvt_back),
+      .cvt_result_i (cvt_out_result),
+      .cvt_fflags_i (cvt_out_fflags)
+  );
+
+  // Micro-op fields of an engine add on the IALU or CVT
+  lane_uop_t red_uop;
+  unit_tag_t red_tag;
+  fma_tag_t  red_fma_tag;
+
+  always_comb begin
+    red_uop = '0;
+    red_uop.op = (red_unit == RU_CVT) ? UOP_OP_W'(red_cvt_op) : UOP_OP_W'(red_ialu_op);
+    red_uop.sew = red_esize;
+    red_uop.vm = 1'b1;
+    red_uop.frm = red_frm;
+    red_tag = '0;
+    red_tag.red = 1'b1;
+    red_fma_tag = '0;
+    red_fma_tag.red = 1'b1;
+  end
 
   // FMA input flops
   fma_ctl_t iss_ctl;
@@ -184,7 +268,7 @@ module ev_lane
     if (!rst_ni) begin
       fma_in_valid <= 1'b0;
     end else begin
-      fma_in_valid <= iss_fma;
+      fma_in_valid <= iss_fma | red_fma_go;
     end
   end
 
@@ -203,13 +287,25 @@ module ev_lane
       fma_in_neg_addend <= iss_ctl.neg_addend;
       fma_in_rm <= iss_uop.frm;
       fma_in_tag <= iss_fma_tag;
+    end else if (red_fma_go) begin
+      fma_in_fmt <= red_fmt;
+      fma_in_a_narrow <= 1'b0;
+      fma_in_b_narrow <= 1'b0;
+      fma_in_c_narrow <= 1'b0;
+      fma_in_a <= red_a;
+      fma_in_b <= red_c;
+      fma_in_c <= red_c;
+      fma_in_b_one <= 1'b1;
+      fma_in_mul_only <= 1'b0;
+      fma_in_neg_prod <= 1'b0;
+      fma_in_neg_addend <= 1'b0;
+      fma_in_rm <= red_frm;
+      fma_in_tag <= red_fma_tag;
     end
   end
 
   // FMA
   logic fma_out_valid;
-  logic [LANE_W-1:0] fma_out_result;
-  logic [FMA_SLOTS-1:0][FFLAGS_W-1:0] fma_out_fflags;
   fma_tag_t fma_out_tag;
 
   ev_fma #(
@@ -231,11 +327,14 @@ module ev_lane
       .in_neg_addend_i(fma_in_neg_addend),
       .in_rm_i        (fma_in_rm),
       .in_tag_i       (fma_in_tag),
-      .out_valid_o    (fma_out_valid),
+      .out_valid_o    (fma_unit_valid),
       .out_result_o   (fma_out_result),
       .out_fflags_o   (fma_out_fflags),
       .out_tag_o      (fma_out_tag)
   );
+
+  assign fma_out_valid = fma_unit_valid & ~fma_out_tag.red;
+  assign red_fma_back  = fma_unit_valid & fma_out_tag.red;
 
   // FMA result into its write slot, with the flags of active elements only
   always_comb begin
@@ -276,8 +375,8 @@ module ev_lane
       ialu_in_valid <= 1'b0;
       cvt_in_valid  <= 1'b0;
     end else begin
-      ialu_in_valid <= iss_ialu;
-      cvt_in_valid  <= iss_cvt;
+      ialu_in_valid <= iss_ialu | red_ialu_go;
+      cvt_in_valid  <= iss_cvt | red_cvt_go;
     end
   end
 
@@ -290,6 +389,14 @@ module ev_lane
       ialu_in_active <= iss_active;
       ialu_in_v0 <= iss_v0;
       ialu_in_tag <= iss_tag;
+    end else if (red_ialu_go) begin
+      ialu_in_uop <= red_uop;
+      ialu_in_vs1 <= red_c;
+      ialu_in_vs2 <= WIDE_W'(red_a);
+      ialu_in_vd <= '0;
+      ialu_in_active <= '1;
+      ialu_in_v0 <= '0;
+      ialu_in_tag <= red_tag;
     end
     if (iss_cvt) begin
       cvt_in_uop <= iss_uop;
@@ -299,12 +406,19 @@ module ev_lane
       cvt_in_active <= iss_active;
       cvt_in_v0 <= iss_v0;
       cvt_in_tag <= iss_tag;
+    end else if (red_cvt_go) begin
+      cvt_in_uop <= red_uop;
+      cvt_in_vs1 <= red_c;
+      cvt_in_vs2 <= WIDE_W'(red_a);
+      cvt_in_vd <= '0;
+      cvt_in_active <= red_both;
+      cvt_in_v0 <= '0;
+      cvt_in_tag <= red_tag;
     end
   end
 
   // IALU
-  logic ialu_out_valid;
-  logic [LANE_W-1:0] ialu_out_result;
+  logic ialu_lane_valid;
   logic [WORD_SLOTS-1:0] ialu_out_mask;
   logic ialu_out_vxsat;
   unit_tag_t ialu_out_tag;
@@ -337,10 +451,8 @@ module ev_lane
   );
 
   // CVT
-  logic cvt_out_valid;
-  logic [LANE_W-1:0] cvt_out_result;
+  logic cvt_lane_valid;
   logic [WORD_SLOTS-1:0] cvt_out_mask;
-  logic [FFLAGS_W-1:0] cvt_out_fflags;
   unit_tag_t cvt_out_tag;
 
   ev_cvt #(
@@ -368,6 +480,11 @@ module ev_lane
       .out_tag_o    (cvt_out_tag)
   );
 
+  assign ialu_lane_valid = ialu_out_valid & ~ialu_out_tag.red;
+  assign cvt_lane_valid  = cvt_out_valid & ~cvt_out_tag.red;
+  assign red_ialu_back   = ialu_out_valid & ialu_out_tag.red;
+  assign red_cvt_back    = cvt_out_valid & cvt_out_tag.red;
+
   // Only the operation fields of the input micro-ops reach the units
   logic unused_in_uop;
   assign unused_in_uop = ^{ialu_in_uop, cvt_in_uop};
@@ -389,9 +506,9 @@ module ev_lane
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unit_wr_valid[LU_IALU] = ialu_out_valid & ialu_out_tag.writes;
+  assign unit_wr_valid[LU_IALU] = ialu_lane_valid & ialu_out_tag.writes;
   assign unit_wr[LU_IALU] = unit_result(ialu_out_tag, ialu_out_result, '0, ialu_out_vxsat);
-  assign unit_wr_valid[LU_CVT] = cvt_out_valid & cvt_out_tag.writes;
+  assign unit_wr_valid[LU_CVT] = cvt_lane_valid & cvt_out_tag.writes;
   assign unit_wr[LU_CVT] = unit_result(cvt_out_tag, cvt_out_result, cvt_out_fflags, 1'b0);
 
   // Divide input register; it is loaded only when every lane's is free, so the
@@ -455,7 +572,7 @@ module ev_lane
 
   logic unused_fdiv_uop;
   assign unused_fdiv_uop = ^{fdiv_in_uop, fdiv_out_tag.writes, fdiv_out_tag.sew,
-                             fdiv_out_tag.active};
+                             fdiv_out_tag.active, fdiv_out_tag.red};
 
   assign fdiv_wr_valid_o = fdiv_out_valid;
   assign fdiv_wr = unit_result(fdiv_out_tag, fdiv_out_result, fdiv_out_fflags, 1'b0);
@@ -482,7 +599,7 @@ module ev_lane
       .rd_id_i     (prog_rd_id),
       .rd_count_i  (prog_rd_count),
       .wr_valid_i  (unit_wr_valid[LU_IALU]),
-      .done_valid_i(ialu_out_valid),
+      .done_valid_i(ialu_lane_valid),
       .result_i    (unit_wr[LU_IALU]),
       .prog        (ialu_prog),
       .done        (ialu_done)
@@ -495,7 +612,7 @@ module ev_lane
       .rd_id_i     (prog_rd_id),
       .rd_count_i  (prog_rd_count),
       .wr_valid_i  (unit_wr_valid[LU_CVT]),
-      .done_valid_i(cvt_out_valid),
+      .done_valid_i(cvt_lane_valid),
       .result_i    (unit_wr[LU_CVT]),
       .prog        (cvt_prog),
       .done        (cvt_done)
@@ -520,7 +637,7 @@ module ev_lane
   ) u_ialu_mask (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(ialu_out_valid & ~ialu_out_tag.writes),
+      .valid_i(ialu_lane_valid & ~ialu_out_tag.writes),
       .tag_i  (ialu_out_tag),
       .bits_i (ialu_out_mask),
       .mask   (ialu_mask)
@@ -531,7 +648,7 @@ module ev_lane
   ) u_cvt_mask (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(cvt_out_valid & ~cvt_out_tag.writes),
+      .valid_i(cvt_lane_valid & ~cvt_out_tag.writes),
       .tag_i  (cvt_out_tag),
       .bits_i (cvt_out_mask),
       .mask   (cvt_mask)

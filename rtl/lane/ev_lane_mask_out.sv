@@ -21,7 +21,7 @@ module ev_lane_mask_out
 
   // The write fields of the tag are not needed for mask bits
   logic unused_tag;
-  assign unused_tag = ^{tag_i.row, tag_i.be, tag_i.writes};
+  assign unused_tag = ^{tag_i.row, tag_i.be, tag_i.writes, tag_i.red};
 
   // Slot k of lane word LANE is element LANE * (8 >> sew) + k of the row
   always_comb begin

@@ -52,6 +52,13 @@ package ev_lane_pkg;
   // Pipelined units that write into reserved slots: FMA, IALU and CVT
   localparam int unsigned NUM_WR_UNITS = 3;
 
+  // Lane unit that runs the adds of a lane tree
+  typedef enum logic [1:0] {
+    RU_FMA  = 2'd0,
+    RU_IALU = 2'd1,
+    RU_CVT  = 2'd2
+  } red_unit_e;
+
   // FMA operand sources
   typedef enum logic [1:0] {
     SRC_SEL_VS1 = 2'd0,
@@ -84,8 +91,9 @@ package ev_lane_pkg;
     logic                  v0_data;
   } opq_entry_t;
 
-  // Tag carried through the FMA pipeline
+  // Tag carried through the FMA pipeline; red marks the adds of the reduction engine
   typedef struct packed {
+    logic                  red;
     logic [ID_W-1:0]       id;
     logic                  last;
     logic [STEP_W-1:0]     step;
@@ -96,6 +104,7 @@ package ev_lane_pkg;
 
   // Tag carried through ev_ialu, ev_cvt and ev_fdiv
   typedef struct packed {
+    logic                  red;
     logic [ID_W-1:0]       id;
     logic                  last;
     logic [STEP_W-1:0]     step;

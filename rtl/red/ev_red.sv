@@ -1,22 +1,24 @@
-// Reduction unit. It takes one instruction at a time from the RED queue, reads
-// v0 (when masked), vs1 row 0 and every vs2 row through its VRF read port as
-// the scoreboard allows, and hands each vs2 row with its active elements to
-// the integer datapath or to the FP sum engine. Once every row is read the
-// sources are released; the result is written into element 0 of vd with byte
-// enables, which releases vd, and the flags go to ev_cmt with the done.
+// Reduction unit. It takes one instruction at a time from the RED queue and
+// reads v0 (when masked), vs1 row 0 and every vs2 row through its VRF read
+// port as the scoreboard allows. The ordered sums go row by row to the FP sum
+// engine; every other reduction hands each lane its word of the row, the lanes
+// reduce their own elements, and the four lane results come back as one row
+// that runs through the lanes step and vs1[0] on the integer datapath or the
+// FP sum engine. The result is written into element 0 of vd with byte enables.
 module ev_red
   import ev_pkg::*;
   import ev_red_pkg::*;
 (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-           ev_red_if.dst    instr,
-           ev_sb_if.unit    sb,
-           ev_vrf_rd_if.src vrf_rd,
-           ev_vrf_wr_if.src vrf_wr,
-           ev_prog_if.unit  prog,
-           ev_done_if.unit  done,
-    output logic            busy_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+           ev_red_if.dst      instr,
+           ev_sb_if.unit      sb,
+           ev_vrf_rd_if.src   vrf_rd,
+           ev_vrf_wr_if.src   vrf_wr,
+           ev_prog_if.unit    prog,
+           ev_done_if.unit    done,
+           ev_red_lane_if.red lanes [NUM_LANES],
+    output logic              busy_o
 );
 
   typedef enum logic [2:0] {
@@ -24,10 +26,12 @@ module ev_red
     RED_READ  = 3'd1,
     RED_RUN   = 3'd2,
     RED_WRITE = 3'd3,
-    RED_DONE  = 3'd4
+    RED_DONE  = 3'd4,
+    RED_LANES = 3'd5
   } red_state_e;
 
   localparam int unsigned READ_CNT_W = 5;
+  localparam int unsigned CREDIT_W = $clog2(RED_LANE_ROWS + 1);
   localparam logic [STEP_CNT_W-1:0] DST_ROWS = STEP_CNT_W'(ROWS_PER_REG);
 
   red_state_e state_q;
@@ -70,8 +74,23 @@ module ev_red
     req_allowed = ROW_LIM_W'(req_row) < sb.src_lim[cur_q.id][req_src];
   end
 
+  // A vs2 row for the lanes needs a free entry in every lane's row queue
+  logic lane_tree;
+  logic req_vs2;
+  logic [NUM_LANES-1:0] row_taken;
+  logic [NUM_LANES-1:0][CREDIT_W-1:0] credit_q;
+  logic lanes_room;
+
+  assign lane_tree = cur_q.op != RED_FOSUM;
+  assign req_vs2   = req_cnt_q > v0_reads;
+
+  always_comb begin
+    lanes_room = 1'b1;
+    for (int l = 0; l < NUM_LANES; l++) if (credit_q[l] == '0) lanes_room = 1'b0;
+  end
+
   assign vrf_rd.req_valid = rst_ni && state_q == RED_READ && req_cnt_q != total_reads &&
-      req_allowed && tag_room;
+      req_allowed && tag_room && (!lane_tree || !req_vs2 || lanes_room);
   assign vrf_rd.req_id = cur_q.id;
   assign vrf_rd.req_row = req_row;
   assign rd_fire = vrf_rd.req_valid && vrf_rd.req_ready;
@@ -96,6 +115,10 @@ module ev_red
       .count_o     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  logic take;
+
+  assign take = instr.valid && instr.ready;
 
   // Responses: v0 bits, vs1[0] and active elements of each vs2 row
   logic [ROWS_PER_REG-1:0][ROW_W-1:0] v0_q;
@@ -135,6 +158,26 @@ module ev_red
   logic [ROW_W-1:0] row_data_q;
   logic [MAX_ROW_ELEMS-1:0] row_active_q;
 
+  // Lane results, gathered into one row of four words with element 0 of each
+  vsew_e esize;
+  logic [NUM_LANES-1:0] lane_seen_q;
+  logic [NUM_LANES-1:0] lane_present_q;
+  logic [NUM_LANES-1:0][LANE_W-1:0] lane_word_q;
+  logic [MAX_ROW_ELEMS-1:0] lane_active;
+  logic lanes_feed;
+  logic lanes_fed_q;
+
+  assign esize = cur_q.widen ? vsew_e'(cur_q.sew + 3'd1) : cur_q.sew;
+
+  always_comb begin
+    lane_active = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_active[l<<(3-esize[1:0])] = lane_present_q[l];
+    end
+  end
+
+  assign lanes_feed = state_q == RED_LANES && (&lane_seen_q) && !lanes_fed_q && cur_q.vl != '0;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       v0_q <= '0;
@@ -146,16 +189,80 @@ module ev_red
     end else begin
       if (rsp_v0) v0_q[rsp_tag.row[0]] <= vrf_rd.resp_data;
       if (rsp_vs1) scalar_q <= vrf_rd.resp_data[LANE_W-1:0];
-      row_valid_q <= rsp_vs2;
+      row_valid_q <= rsp_vs2 || lanes_feed;
       if (rsp_vs2) begin
         row_idx_q <= rsp_tag.row;
         row_data_q <= vrf_rd.resp_data;
         row_active_q <= row_active;
+      end else if (lanes_feed) begin
+        row_idx_q <= '0;
+        row_data_q <= lane_word_q;
+        row_active_q <= lane_active;
       end
     end
   end
 
-  // Datapaths
+  // Rows to the lanes, each lane's word with its elements' active bits
+  logic [2:0] rows_log;
+  logic [NUM_LANES-1:0][FFLAGS_W-1:0] lane_res_fflags;
+
+  assign rows_log = cur_q.vlmul[2] ? 3'd0 : 3'(cur_q.vlmul[1:0]) + 3'd1;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lanes
+    assign lanes[l].op = cur_q.op;
+    assign lanes[l].sew = cur_q.sew;
+    assign lanes[l].widen = cur_q.widen;
+    assign lanes[l].frm = cur_q.frm;
+    assign lanes[l].rows_log = rows_log;
+    assign lanes[l].row_valid = row_valid_q && lane_tree && state_q == RED_READ;
+    assign lanes[l].row_word = row_data_q[l*LANE_W+:LANE_W];
+
+    always_comb begin
+      unique case (cur_q.sew)
+        SEW_8:   lanes[l].row_active = row_active_q[l*8+:8];
+        SEW_16:  lanes[l].row_active = LANE_BYTES'(row_active_q[l*4+:4]);
+        SEW_32:  lanes[l].row_active = LANE_BYTES'(row_active_q[l*2+:2]);
+        default: lanes[l].row_active = LANE_BYTES'(row_active_q[l]);
+      endcase
+    end
+
+    assign row_taken[l] = lanes[l].row_taken;
+    assign lane_res_fflags[l] = lanes[l].res_valid ? lanes[l].res_fflags : '0;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        lane_seen_q[l] <= 1'b0;
+        lane_present_q[l] <= 1'b0;
+        lane_word_q[l] <= '0;
+      end else if (take) begin
+        lane_seen_q[l] <= 1'b0;
+      end else if (lanes[l].res_valid) begin
+        lane_seen_q[l] <= 1'b1;
+        lane_present_q[l] <= lanes[l].res_present;
+        lane_word_q[l] <= lanes[l].res_word;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      credit_q <= {NUM_LANES{CREDIT_W'(RED_LANE_ROWS)}};
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        credit_q[l] <= credit_q[l] - CREDIT_W'(rd_fire && lane_tree && req_vs2) +
+            CREDIT_W'(row_taken[l]);
+      end
+    end
+  end
+
+  logic [FFLAGS_W-1:0] lane_fflags;
+
+  always_comb begin
+    lane_fflags = '0;
+    for (int l = 0; l < NUM_LANES; l++) lane_fflags |= lane_res_fflags[l];
+  end
+
+  // Datapaths; after the lane tree they see one row of four words at the result width
   logic begin_instr;
   logic start;
   logic fp_sum;
@@ -167,9 +274,6 @@ module ev_red
   logic [FFLAGS_W-1:0] sum_fflags;
 
   // The datapaths start one cycle after the handshake, once cur_q holds the instruction
-  logic take;
-
-  assign take = instr.valid && instr.ready;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -182,14 +286,22 @@ module ev_red
   assign start  = state_q == RED_RUN && run_first_q;
   assign fp_sum = is_fp_sum(cur_q.op);
 
+  vsew_e  dp_sew;
+  vlmul_e dp_vlmul;
+  logic   dp_widen;
+
+  assign dp_sew   = lane_tree ? esize : cur_q.sew;
+  assign dp_vlmul = lane_tree ? LMUL_F8 : cur_q.vlmul;
+  assign dp_widen = lane_tree ? 1'b0 : cur_q.widen;
+
   ev_red_int u_int (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .begin_i       (begin_instr),
       .op_i          (cur_q.op),
-      .sew_i         (cur_q.sew),
-      .widen_i       (cur_q.widen),
-      .row_valid_i   (row_valid_q && !fp_sum),
+      .sew_i         (dp_sew),
+      .widen_i       (dp_widen),
+      .row_valid_i   (row_valid_q && !fp_sum && (!lane_tree || state_q == RED_LANES)),
       .row_data_i    (row_data_q),
       .row_active_i  (row_active_q),
       .start_i       (start && !fp_sum),
@@ -204,11 +316,11 @@ module ev_red
       .rst_ni        (rst_ni),
       .begin_i       (begin_instr),
       .op_i          (cur_q.op),
-      .sew_i         (cur_q.sew),
-      .vlmul_i       (cur_q.vlmul),
-      .widen_i       (cur_q.widen),
+      .sew_i         (dp_sew),
+      .vlmul_i       (dp_vlmul),
+      .widen_i       (dp_widen),
       .frm_i         (cur_q.frm),
-      .row_valid_i   (row_valid_q && fp_sum),
+      .row_valid_i   (row_valid_q && fp_sum && (!lane_tree || state_q == RED_LANES)),
       .row_idx_i     (row_idx_q),
       .row_data_i    (row_data_q),
       .row_active_i  (row_active_q),
@@ -249,6 +361,7 @@ module ev_red
       state_q <= RED_IDLE;
       cur_q <= '0;
       run_first_q <= 1'b0;
+      lanes_fed_q <= 1'b0;
       req_cnt_q <= '0;
       rsp_cnt_q <= '0;
       result_q <= '0;
@@ -256,6 +369,7 @@ module ev_red
     end else begin
       run_first_q <= 1'b0;
       if (rd_fire) req_cnt_q <= req_cnt_q + READ_CNT_W'(1);
+      if (state_q != RED_IDLE) fflags_q <= fflags_q | lane_fflags;
       if (vrf_rd.resp_valid) rsp_cnt_q <= rsp_cnt_q + READ_CNT_W'(1);
 
       unique case (state_q)
@@ -266,20 +380,33 @@ module ev_red
             req_cnt_q <= '0;
             rsp_cnt_q <= '0;
             fflags_q <= '0;
+            lanes_fed_q <= 1'b0;
             state_q <= RED_READ;
           end
         end
         // The last vs2 row reaches the datapath one cycle after its response
         RED_READ: begin
-          if (reads_done) begin
+          if (reads_done && lane_tree) begin
+            state_q <= RED_LANES;
+          end else if (reads_done) begin
             state_q <= (cur_q.vl == '0) ? RED_DONE : RED_RUN;
             run_first_q <= cur_q.vl != '0;
           end
         end
+        // The gathered row enters the datapath one cycle ahead of the start
+        RED_LANES: begin
+          if (lane_seen_q == '1 && cur_q.vl == '0) begin
+            state_q <= RED_DONE;
+          end else if (lanes_fed_q) begin
+            state_q <= RED_RUN;
+            run_first_q <= 1'b1;
+          end
+          if (lanes_feed) lanes_fed_q <= 1'b1;
+        end
         RED_RUN: begin
           if (int_valid || sum_valid) begin
             result_q <= fp_sum ? sum_result : int_result;
-            fflags_q <= fp_sum ? sum_fflags : int_fflags;
+            fflags_q <= fflags_q | (fp_sum ? sum_fflags : int_fflags);
             state_q  <= RED_WRITE;
           end
         end

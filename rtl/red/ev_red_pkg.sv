@@ -33,44 +33,6 @@ package ev_red_pkg;
     endcase
   endfunction
 
-  // Exact FP16 to FP32; a NaN keeps its kind and payload
-  function automatic logic [31:0] widen16(logic [15:0] x);
-    logic [4:0] expo;
-    logic [9:0] frac;
-    logic [9:0] shifted;
-    logic [7:0] biased;
-    int unsigned lead;
-    expo = x[14:10];
-    frac = x[9:0];
-    lead = 0;
-    for (int b = 0; b < 10; b++) if (frac[b]) lead = 9 - b;
-    shifted = frac << (lead + 1);
-    biased  = 8'(112 - lead);
-    if (expo == '1) return {x[15], 8'hff, frac, 13'd0};
-    if (expo != '0) return {x[15], 8'(expo) + 8'd112, frac, 13'd0};
-    if (frac == '0) return {x[15], 31'd0};
-    return {x[15], biased, shifted, 13'd0};
-  endfunction
-
-  // Exact FP32 to FP64
-  function automatic logic [63:0] widen32(logic [31:0] x);
-    logic [7:0] expo;
-    logic [22:0] frac;
-    logic [22:0] shifted;
-    logic [10:0] biased;
-    int unsigned lead;
-    expo = x[30:23];
-    frac = x[22:0];
-    lead = 0;
-    for (int b = 0; b < 23; b++) if (frac[b]) lead = 22 - b;
-    shifted = frac << (lead + 1);
-    biased  = 11'(896 - lead);
-    if (expo == '1) return {x[31], 11'h7ff, frac, 29'd0};
-    if (expo != '0) return {x[31], 11'(expo) + 11'd896, frac, 29'd0};
-    if (frac == '0) return {x[31], 63'd0};
-    return {x[31], biased, shifted, 29'd0};
-  endfunction
-
   // One half of a word of SEW values, widened to 2*SEW
   function automatic logic [LANE_W-1:0] widen_half(logic [LANE_W-1:0] word, logic half, vsew_e sew);
     if (sew == SEW_16) begin

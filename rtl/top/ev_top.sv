@@ -167,6 +167,7 @@ module ev_top
   ev_red_if red_instr ();
   ev_prog_if red_prog ();
   ev_done_if red_done ();
+  ev_red_lane_if red_lane[NUM_LANES] ();
   logic red_busy;
 
   ev_red u_red (
@@ -178,6 +179,7 @@ module ev_top
       .vrf_wr(red_wr),
       .prog  (red_prog),
       .done  (red_done),
+      .lanes (red_lane),
       .busy_o(red_busy)
   );
 
@@ -403,6 +405,7 @@ module ev_top
         .perm_rd        (lane_perm_rd[l]),
         .red_wr         (lane_red_wr[l]),
         .red_rd         (lane_red_rd[l]),
+        .red_lane       (red_lane[l]),
         .v0_wr          (lane_v0[l]),
         .v0_bcast       (v0_bcast),
         .xchg_word_o    (xchg_lane_word[l]),

@@ -40,7 +40,19 @@ module ev_lane_quad
     output logic      [NUM_LANES-1:0]                 rd_lane_ready_o,
     output logic                                      ialu_mask_valid_o,
     output logic      [ROW_BYTES-1:0]                 ialu_mask_bits_o,
-    output logic      [ROW_BYTES-1:0]                 ialu_mask_active_o
+    output logic      [ROW_BYTES-1:0]                 ialu_mask_active_o,
+    input  red_op_e                                   red_op_i,
+    input  vsew_e                                     red_sew_i,
+    input  logic                                      red_widen_i,
+    input  logic      [          2:0]                 red_rows_log_i,
+    input  logic                                      red_row_valid_i,
+    input  logic      [NUM_LANES-1:0][    LANE_W-1:0] red_row_word_i,
+    input  logic      [NUM_LANES-1:0][LANE_BYTES-1:0] red_row_active_i,
+    output logic      [NUM_LANES-1:0]                 red_row_taken_o,
+    output logic      [NUM_LANES-1:0]                 red_res_valid_o,
+    output logic      [NUM_LANES-1:0][    LANE_W-1:0] red_res_word_o,
+    output logic      [NUM_LANES-1:0]                 red_res_present_o,
+    output logic      [NUM_LANES-1:0][  FFLAGS_W-1:0] red_res_fflags_o
 );
 
   ev_uop_if lane_uop[NUM_LANES] ();
@@ -50,6 +62,7 @@ module ev_lane_quad
   ev_vrf_rd_if lane_perm_rd[NUM_LANES] ();
   ev_vrf_wr_if lane_red_wr[NUM_LANES] ();
   ev_vrf_rd_if lane_red_rd[NUM_LANES] ();
+  ev_red_lane_if red_lane[NUM_LANES] ();
   ev_v0_if lane_v0[NUM_LANES] ();
   ev_v0_if v0_bcast ();
   ev_prog_if lane_prog[NUM_LANES] ();
@@ -124,6 +137,20 @@ module ev_lane_quad
     assign done_fflags_o[l] = lane_done[l].fflags;
     assign done_vxsat_o[l] = lane_done[l].vxsat;
 
+    assign red_lane[l].op = red_op_i;
+    assign red_lane[l].sew = red_sew_i;
+    assign red_lane[l].widen = red_widen_i;
+    assign red_lane[l].frm = RM_RNE;
+    assign red_lane[l].rows_log = red_rows_log_i;
+    assign red_lane[l].row_valid = red_row_valid_i;
+    assign red_lane[l].row_word = red_row_word_i[l];
+    assign red_lane[l].row_active = red_row_active_i[l];
+    assign red_row_taken_o[l] = red_lane[l].row_taken;
+    assign red_res_valid_o[l] = red_lane[l].res_valid;
+    assign red_res_word_o[l] = red_lane[l].res_word;
+    assign red_res_present_o[l] = red_lane[l].res_present;
+    assign red_res_fflags_o[l] = red_lane[l].res_fflags;
+
     ev_lane #(
         .LANE(l)
     ) u_lane (
@@ -136,6 +163,7 @@ module ev_lane_quad
         .perm_rd        (lane_perm_rd[l]),
         .red_wr         (lane_red_wr[l]),
         .red_rd         (lane_red_rd[l]),
+        .red_lane       (red_lane[l]),
         .v0_wr          (lane_v0[l]),
         .v0_bcast       (v0_bcast),
         .xchg_word_o    (xchg_words[l]),

@@ -6,6 +6,7 @@ rtl/if/ev_v0_if.sv
 rtl/if/ev_prog_if.sv
 rtl/if/ev_done_if.sv
 rtl/if/ev_mask_if.sv
+rtl/common/ev_fifo.sv
 rtl/fma/ev_lzc.sv
 -f rtl/ialu/ev_ialu.f
 -f rtl/cvt/ev_cvt.f
@@ -15,6 +16,7 @@ rtl/lane/ev_opq_chk.sv
 rtl/lane/ev_rd_arb_chk.sv
 rtl/lane/ev_wr_arb_chk.sv
 rtl/lane/ev_lane_chk.sv
+rtl/lane/ev_lane_red_chk.sv
 rtl/lane/ev_lane_lockstep_chk.sv
 rtl/top/ev_v0_bcast.sv
 rtl/top/ev_lane_mask_join.sv

@@ -50,6 +50,20 @@ module tb_ev_lane;
   logic [ROW_BYTES-1:0] ialu_mask_bits;
   logic [ROW_BYTES-1:0] ialu_mask_active;
 
+  // Reduction engines of the lanes
+  red_op_e red_op = RED_SUM;
+  vsew_e red_sew = SEW_32;
+  logic red_widen = 1'b0;
+  logic [2:0] red_rows_log = '0;
+  logic red_row_valid = 1'b0;
+  logic [NUM_LANES-1:0][LANE_W-1:0] red_row_word = '0;
+  logic [NUM_LANES-1:0][LANE_BYTES-1:0] red_row_active = '0;
+  logic [NUM_LANES-1:0] red_row_taken;
+  logic [NUM_LANES-1:0] red_res_valid;
+  logic [NUM_LANES-1:0][LANE_W-1:0] red_res_word;
+  logic [NUM_LANES-1:0] red_res_present;
+  logic [NUM_LANES-1:0][FFLAGS_W-1:0] red_res_fflags;
+
   ev_lane_quad dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -88,7 +102,19 @@ module tb_ev_lane;
       .rd_lane_ready_o   (rd_lane_ready),
       .ialu_mask_valid_o (ialu_mask_valid),
       .ialu_mask_bits_o  (ialu_mask_bits),
-      .ialu_mask_active_o(ialu_mask_active)
+      .ialu_mask_active_o(ialu_mask_active),
+      .red_op_i          (red_op),
+      .red_sew_i         (red_sew),
+      .red_widen_i       (red_widen),
+      .red_rows_log_i    (red_rows_log),
+      .red_row_valid_i   (red_row_valid),
+      .red_row_word_i    (red_row_word),
+      .red_row_active_i  (red_row_active),
+      .red_row_taken_o   (red_row_taken),
+      .red_res_valid_o   (red_res_valid),
+      .red_res_word_o    (red_res_word),
+      .red_res_present_o (red_res_present),
+      .red_res_fflags_o  (red_res_fflags)
   );
 
   // Register model, one byte array per register
@@ -1020,6 +1046,165 @@ module tb_ev_lane;
     end
   endtask
 
+
+  // Lane trees of the reduction engines: each lane's result is checked against
+  // the reduction of its own active elements, computed here
+  function automatic logic [63:0] red_merge(red_op_e op, int unsigned width, logic [63:0] x,
+                                            logic [63:0] y);
+    logic [63:0] mask;
+    logic [63:0] sx;
+    logic [63:0] sy;
+    mask = (width == 64) ? '1 : (64'd1 << width) - 1;
+    sx   = (x ^ (64'd1 << (width - 1))) & mask;
+    sy   = (y ^ (64'd1 << (width - 1))) & mask;
+    unique case (op)
+      RED_MAXU: return (x > y) ? x : y;
+      RED_MINU: return (x < y) ? x : y;
+      RED_MAX: return (sx > sy) ? x : y;
+      RED_MIN: return (sx < sy) ? x : y;
+      RED_AND: return x & y;
+      RED_OR: return x | y;
+      RED_XOR: return x ^ y;
+      RED_FMAX: return ($bitstoreal(x) > $bitstoreal(y)) ? x : y;
+      RED_FUSUM: return $realtobits($bitstoreal(x) + $bitstoreal(y));
+      default: return (x + y) & mask;
+    endcase
+  endfunction
+
+  task automatic red_case(red_op_e op, vsew_e sew, bit widen, int unsigned rows_log, bit busy_ialu);
+    int unsigned rows = 1 << rows_log;
+    int unsigned per_word = 8 >> sew;
+    int unsigned width = 8 << sew;
+    int unsigned ewidth = widen ? 2 * width : width;
+    int unsigned credits = RED_LANE_ROWS;
+    int unsigned sent = 0;
+    int unsigned waited = 0;
+    logic [LANE_W-1:0] words[16][NUM_LANES];
+    logic [LANE_BYTES-1:0] act[16][NUM_LANES];
+    logic [63:0] exp_val[NUM_LANES];
+    bit exp_present[NUM_LANES];
+    logic [63:0] elem;
+
+    for (int unsigned r = 0; r < rows; r++) begin
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        words[r][l] = {$urandom, $urandom};
+        if (op == RED_FUSUM || op == RED_FMAX) begin
+          words[r][l] = $realtobits(real'(int'($urandom_range(2000)) - 1000));
+        end
+        act[r][l] = LANE_BYTES'($urandom) & LANE_BYTES'((9'd1 << per_word) - 1);
+        if ($urandom_range(3) == 0) act[r][l] = LANE_BYTES'((9'd1 << per_word) - 1);
+      end
+    end
+    // one lane without active elements in some cases
+    if ($urandom_range(2) == 0) for (int unsigned r = 0; r < rows; r++) act[r][2] = '0;
+
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      exp_present[l] = 1'b0;
+      exp_val[l] = '0;
+      for (int unsigned r = 0; r < rows; r++) begin
+        for (int unsigned k = 0; k < per_word; k++) begin
+          if (act[r][l][k]) begin
+            elem = (words[r][l] >> (k * width)) & ((width == 64) ? '1 : (64'd1 << width) - 1);
+            if (widen && op == RED_SUM && elem[width-1]) elem |= ~((64'd1 << width) - 1);
+            if (ewidth < 64) elem &= (64'd1 << ewidth) - 1;
+            exp_val[l] = exp_present[l] ? red_merge(op, ewidth, exp_val[l], elem) : elem;
+            exp_present[l] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // a vadd.vv e32 m2 keeps the IALU busy in some cases
+    if (busy_ialu) begin
+      push_unit(UNIT_IALU, IALU_ADD, 4, 4, 2, 8, 10, 0);
+      for (int unsigned e = 0; e < 32; e++) begin
+        put_elem(2, e, 4, 64'(32'(get_elem(8, e, 4) + get_elem(10, e, 4))));
+      end
+    end
+
+    @(negedge clk);
+    red_op = op;
+    red_sew = sew;
+    red_widen = widen;
+    red_rows_log = 3'(rows_log);
+    fork
+      begin
+        while (sent < rows) begin
+          @(negedge clk);
+          red_row_valid = 1'b0;
+          if (credits != 0 && $urandom_range(3) != 0) begin
+            red_row_valid = 1'b1;
+            for (int unsigned l = 0; l < NUM_LANES; l++) begin
+              red_row_word[l]   = words[sent][l];
+              red_row_active[l] = act[sent][l];
+            end
+            sent++;
+            credits--;
+          end
+          @(posedge clk);
+          if (red_row_taken[0]) credits++;
+        end
+        @(negedge clk);
+        red_row_valid = 1'b0;
+      end
+      begin
+        while (!red_res_valid[0] && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+          if (red_row_taken != '0 && red_row_taken != '1) fail("lanes took rows apart");
+        end
+      end
+    join
+    if (red_res_valid != '1)
+      fail($sformatf("reduction %s: lane results %b", op.name(), red_res_valid));
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      logic [63:0] got;
+      got = red_res_word[l] & ((ewidth == 64) ? '1 : (64'd1 << ewidth) - 1);
+      if (red_res_present[l] != exp_present[l] || (exp_present[l] && got != exp_val[l]))
+        fail($sformatf(
+             "reduction %s sew %0d widen %0d rows %0d lane %0d: %0d %h, exp %0d %h",
+             op.name(),
+             width,
+             widen,
+             rows,
+             l,
+             red_res_present[l],
+             got,
+             exp_present[l],
+             exp_val[l]
+             ));
+    end
+    wait_idle();
+  endtask
+
+  task automatic red_test();
+    red_op_e ops[] = '{
+        RED_SUM,
+        RED_SUMU,
+        RED_MAXU,
+        RED_MAX,
+        RED_MINU,
+        RED_MIN,
+        RED_AND,
+        RED_OR,
+        RED_XOR
+    };
+    $display("reduction engine test at cycle %0d", cycle);
+    for (int unsigned c = 0; c < 24; c++) begin
+      red_op_e op = ops[$urandom_range(ops.size()-1)];
+      vsew_e sew = vsew_e'($urandom_range(3));
+      bit widen = (op == RED_SUM || op == RED_SUMU) && sew != SEW_64 && $urandom_range(1);
+      red_case(op, sew, widen, $urandom_range(4), c % 2 == 0);
+    end
+    for (int unsigned c = 0; c < 4; c++) begin
+      red_case(RED_FMAX, SEW_64, 1'b0, $urandom_range(4), 1'b0);
+      red_case(RED_FUSUM, SEW_64, 1'b0, $urandom_range(4), 1'b1);
+    end
+    wait_idle();
+    repeat (50) @(posedge clk);
+    check_all_rows();
+  endtask
+
   initial begin
     int unsigned seed = SEED_DEFAULT;
     int unsigned batches = 40;
@@ -1037,6 +1222,7 @@ module tb_ev_lane;
 
     throughput_test();
     unit_test();
+    red_test();
     conflict_test();
     v0_chain_test();
     for (int unsigned b = 0; b < batches; b++) begin

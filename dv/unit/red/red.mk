@@ -10,8 +10,9 @@ RED_COUNT ?= 6
 
 .PHONY: test-red
 
-$(RED_SIM): dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv $(wildcard rtl/red/*) $(wildcard rtl/fma/*) \
-  rtl/ev_pkg.sv
+$(RED_SIM): dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv dv/unit/red/tb_red_lane.sv \
+  $(wildcard rtl/red/*) $(wildcard rtl/fma/*) $(wildcard rtl/ialu/*) $(wildcard rtl/cvt/*) \
+  rtl/lane/ev_lane_pkg.sv rtl/lane/ev_lane_red.sv rtl/if/ev_red_lane_if.sv rtl/ev_pkg.sv
 	mkdir -p $(RED_DIR)
 	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_ev_red -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \

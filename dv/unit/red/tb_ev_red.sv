@@ -19,7 +19,9 @@ module tb_ev_red;
   ev_vrf_wr_if wr ();
   ev_prog_if prog ();
   ev_done_if done ();
+  ev_red_lane_if lanes[NUM_LANES] ();
   logic busy;
+  int   lane_busy_pct = 30;
 
   ev_red dut (
       .clk_i (clk),
@@ -30,8 +32,18 @@ module tb_ev_red;
       .vrf_wr(wr),
       .prog  (prog),
       .done  (done),
+      .lanes (lanes),
       .busy_o(busy)
   );
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    tb_red_lane u_lane (
+        .clk_i   (clk),
+        .rst_ni  (rst_n),
+        .busy_pct(lane_busy_pct),
+        .red     (lanes[l])
+    );
+  end
 
   // Scoreboard limits, the same for every ID and source
   logic [ROW_LIM_W-1:0] src_limit;
@@ -171,6 +183,7 @@ module tb_ev_red;
     if (!$value$plusargs("vectors=%s", path)) path = "vectors.txt";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("ready=%d", ready_pct));
+    void'($value$plusargs("lane_busy=%d", lane_busy_pct));
     void'($value$plusargs("reset_case=%d", reset_case));
     void'($urandom(seed));
     fd = $fopen(path, "r");
@@ -260,10 +273,10 @@ module tb_ev_red;
 
       // Stimulus changes at the falling edge, away from the sampling edge
       if (!just_reset) @(negedge clk);
-      just_reset  = 1'b0;
+      just_reset   = 1'b0;
       takes_before = n_takes;
-      queue.valid = 1'b1;
-      queue.instr = instr;
+      queue.valid  = 1'b1;
+      queue.instr  = instr;
       while (n_takes == takes_before) @(negedge clk);
       queue.valid = 1'b0;
 
