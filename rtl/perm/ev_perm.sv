@@ -123,11 +123,23 @@ module ev_perm
   logic [ROW_W-1:0] eng_wr_data;
   logic [ROW_BYTES-1:0] eng_wr_be;
 
+  logic mwr_wr_sel;
+  logic eng_wr_hold_q;
+
+  // The mask writer goes first, but an engine row already on the port stays there until taken,
+  // because a request must not change while it waits
+  assign mwr_wr_sel = mwr_wr_valid && !eng_wr_hold_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) eng_wr_hold_q <= 1'b0;
+    else eng_wr_hold_q <= eng_wr_valid && !mwr_wr_sel && !vrf_wr.ready;
+  end
+
   assign vrf_wr.valid = rst_ni && (mwr_wr_valid || eng_wr_valid);
-  assign vrf_wr.id = mwr_wr_valid ? mwr_wr_id : eng_wr_id;
-  assign vrf_wr.row = mwr_wr_valid ? mwr_wr_row : eng_wr_row;
-  assign vrf_wr.data = mwr_wr_valid ? mwr_wr_data : eng_wr_data;
-  assign vrf_wr.be = mwr_wr_valid ? mwr_wr_be : eng_wr_be;
+  assign vrf_wr.id = mwr_wr_sel ? mwr_wr_id : eng_wr_id;
+  assign vrf_wr.row = mwr_wr_sel ? mwr_wr_row : eng_wr_row;
+  assign vrf_wr.data = mwr_wr_sel ? mwr_wr_data : eng_wr_data;
+  assign vrf_wr.be = mwr_wr_sel ? mwr_wr_be : eng_wr_be;
 
   // Mask writer
   logic mwr_report;
@@ -149,7 +161,7 @@ module ev_perm
       .rsp_valid_i   (vrf_rd.resp_valid && rsp_tag.mask_wr),
       .rsp_data_i    (vrf_rd.resp_data),
       .wr_valid_o    (mwr_wr_valid),
-      .wr_grant_i    (vrf_wr.ready),
+      .wr_grant_i    (vrf_wr.ready && mwr_wr_sel),
       .wr_id_o       (mwr_wr_id),
       .wr_row_o      (mwr_wr_row),
       .wr_data_o     (mwr_wr_data),
@@ -187,7 +199,7 @@ module ev_perm
       .rsp_tag_i        (rsp_tag),
       .rsp_data_i       (vrf_rd.resp_data),
       .wr_valid_o       (eng_wr_valid),
-      .wr_grant_i       (vrf_wr.ready && !mwr_wr_valid),
+      .wr_grant_i       (vrf_wr.ready && !mwr_wr_sel),
       .wr_id_o          (eng_wr_id),
       .wr_row_o         (eng_wr_row),
       .wr_data_o        (eng_wr_data),
