@@ -27,8 +27,8 @@ target is ASAP7 at 400 MHz, one clock shared with the core.
    |ialu  |ialu  |ialu  |ialu  |   +-------------------------------+
    |cvt   |cvt   |cvt   |cvt   |  mask bits
    |fdiv  |fdiv  |fdiv  |fdiv  |   +-------------------------------+
-   +------+------+------+------+<->| ev_red: reductions on its own |
-                                   | FMA and integer datapath      |
+   +------+------+------+------+<->| ev_red: lane results, lanes   |
+                                   | step, scalar, ordered sums    |
                                    +-------------------------------+
       ^  operand exchange  |  row reads and writes, v0 broadcast
       |                    v
@@ -57,10 +57,12 @@ target is ASAP7 at 400 MHz, one clock shared with the core.
   vmsbf/vmsif/vmsof, viota, vid, the scalar moves (scalar results answered on the
   response port) and whole-register moves in the permutation unit, which also
   writes the mask destinations of the compares, vmadc and vmsbc.
-- Integer, widening integer, FP and widening FP reductions in the reduction
-  unit, the unordered sums in a fixed association order (a tree over each
-  lane's rows and slots, then across the lanes) and the ordered sums element by
-  element at one add per FMA latency.
+- Integer, widening integer, FP and widening FP reductions. Each lane reduces
+  its own elements on its own FMA, IALU or CVT in the cycles its micro-ops
+  leave free (the lane tree), and the reduction unit combines the four lane
+  results and the scalar. The unordered sums follow a fixed association order
+  (a tree over each lane's rows and slots, then across the lanes), and the
+  ordered sums run element by element at one add per FMA latency.
 - Chaining at the granularity of one 256-bit row through a per-row scoreboard.
 - Unit-stride, strided, indexed (ordered and unordered, index EEW 8 to 64),
   segment (unit-stride, strided, indexed and fault-only-first, nf 2 to 8),
@@ -103,7 +105,7 @@ copies only, see `doc/mutants.rst`), all in one run that ends with one
 `N passed, N failed` line. `.ci/run` installs what the run needs and calls
 `make ci` with one job per core. Other targets are `make synth` and the
 single-unit runs `make synth-sb`, `synth-fma`, `synth-fdiv`, `synth-perm`,
-`synth-lane` and `synth-lsu`, `make accuracy`, `make traces` and
+`synth-red`, `synth-lane` and `synth-lsu`, `make accuracy`, `make traces` and
 `make dvtop-coverage`.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, OpenSTA
@@ -134,7 +136,8 @@ and wires.
 | ev_perm alone, same conditions | positive slack | 190,101 cells (18,291 flip-flops), +554 ps worst slack, from `dst_lim` through the mask writer's choice to the read request | `make synth-perm` |
 | ev_lsu alone, same conditions | positive slack | 148,738 cells (19,604 flip-flops, 21 fakeregfile macros), +742.7 ps worst slack, from the read address generator through the order check back into its walk | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
-| One lane (lane 0) with its units, same conditions, with the previous ev_fdiv | positive slack | 194,705 cells (FMA 42,079, IALU 35,320, FDIV 27,032, CVT 23,689, register file 62,015), +509 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` (its commands, run before the target was committed) |
+| One lane (lane 0) with its units and its reduction engine, same conditions, with the previous per-slot ev_fdiv | positive slack | 214,204 cells, +477.7 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` |
+| ev_red alone, same conditions | positive slack | 161,286 cells (its FMA 42,571), +755.7 ps worst slack | `make synth-red` |
 | lint, elaboration and tests in CI, 8 cores | about 10 minutes | 22 minutes to the last top-level test, 37 minutes with the mutants (missed) | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
@@ -144,11 +147,17 @@ and wires.
 Tests listed in `dv/known_failures.list` fail on this design and do not fail
 CI. The list is empty at present.
 
-- The reduction unit runs the lane tree of the unordered sums on its own FMA,
-  not on the lanes' FMA and integer units as the plan has it, so a reduction
-  reads the source rows through its one VRF port and adds one 64-bit word per
-  cycle. It takes one instruction at a time and reads every source row even
-  when vl is small. It has no single-unit synthesis target.
+- The reduction unit still reads the source rows through its one VRF port,
+  one row per cycle, and hands each lane its word of every row, so a lane's
+  rows step takes about R cycles for R rows rather than R/2. After the lanes
+  step, the FP sum engine still walks its rows and slots levels over the four
+  lane results, which only pass values on but wait about six cycles each for
+  its FMA. Its 64-word buffer and the integer datapath's 512-bit accumulator
+  keep their full size, although only the ordered sums need them. The
+  reduction latencies in the microarchitecture page are derived from pipeline
+  depths and not measured, and the per-lane row credits of ev_red have no
+  assertion yet. vfredmax and vfredmin run on the lane's CVT unit, because
+  the FMA has no maximum or minimum.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.58 and 3.39 FMAs per cycle).
