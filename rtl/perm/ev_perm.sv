@@ -85,13 +85,50 @@ module ev_perm
   logic [ROW_IDX_W-1:0] eng_rd_row;
   rd_tag_t eng_rd_tag;
 
-  assign vrf_rd.req_valid = rst_ni && rd_slot && (mwr_rd_valid || eng_rd_valid);
-  assign vrf_rd.req_id = mwr_rd_valid ? mwr_rd_id : eng_rd_id;
-  assign vrf_rd.req_row = mwr_rd_valid ? mwr_rd_row : eng_rd_row;
-  assign mwr_rd_grant = vrf_rd.req_ready && rd_slot;
-  assign eng_rd_grant = vrf_rd.req_ready && rd_slot && !mwr_rd_valid;
-  assign rd_fire = vrf_rd.req_valid && vrf_rd.req_ready;
+  typedef struct packed {
+    logic [ID_W-1:0]      id;
+    logic [ROW_IDX_W-1:0] row;
+  } rd_req_t;
+
+  logic rd_space;
+  logic rd_take;
+  rd_req_t rd_req;
+  logic rd_out_valid;
+  rd_req_t rd_out;
+
+  // A tag is taken when a request enters the output slice, so the tag queue also counts
+  // the requests still waiting in the slice
+  assign rd_take = rst_ni && rd_slot && rd_space;
+  assign mwr_rd_grant = rd_take;
+  assign eng_rd_grant = rd_take && !mwr_rd_valid;
+  assign rd_fire = rd_take && (mwr_rd_valid || eng_rd_valid);
+  assign rd_req.id = mwr_rd_valid ? mwr_rd_id : eng_rd_id;
+  assign rd_req.row = mwr_rd_valid ? mwr_rd_row : eng_rd_row;
   assign rd_tag = mwr_rd_valid ? '{mask_wr: 1'b1, target: BUF_DATA, row: '0} : eng_rd_tag;
+
+  // Read requests leave from flops, because the lanes arbitrate and select their banks on
+  // the request in the same cycle
+  ev_fifo #(
+      .DEPTH (2),
+      .data_t(rd_req_t)
+  ) u_rd_slice (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(rd_fire),
+      .push_ready_o(rd_space),
+      .push_data_i (rd_req),
+      .pop_valid_o (rd_out_valid),
+      .pop_ready_i (vrf_rd.req_ready),
+      .pop_data_o  (rd_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign vrf_rd.req_valid = rst_ni && rd_out_valid;
+  assign vrf_rd.req_id = rd_out.id;
+  assign vrf_rd.req_row = rd_out.row;
 
   ev_fifo #(
       .DEPTH (PERM_READS),
