@@ -131,7 +131,7 @@ and wires.
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
-| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | not measured, see known issues | `make synth` |
+| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,473,468 cells (186,295 µm², 16 fakeregfile macros), −1,173 ps worst slack and 18,874 failing endpoints (missed), every one of them on paths from ev_perm's read request through the lanes' read arbitration into their register files. Run on the tree before this version's ev_fdiv, LSU, reduction and ev_perm changes, in 2 h 19 min and 7.9 GB | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions | positive slack | 190,101 cells (18,291 flip-flops), +554 ps worst slack, from `dst_lim` through the mask writer's choice to the read request | `make synth-perm` |
 | ev_lsu alone, same conditions | positive slack | 148,738 cells (19,604 flip-flops, 21 fakeregfile macros), +742.7 ps worst slack, from the read address generator through the order check back into its walk | `make synth-lsu` |
@@ -187,13 +187,16 @@ CI. The list is empty at present.
   pair of a live ID and an older one (120 pairs). It synthesizes to 89,622
   cells (`make synth-sb`), and its size cannot follow what the units consume
   until that interface changes.
-- The whole design is not timed yet. `make synth` now maps one module at a
-  time. Its runs were stopped by the out-of-memory killer on a full machine,
-  and the last run had not finished when this version was committed. The lane
-  fan-out path (every lane's micro-op valid from the ready of all four) is
-  therefore still unmeasured across the lanes. Inside one lane the micro-op to
-  `uop.ready` takes about 200 ps and the valid to an operand queue entry about
-  322 ps (`make synth-lane`).
+- The whole design missed 2.5 ns in its one complete `make synth` run, by
+  1,173 ps. Every failing path started in ev_perm, whose read request went
+  combinationally through the AND of the four lanes' ready signals into each
+  lane's read arbiter and register-file bank select. ev_perm now sends its
+  read requests from a two-entry slice of flip-flops, but `make synth` has not
+  been run again since, so the whole design's slack after that change is not
+  measured. In that run the lane fan-out of the micro-ops (every lane's valid
+  from the ready of all four) had +781 ps, from a lane sequencer to an operand
+  queue entry, and no path that started outside ev_perm failed. The run was
+  made on the tree before this version's ev_fdiv, LSU and reduction changes.
 - ev_lsu is 148,738 cells (`make synth-lsu`). Its largest blocks are the two
   instruction tables (about 12,300 cells each), the page checker (17,371) and
   the address generators (about 10,000 each). The store row buffer (8 rows,
