@@ -12,9 +12,10 @@ worked through and found to be handled by the specification as written, so
 they name the rule that handles it and the test that keeps it. Each row is
 covered by the named top-level test (``make test``, ``dv/tests/top.list``) or
 run. The status of each test is in the README's known issues. The tests named
-by R20 to R29 (``rev_*`` and ``random_review_*``) are written but have not yet
-run on the design, so ``dv/known_failures.list`` lists them, and no row's
-"none" has been confirmed by simulation yet.
+by R21 to R29 pass on the design. ``rev_pending_value`` (R20) fails, because a
+fourth younger instruction is accepted behind a pending value, and
+``random_review_memwait`` fails with store bytes that the model does not
+expect. Both are listed in ``dv/known_failures.list``.
 
 .. list-table::
    :header-rows: 1

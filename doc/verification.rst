@@ -459,12 +459,11 @@ trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace
 ======================= ===========================================================
 
-The tests ``rev_red_window``, ``rev_red_reset``, ``rev_idx_window``,
-``rev_compare_rate``, ``rev_pending_value`` and ``random_review_*`` have not yet
-run on the design, and the check of unordered stores by whole elements and the
-``cg_segidx`` bins have not yet run in the top-level testbench. The reference
-model with that check was built alone and passes every committed trace
-(``make -f dv/tests/traces.mk model-traces``).
+The review tests pass on the design, with two exceptions listed in
+``dv/known_failures.list``: ``rev_pending_value`` sees a fourth younger
+instruction accepted behind a pending value, and ``random_review_memwait``
+(seed 77) sees store bytes that the model does not expect. The existing tests
+of unordered indexed stores pass with the check by whole elements.
 
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are

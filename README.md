@@ -145,7 +145,7 @@ and wires.
 ## Known issues
 
 Tests listed in `dv/known_failures.list` fail on this design and do not fail
-CI. The list is empty at present.
+CI. It holds `rev_pending_value` and `random_review_memwait` at present.
 
 - The reduction unit still reads the source rows through its one VRF port,
   one row per cycle, and hands each lane its word of every row, so a lane's
@@ -169,11 +169,24 @@ CI. The list is empty at present.
   through a slide or gather waits for the whole source group. The mask rows of
   the lane compares pass through a two-row queue per unit, guarded by credits
   from the lane sequencer, so back-to-back compares at LMUL 1 or fractional
-  LMUL issue at two per round trip through the lane pipeline. No test measures
-  that rate.
+  LMUL issue at two per round trip through the lane pipeline. Forty-eight
+  compares at SEW 32 and LMUL 1 run at 0.251 per cycle into six mask registers
+  and 0.060 per cycle into one (`make test`, `rev_compare_rate`, which prints
+  the rate and checks no figure, because none is specified).
 - A pending `vmv.x.s`, `vfmv.f.s`, `vcpop.m` or `vfirst.m` holds the responses
   of younger instructions, and entry closes when the four-entry response
-  queue fills behind it (see the specification). No test measures this.
+  queue fills behind it (see the specification). The test `rev_pending_value`
+  finds a fourth younger instruction accepted in that state, against the
+  specification's three, so it is a known failure.
+- An indexed access keeps entry closed until its answer, and the answer waits
+  for the older writers of its index rows, so a long divide in front of a
+  gather keeps every younger instruction out (design review R26). A gather
+  behind a `vdivu` of its index at LMUL 4 was answered 335 cycles after
+  acceptance (`rev_idx_window`).
+- `random_review_memwait` (seed 77) sees AXI write bytes that no store of the
+  reference model writes. Whether the design or the model's new check of
+  unordered indexed stores by whole elements is wrong has not been decided, so
+  the test is a known failure.
 - The ev_ialu multiplier is a plain AND array without Booth recoding, which
   costs area. vzext and vsext by 4 and 8 register their source at whole-group
   rate, so a younger writer of that source waits until they retire.
@@ -213,9 +226,7 @@ CI. The list is empty at present.
   one strided instruction touches more than 16 pages and the micro-TLB evicts
   the page in between.
 - The testbench checks `mem_busy_o` but does not model the core's scalar
-  accesses that it holds back. Its check of unordered indexed stores is per
-  byte, which is looser than the specification's one element per address, and
-  the coverage classes have no bins for indexed or segment accesses.
+  accesses that it holds back.
 - Coverage is collected (`make dvtop-coverage`) but no figure is enforced and
   CI does not run it.
 - Mutant row M042 survives and is waived as equivalent (see
