@@ -184,9 +184,11 @@ CI. It holds `rev_pending_value` and `random_review_memwait` at present.
   behind a `vdivu` of its index at LMUL 4 was answered 335 cycles after
   acceptance (`rev_idx_window`).
 - `random_review_memwait` (seed 77) sees AXI write bytes that no store of the
-  reference model writes. Whether the design or the model's new check of
-  unordered indexed stores by whole elements is wrong has not been decided, so
-  the test is a known failure.
+  reference model writes. They come from a `vs8r.v` (instruction 196, to a
+  misaligned address) whose data leaves about 1,700 cycles after it was
+  accepted. Whether the design reads a register that a younger instruction
+  has already written, or the model is wrong, has not been decided, so the
+  test is a known failure.
 - The ev_ialu multiplier is a plain AND array without Booth recoding, which
   costs area. vzext and vsext by 4 and 8 register their source at whole-group
   rate, so a younger writer of that source waits until they retire.
