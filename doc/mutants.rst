@@ -65,9 +65,11 @@ is no longer on the recorded line but occurs exactly once in the file, the row
 runs on that line and the report says so. Each run has a wall-clock limit of
 ten minutes or four times the unmutated run, whichever is longer.
 
-The models are compiled at ``-O0``, because the C++ build is most of a mutant
-run and takes up to five times longer optimized (``--optimized`` restores the
-test's own flags). The three survivors below gave the same outcome both ways.
+By default the models are compiled at ``-O0``, because the C++ build was most
+of a mutant run. ``--optimized`` restores each test's own flags, and
+``mutants-ci`` uses it: the reduction unit's testbench holds four lanes, and at
+``-O0`` its unmutated run passed the 30-minute limit, so M039 and M040 could not
+run. The three survivors below gave the same outcome both ways.
 
 ============ ================================================================
 outcome      meaning
