@@ -138,7 +138,7 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the previous per-slot ev_fdiv | positive slack | 214,204 cells, +477.7 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 161,286 cells (its FMA 42,571), +755.7 ps worst slack | `make synth-red` |
-| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 50 minutes for the whole `make ci` with the mutants beside the tests, 3,018 s to the last top-level test (missed), in a clean run on this machine with nothing else running. The mutant stage failed in that run, because the reduction unit's testbench at -O0 outran its limit. The CI mutants are now built with each test's own flags | `.ci/run` |
+| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 50 minutes for the whole `make ci` with the mutants beside the tests, 3,018 s to the last top-level test (missed), in a clean run on this machine, which other test runs shared for about 20 of those minutes. The mutant stage failed in that run, because the reduction unit's testbench at -O0 outran its limit. The CI mutants are now built with each test's own flags | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 
