@@ -73,3 +73,34 @@ synth-red:
 	  yosys -q -l $(RED_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_red_syn SYN_DIR=$(RED_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(RED_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(RED_SYN_DIR)
+
+# Netlist checks outside CI, on the netlist that make synth wrote
+NETLIST_DIR ?= $(BUILD)/netlist
+ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+.PHONY: netlist-sim netlist-xreset
+
+$(SYN_DIR)/netlist.v:
+	@echo "no netlist in $(SYN_DIR): run make synth first"; exit 1
+
+# smoke and fma_loop_64 in Verilator on the netlist, cells replaced by their Liberty functions
+netlist-sim: $(SYN_DIR)/netlist.v
+	mkdir -p $(NETLIST_DIR)
+	SYN_DIR=$(SYN_DIR) SYN_TOP=ev_top NETLIST_OUT=$(NETLIST_DIR)/ev_top_sim.v \
+	  yosys -q -l $(NETLIST_DIR)/yosys.log -c syn/netlist/sim_netlist.tcl
+	$(VERILATOR) $(DVTOP_FLAGS) -DEV_NETLIST -Mdir $(NETLIST_DIR)/obj -o ev_tb_netlist \
+	  rtl/ev_pkg.sv $(NETLIST_DIR)/ev_top_sim.v syn/netlist/fakeregfile_128x64.sv $(DVTOP_TB) \
+	  > $(NETLIST_DIR)/build.log 2>&1 || { tail -40 $(NETLIST_DIR)/build.log; exit 1; }
+	DVTOP_BIN=$(NETLIST_DIR)/obj/ev_tb_netlist python3 dv/run_tests.py dv/netlist/netlist.list \
+	  --known /dev/null --logdir $(NETLIST_DIR)/logs
+
+# Reset from X in Icarus with the platform's cell models; every control output must be known
+netlist-xreset: $(SYN_DIR)/netlist.v
+	mkdir -p $(NETLIST_DIR)
+	iverilog -g2012 -o $(NETLIST_DIR)/xreset.vvp -s ev_xreset_tb \
+	  dv/netlist/ev_xreset_tb.v $(SYN_DIR)/netlist.v syn/netlist/fakeregfile_128x64.sv \
+	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v > $(NETLIST_DIR)/xreset.log 2>&1 \
+	  || { tail -40 $(NETLIST_DIR)/xreset.log; exit 1; }
+	vvp -n $(NETLIST_DIR)/xreset.vvp | tee -a $(NETLIST_DIR)/xreset.log | grep -q "^xreset: PASS" \
+	  || { grep "^xreset" $(NETLIST_DIR)/xreset.log; exit 1; }
+	grep "^xreset" $(NETLIST_DIR)/xreset.log

@@ -865,10 +865,12 @@
   endtask
 
   // Executed FMAs, counted where results leave the FMA of every lane. The loop
-  // runs at SEW 64, so each valid result word is one FMA of that lane.
+  // runs at SEW 64, so each valid result word is one FMA of that lane. The
+  // synthesized netlist has no such signal, so there only the overall rate is given.
   longint unsigned fma_executed = 0;
   longint unsigned fma_block_cycle[$];
 
+`ifndef EV_NETLIST
   always @(posedge clk) begin
     int unsigned now;
     now = 32'(u_dut.g_lane[0].u_lane.fma_out_valid) + 32'(u_dut.g_lane[1].u_lane.fma_out_valid) +
@@ -876,6 +878,7 @@
     if (((fma_executed + now) / 64) != (fma_executed / 64)) fma_block_cycle.push_back(cycle);
     fma_executed <= fma_executed + now;
   end
+`endif
 
   // vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8 with 40-cycle memory. The steady
   // figure is taken from executed FMAs between the end of iteration 8 and the
@@ -908,6 +911,10 @@
     end
     wait_drained();
     rate = 64.0 * iterations / real'(longint'(cycle) - start);
+`ifdef EV_NETLIST
+    tb_info($sformatf("fma_loop align %0d: %0d iterations, %.2f FMAs per cycle overall",
+                      align, iterations, rate));
+`else
     if (fma_block_cycle.size() != base_block + iterations) begin
       tb_error($sformatf("fma_loop align %0d: %0d blocks of 64 FMAs executed, expected %0d",
                          align, fma_block_cycle.size() - base_block, iterations));
@@ -924,6 +931,7 @@
         tb_error($sformatf("fma_loop align %0d: %.2f FMAs per cycle, below 90%% of 4", align,
                            steady));
     end
+`endif
     u_issue.mode = MODE_STEP;
   endtask
 
@@ -932,6 +940,7 @@
   longint unsigned gather_bytes = 0;
   longint unsigned gather_block_cycle[$];
 
+`ifndef EV_NETLIST
   always @(posedge clk) begin
     int unsigned now;
     now = 0;
@@ -939,6 +948,7 @@
     if (((gather_bytes + now) / 512) != (gather_bytes / 512)) gather_block_cycle.push_back(cycle);
     gather_bytes <= gather_bytes + now;
   end
+`endif
 
   // vluxei64 at SEW 64, LMUL 8 with random 8-byte aligned indices over a 64 KiB
   // table in 4 KiB pages, 40-cycle memory and no backpressure. The steady figure
