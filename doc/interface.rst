@@ -592,7 +592,8 @@ A reduction holds its sources (``vs2``, ``vs1`` and v0) until it has read every
 source row, then releases them together. Its destination ``vd`` is released as
 a whole register once element 0 has been written, or at completion when vl is
 0. The ordered FP sums take at most one FMA latency (5 cycles) per active
-element, plus a fixed start and end.
+element, plus a fixed start and end. They read ``vs2`` at the pace of their
+adds, so they hold their sources for about that long as well.
 
 Where requests meet
 -------------------

@@ -890,17 +890,18 @@ port to ``ev_sb``, a done port with flags to ``ev_cmt``, and one
 ``ev_red_lane_if`` per lane to the reduction engine of that lane. Every
 reduction except the ordered sums is split in two. Each lane reduces its own
 elements on its own units (the lane tree, steps 1 and 2 of the association
-order), and ``ev_red`` adds the four lane results and ``vs1[0]`` (steps 3
-and 4) on its own ``ev_fma`` instance or integer datapath. The ordered sums
-run wholly on ``ev_red``'s FMA.
+order), and ``ev_red`` combines the four lane results and ``vs1[0]`` (steps 3
+and 4) on its own ``ev_fma`` instance or on one 64-bit word unit. The ordered
+sums never go to the lanes. Their elements stream through a row buffer of two
+rows into the same FMA.
 
 The unit takes one instruction at a time. It reads v0 (both rows, only when the
 instruction is masked), row 0 of vs1 and then every row of the vs2 group, 2·LMUL
 rows or one row for a fractional LMUL, each once ``src_lim`` allows it. A tag
 queue of four entries routes the responses. For each vs2 row the unit works out
 which elements are active (below vl, and mask bit set or vm). A row of an
-ordered sum goes with its 32 active bits to the FP sum datapath. Any other row
-is registered and each lane gets its own word with the active bits of its
+ordered sum goes into the row buffer with one active bit per element. Any other
+row is registered and each lane gets its own word with the active bits of its
 elements. When every response is in, the unit reports the one step of the
 instruction read, which releases vs2, vs1 and v0 together, as the scoreboard
 registration (``steps`` of 1, plain rate) arranges. The result goes into
@@ -975,11 +976,22 @@ bit go to ``ev_red`` with the ORed flags. ``ev_lane_red_chk`` asserts that
 no row, add or result queue overflows, that every unit result belongs to an
 add in flight, and that nothing is left in the engine when the result leaves.
 
-``ev_red`` collects the four lane results and passes them, as one row of four
-words with only element 0 of each word active, to the datapaths below at the
-result width. For ``ev_red_fsum`` this row runs as a fractional LMUL, so the
-rows and slots levels pass every value through and only the lanes levels and
-``vs1[0]`` add. The flags of the lanes are ORed into the done.
+``ev_red`` keeps the four lane results, with their present bits, in registers
+until the last one is in, and ORs the lanes' flags into the done.
+
+Row credits
+^^^^^^^^^^^
+
+``ev_red`` holds one credit per entry of each lane's row queue, four per lane
+at reset. A vs2 row of a lane tree is requested only while every lane has a
+credit, and the request takes one credit from each lane, so the response and
+the registered row that follows it always find room. A lane returns a credit
+with ``row_taken`` when a word leaves its queue. ``ev_red_chk`` asserts that a
+row is requested only with a credit, that no credit comes back beyond the
+size of the queue, that a count never exceeds four, and that every credit is
+back when the done leaves. The row buffer of the ordered sums is reserved the
+same way, and the checker asserts that a row arrives only into a free entry
+and that the buffer is empty at the done.
 
 Timing of the lane tree
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1003,61 +1015,78 @@ FP64            2 + 7·1 = 9     16 + 7·4 = 44   1
 =============== =============== =============== ===============
 
 The lane tree issues at most one add per cycle and per lane, R - 1 adds over
-the rows and S over the slots for each stream. After it ``ev_red_fsum`` walks one rows level and
-four, three or two slots and lanes levels for FP16, FP32 and FP64 on its own
-FMA, then the scalar. Only the last two of those levels and the scalar add,
-but every level waits for the FMA, about six cycles each, also where it only
-passes values through. A lane
-micro-op that takes the unit every cycle holds the engine back until the unit
-is free again.
+the rows and S over the slots for each stream. A lane micro-op that takes the
+unit every cycle holds the engine back until the unit is free again.
 
-Integer and min/max datapath
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Lanes step and scalar
+^^^^^^^^^^^^^^^^^^^^^
 
-``ev_red_int`` merges the row of lane results into a 512-bit accumulator of
-elements at the result width. Inactive elements are replaced by the neutral
-element of the operation (0, all ones, the most negative or most positive
-value, or the canonical NaN for the FP forms). The accumulator is then folded
-in halves, 512 bits to 256 and so on down to one element, one fold per cycle,
-and ``vs1[0]`` is merged last. The element operation is one SIMD word unit
-(``ev_red_alu``) per 64 bits, with the four element widths computed side by
-side and selected. The FP maximum and minimum treat a NaN as missing, so the
-canonical NaN is neutral, order -0 below +0 by comparing sign-magnitude keys,
-and NV is the OR of the lanes' flags and of the signaling NaNs among the lane
-results and ``vs1[0]``, raised only when an element is active. With no active
-element the result is ``vs1[0]`` as it was read.
+Steps 3 and 4 of the association order see only the four lane results and
+``vs1[0]``, at the result width in element 0 of each word.
 
-FP sums
+For ``vfredusum`` and ``vfwredusum``, ``ev_red_fsum`` works through four nodes
+in a fixed order: lanes (0, 1), lanes (2, 3), the two sums, then ``vs1[0]``. A
+node whose inputs both hold a value issues an add to the FMA in slot 0 at the
+result width with the instruction's frm, and its flags are kept. A node with
+one value takes that value as it is, in one cycle and without the FMA, and a
+node with none has no value. The scalar node always has ``vs1[0]``, so with no
+active element the result is ``vs1[0]`` unchanged. The two pair nodes issue
+in consecutive cycles, and each later node issues in the cycle after its
+inputs are known, so the adds follow the specified association exactly.
+
+The integer reductions and ``vfredmax``/``vfredmin`` run on ``ev_red_int``, a
+single 64-bit word unit (``ev_red_alu``) that computes the four element widths
+side by side and selects one. It starts from ``vs1[0]`` and merges the result of
+each lane that had an active element, one lane per cycle in lane order. A lane
+without an active element is skipped, so no neutral element is needed, and
+with no active element ``vs1[0]`` leaves as it was read. The FP maximum and
+minimum treat a NaN as missing, give the canonical NaN when both inputs are
+NaNs and order -0 below +0 by comparing sign-magnitude keys. NV is the OR of
+the lanes' flags and of the signaling NaNs among the present lane results and
+``vs1[0]``, raised only when an element is active. A lane result can be a
+signaling NaN because a lane with one active element passes it through.
+
+Ordered sums
+^^^^^^^^^^^^
+
+``vfredosum`` and ``vfwredosum`` stream their elements through
+``ev_red_ostream``. It holds two vs2 rows with one active bit per element (16
+at SEW 16), reserved when the row is requested, so the unit reads the group at
+the pace of the adds. Each cycle a picker takes the lowest active bit of the
+oldest row and clears it, and the next stage extracts that element and widens
+it exactly for ``vfwredosum``. A row with no active bit left is released
+without a pick, so inactive elements cost no add.
+
+In ``ev_red_fsum`` the FMA is an accumulator. The first add takes ``vs1[0]`` as
+its addend, and every later add takes the sum in the cycle it leaves the FMA,
+together with the next element, so the adds issue one FMA latency apart. Each
+add is rounded with frm and its slot 0 flags are ORed into the done. A NaN in
+the middle of the vector goes through the FMA like any other element and the
+later adds keep it. With no active element the result is ``vs1[0]`` as read,
+and with vl of 0 it is not written and no flag is raised. The sum is complete
+when every response is in, the stream is empty and the last add is back.
+
+Latency
 ^^^^^^^
 
-``ev_red_fsum`` keeps the rows it gets in a buffer of 64 words (row ``r``, lane
-``l`` at word ``4r + l``) with a valid bit per value. For the unordered sums
-this is the single row of lane results, and for the ordered sums every vs2 row.
-The unordered sum walks its tree level by level. A level issues one SIMD add
-per cycle (four FP16, two FP32 or one FP64 node), reads its operands from the
-buffer and writes the node values back in place. The next level starts issuing
-while the adds of the previous one are still in the FMA, and each of its adds
-waits only until the adds that write its two operand words have come back.
-Adds return in order, so a count of returned adds per level decides this. After
-the FMA, each slot takes the sum when both inputs were valid, and otherwise the
-one valid input as it was, without its flags. The levels are:
+The figures below are derived from the pipeline depths (five FMA stages, the
+registers named above) and count cycles to the write offer, which
+``dst_lim`` can delay further.
 
-* Rows. A fractional LMUL runs as two rows whose second row holds no active
-  element, so this level passes the lane results through.
-* Slots and lanes. The four lane words, taken in lane order as one list of
-  values, are halved by adding values ``2k`` and ``2k+1`` until one is left.
-  Only slot 0 of each lane word is valid, so the slot levels pass values
-  through and the last two levels add lanes (0, 1) and (2, 3), then the two
-  sums.
-* Scalar. The last value is added to ``vs1[0]``, or ``vs1[0]`` passes when the
-  tree has no value.
+=============================== ============================================
+path                            cycles
+=============================== ============================================
+integer and min/max             7 after the last lane result
+unordered FP sum, three adds    23 after the last lane result
+unordered FP sum, no add        8 after the last lane result (no lane had an
+                                active element)
+ordered FP sum                  3 from a row's response to its first add,
+                                5 per active element, 8 from the last add
+=============================== ============================================
 
-The ordered sums use the FMA as an accumulator. A two-stage picker takes the
-lowest valid bit of the buffer (the next active element in element order),
-clears it, and extracts and widens the element. The sum comes out of the FMA
-and goes straight back into its addend input in the same cycle together with
-the next element, so the sums issue one add every five cycles, and inactive
-elements cost nothing.
+The ordered figure holds while the next row is already in the buffer. A run
+of rows without active elements is paced by the reads instead, one row per
+read round trip for each free entry.
 
 Verification
 ^^^^^^^^^^^^
@@ -1077,8 +1106,9 @@ It checks the write (row, byte enables, value), the read and write progress,
 the flags, and that no row is read past ``src_lim`` or written past
 ``dst_lim``. For the ordered sums it measures the cycles from the read progress
 to the write offer. Over the three seeds of ``test-red`` (2,352 cases each)
-this is at most five cycles per active element plus 6, and the testbench fails
-a case above five per element plus 16. One seed resets the unit in the middle
+this is at most five cycles per active element plus 4, and the testbench fails
+a case above five per element plus 16. Because the adds start while the rows
+are still being read, this bound is loose for long groups. One seed resets the unit in the middle
 of an instruction and offers the next instruction in the first cycle after the
 reset. The lane unit testbench (``make -f dv/unit/lane/lane.mk test-lane``)
 also runs the reduction engines of its four lanes: 32 cases per seed of the
@@ -1088,8 +1118,9 @@ random SEW and row counts. Each lane's result is checked against the
 reduction of that lane's active elements computed by the testbench.
 
 ``make synth-red`` synthesizes ``ev_red`` alone at 2.5 ns at the slow corner
-(the lane engines are part of ``make synth-lane``). It gives 161,286 cells, of
-which 42,571 are its FMA, with a worst slack of +756 ps before placement. Most
-of the rest is the 64-word buffer of ``ev_red_fsum`` and the 512-bit
-accumulator of ``ev_red_int``, which now see at most one row of lane results
-except for the ordered sums.
+(the lane engines are part of ``make synth-lane``). It gives 69,647 cells and
+4,866 flip-flops, of which 41,894 cells and 2,457 flip-flops are its FMA, with
+a worst slack of +877 ps before placement. The worst path runs from the node
+counter of ``ev_red_fsum`` through the operand select into the first FMA stage.
+The widest state is the copy of v0 and the row buffer of the ordered sums, two
+rows each.

@@ -1,10 +1,10 @@
 // Reduction unit. It takes one instruction at a time from the RED queue and
 // reads v0 (when masked), vs1 row 0 and every vs2 row through its VRF read
-// port as the scoreboard allows. The ordered sums go row by row to the FP sum
-// engine; every other reduction hands each lane its word of the row, the lanes
-// reduce their own elements, and the four lane results come back as one row
-// that runs through the lanes step and vs1[0] on the integer datapath or the
-// FP sum engine. The result is written into element 0 of vd with byte enables.
+// port as the scoreboard allows. Every reduction except the ordered sums hands
+// each lane its word of each vs2 row, and once the four lanes have reduced
+// their own elements, their results and vs1[0] are combined on the integer
+// datapath or the FMA. The ordered sums stream their active elements through a
+// row buffer of two rows into the FMA. The result goes into element 0 of vd.
 module ev_red
   import ev_pkg::*;
   import ev_red_pkg::*;
@@ -24,10 +24,10 @@ module ev_red
   typedef enum logic [2:0] {
     RED_IDLE  = 3'd0,
     RED_READ  = 3'd1,
-    RED_RUN   = 3'd2,
-    RED_WRITE = 3'd3,
-    RED_DONE  = 3'd4,
-    RED_LANES = 3'd5
+    RED_LANES = 3'd2,
+    RED_RUN   = 3'd3,
+    RED_WRITE = 3'd4,
+    RED_DONE  = 3'd5
   } red_state_e;
 
   localparam int unsigned READ_CNT_W = 5;
@@ -36,7 +36,11 @@ module ev_red
 
   red_state_e state_q;
   red_instr_t cur_q;
-  logic run_first_q;
+  logic lane_tree;
+  logic ordered;
+
+  assign lane_tree = cur_q.op != RED_FOSUM;
+  assign ordered   = cur_q.op == RED_FOSUM;
 
   // Reads: v0 rows when masked, vs1 row 0, then the vs2 rows
   logic [READ_CNT_W-1:0] v0_reads;
@@ -74,15 +78,16 @@ module ev_red
     req_allowed = ROW_LIM_W'(req_row) < sb.src_lim[cur_q.id][req_src];
   end
 
-  // A vs2 row for the lanes needs a free entry in every lane's row queue
-  logic lane_tree;
+  // A vs2 row needs a credit of every lane's row queue, or of the ordered row buffer
   logic req_vs2;
   logic [NUM_LANES-1:0] row_taken;
   logic [NUM_LANES-1:0][CREDIT_W-1:0] credit_q;
   logic lanes_room;
+  logic order_room;
+  logic lane_send;
+  logic order_send;
 
-  assign lane_tree = cur_q.op != RED_FOSUM;
-  assign req_vs2   = req_cnt_q > v0_reads;
+  assign req_vs2 = req_cnt_q > v0_reads;
 
   always_comb begin
     lanes_room = 1'b1;
@@ -90,10 +95,12 @@ module ev_red
   end
 
   assign vrf_rd.req_valid = rst_ni && state_q == RED_READ && req_cnt_q != total_reads &&
-      req_allowed && tag_room && (!lane_tree || !req_vs2 || lanes_room);
+      req_allowed && tag_room && (!req_vs2 || (lane_tree ? lanes_room : order_room));
   assign vrf_rd.req_id = cur_q.id;
   assign vrf_rd.req_row = req_row;
   assign rd_fire = vrf_rd.req_valid && vrf_rd.req_ready;
+  assign lane_send = rd_fire && req_vs2 && lane_tree;
+  assign order_send = rd_fire && req_vs2 && ordered;
 
   logic rsp_tag_valid;
   red_tag_t rsp_tag;
@@ -154,50 +161,23 @@ module ev_red
   end
 
   logic row_valid_q;
-  logic [ROW_CNT_W-1:0] row_idx_q;
   logic [ROW_W-1:0] row_data_q;
   logic [MAX_ROW_ELEMS-1:0] row_active_q;
-
-  // Lane results, gathered into one row of four words with element 0 of each
-  vsew_e esize;
-  logic [NUM_LANES-1:0] lane_seen_q;
-  logic [NUM_LANES-1:0] lane_present_q;
-  logic [NUM_LANES-1:0][LANE_W-1:0] lane_word_q;
-  logic [MAX_ROW_ELEMS-1:0] lane_active;
-  logic lanes_feed;
-  logic lanes_fed_q;
-
-  assign esize = cur_q.widen ? vsew_e'(cur_q.sew + 3'd1) : cur_q.sew;
-
-  always_comb begin
-    lane_active = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      lane_active[l<<(3-esize[1:0])] = lane_present_q[l];
-    end
-  end
-
-  assign lanes_feed = state_q == RED_LANES && (&lane_seen_q) && !lanes_fed_q && cur_q.vl != '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       v0_q <= '0;
       scalar_q <= '0;
       row_valid_q <= 1'b0;
-      row_idx_q <= '0;
       row_data_q <= '0;
       row_active_q <= '0;
     end else begin
       if (rsp_v0) v0_q[rsp_tag.row[0]] <= vrf_rd.resp_data;
       if (rsp_vs1) scalar_q <= vrf_rd.resp_data[LANE_W-1:0];
-      row_valid_q <= rsp_vs2 || lanes_feed;
-      if (rsp_vs2) begin
-        row_idx_q <= rsp_tag.row;
-        row_data_q <= vrf_rd.resp_data;
+      row_valid_q <= rsp_vs2 && lane_tree;
+      if (rsp_vs2 && lane_tree) begin
+        row_data_q   <= vrf_rd.resp_data;
         row_active_q <= row_active;
-      end else if (lanes_feed) begin
-        row_idx_q <= '0;
-        row_data_q <= lane_word_q;
-        row_active_q <= lane_active;
       end
     end
   end
@@ -205,6 +185,9 @@ module ev_red
   // Rows to the lanes, each lane's word with its elements' active bits
   logic [2:0] rows_log;
   logic [NUM_LANES-1:0][FFLAGS_W-1:0] lane_res_fflags;
+  logic [NUM_LANES-1:0] lane_seen_q;
+  logic [NUM_LANES-1:0] lane_present_q;
+  logic [NUM_LANES-1:0][LANE_W-1:0] lane_word_q;
 
   assign rows_log = cur_q.vlmul[2] ? 3'd0 : 3'(cur_q.vlmul[1:0]) + 3'd1;
 
@@ -214,7 +197,7 @@ module ev_red
     assign lanes[l].widen = cur_q.widen;
     assign lanes[l].frm = cur_q.frm;
     assign lanes[l].rows_log = rows_log;
-    assign lanes[l].row_valid = row_valid_q && lane_tree && state_q == RED_READ;
+    assign lanes[l].row_valid = row_valid_q;
     assign lanes[l].row_word = row_data_q[l*LANE_W+:LANE_W];
 
     always_comb begin
@@ -244,13 +227,13 @@ module ev_red
     end
   end
 
+  // Lane row credits
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       credit_q <= {NUM_LANES{CREDIT_W'(RED_LANE_ROWS)}};
     end else begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        credit_q[l] <= credit_q[l] - CREDIT_W'(rd_fire && lane_tree && req_vs2) +
-            CREDIT_W'(row_taken[l]);
+        credit_q[l] <= credit_q[l] - CREDIT_W'(lane_send) + CREDIT_W'(row_taken[l]);
       end
     end
   end
@@ -262,10 +245,34 @@ module ev_red
     for (int l = 0; l < NUM_LANES; l++) lane_fflags |= lane_res_fflags[l];
   end
 
-  // Datapaths; after the lane tree they see one row of four words at the result width
+  // Ordered element stream; the vs2 rows go into its buffer as they are read
+  logic elem_valid;
+  logic [LANE_W-1:0] elem;
+  logic elem_ready;
+  logic stream_empty;
+
+  ev_red_ostream u_ostream (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sew_i       (cur_q.sew),
+      .widen_i     (cur_q.widen),
+      .reserve_i   (order_send),
+      .room_o      (order_room),
+      .row_valid_i (rsp_vs2 && ordered),
+      .row_data_i  (vrf_rd.resp_data),
+      .row_active_i(row_active[ORDER_ELEMS-1:0]),
+      .elem_valid_o(elem_valid),
+      .elem_o      (elem),
+      .elem_ready_i(elem_ready),
+      .empty_o     (stream_empty)
+  );
+
+  // Datapaths: lane results and vs1[0], or the ordered stream
   logic begin_instr;
-  logic start;
-  logic fp_sum;
+  logic reads_done;
+  logic lanes_start;
+  vsew_e esize;
+  fp_fmt_e fmt;
   logic int_valid;
   logic [LANE_W-1:0] int_result;
   logic [FFLAGS_W-1:0] int_fflags;
@@ -273,8 +280,7 @@ module ev_red
   logic [LANE_W-1:0] sum_result;
   logic [FFLAGS_W-1:0] sum_fflags;
 
-  // The datapaths start one cycle after the handshake, once cur_q holds the instruction
-
+  // The ordered sum starts one cycle after the handshake, once cur_q holds the instruction
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       begin_instr <= 1'b0;
@@ -283,28 +289,19 @@ module ev_red
     end
   end
 
-  assign start  = state_q == RED_RUN && run_first_q;
-  assign fp_sum = is_fp_sum(cur_q.op);
-
-  vsew_e  dp_sew;
-  vlmul_e dp_vlmul;
-  logic   dp_widen;
-
-  assign dp_sew   = lane_tree ? esize : cur_q.sew;
-  assign dp_vlmul = lane_tree ? LMUL_F8 : cur_q.vlmul;
-  assign dp_widen = lane_tree ? 1'b0 : cur_q.widen;
+  assign reads_done = rsp_cnt_q == total_reads;
+  assign lanes_start = state_q == RED_LANES && lane_seen_q == '1;
+  assign esize = cur_q.widen ? vsew_e'(cur_q.sew + 3'd1) : cur_q.sew;
+  assign fmt = fp_fmt_e'(esize[1:0] - 2'd1);
 
   ev_red_int u_int (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .begin_i       (begin_instr),
       .op_i          (cur_q.op),
-      .sew_i         (dp_sew),
-      .widen_i       (dp_widen),
-      .row_valid_i   (row_valid_q && !fp_sum && (!lane_tree || state_q == RED_LANES)),
-      .row_data_i    (row_data_q),
-      .row_active_i  (row_active_q),
-      .start_i       (start && !fp_sum),
+      .esize_i       (esize),
+      .start_i       (lanes_start && cur_q.op != RED_FUSUM),
+      .lane_word_i   (lane_word_q),
+      .lane_present_i(lane_present_q),
       .scalar_i      (scalar_q),
       .result_valid_o(int_valid),
       .result_o      (int_result),
@@ -314,18 +311,17 @@ module ev_red
   ev_red_fsum u_fsum (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .begin_i       (begin_instr),
-      .op_i          (cur_q.op),
-      .sew_i         (dp_sew),
-      .vlmul_i       (dp_vlmul),
-      .widen_i       (dp_widen),
+      .fmt_i         (fmt),
       .frm_i         (cur_q.frm),
-      .row_valid_i   (row_valid_q && fp_sum && (!lane_tree || state_q == RED_LANES)),
-      .row_idx_i     (row_idx_q),
-      .row_data_i    (row_data_q),
-      .row_active_i  (row_active_q),
-      .start_i       (start && fp_sum),
+      .tree_start_i  (lanes_start && cur_q.op == RED_FUSUM),
+      .lane_word_i   (lane_word_q),
+      .lane_present_i(lane_present_q),
       .scalar_i      (scalar_q),
+      .order_start_i (begin_instr && ordered),
+      .elem_valid_i  (elem_valid),
+      .elem_i        (elem),
+      .elem_ready_o  (elem_ready),
+      .stream_end_i  (reads_done && stream_empty),
       .result_valid_o(sum_valid),
       .result_o      (sum_result),
       .fflags_o      (sum_fflags)
@@ -334,13 +330,11 @@ module ev_red
   // Result and its write into element 0 of vd
   logic [LANE_W-1:0] result_q;
   logic [FFLAGS_W-1:0] fflags_q;
-  vsew_e res_size;
   logic [LANE_BYTES-1:0] res_be;
   logic dst_open;
   logic wr_fire;
 
-  assign res_size = cur_q.widen ? vsew_e'(cur_q.sew + 3'd1) : cur_q.sew;
-  assign res_be = LANE_BYTES'((9'd1 << (4'd1 << res_size)) - 9'd1);
+  assign res_be = LANE_BYTES'((9'd1 << (4'd1 << esize)) - 9'd1);
   assign dst_open = ROW_LIM_W'({cur_q.vd, 1'b0}) < sb.dst_lim[cur_q.id];
 
   assign vrf_wr.valid = rst_ni && state_q == RED_WRITE && dst_open;
@@ -351,23 +345,17 @@ module ev_red
   assign wr_fire = vrf_wr.valid && vrf_wr.ready;
 
   // Sequence
-  logic reads_done;
-
-  assign reads_done  = rsp_cnt_q == total_reads;
   assign instr.ready = rst_ni && state_q == RED_IDLE;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q <= RED_IDLE;
       cur_q <= '0;
-      run_first_q <= 1'b0;
-      lanes_fed_q <= 1'b0;
       req_cnt_q <= '0;
       rsp_cnt_q <= '0;
       result_q <= '0;
       fflags_q <= '0;
     end else begin
-      run_first_q <= 1'b0;
       if (rd_fire) req_cnt_q <= req_cnt_q + READ_CNT_W'(1);
       if (state_q != RED_IDLE) fflags_q <= fflags_q | lane_fflags;
       if (vrf_rd.resp_valid) rsp_cnt_q <= rsp_cnt_q + READ_CNT_W'(1);
@@ -380,34 +368,21 @@ module ev_red
             req_cnt_q <= '0;
             rsp_cnt_q <= '0;
             fflags_q <= '0;
-            lanes_fed_q <= 1'b0;
             state_q <= RED_READ;
           end
         end
-        // The last vs2 row reaches the datapath one cycle after its response
         RED_READ: begin
-          if (reads_done && lane_tree) begin
-            state_q <= RED_LANES;
-          end else if (reads_done) begin
-            state_q <= (cur_q.vl == '0) ? RED_DONE : RED_RUN;
-            run_first_q <= cur_q.vl != '0;
-          end
+          if (reads_done) state_q <= lane_tree ? RED_LANES : RED_RUN;
         end
-        // The gathered row enters the datapath one cycle ahead of the start
         RED_LANES: begin
-          if (lane_seen_q == '1 && cur_q.vl == '0) begin
-            state_q <= RED_DONE;
-          end else if (lanes_fed_q) begin
-            state_q <= RED_RUN;
-            run_first_q <= 1'b1;
-          end
-          if (lanes_feed) lanes_fed_q <= 1'b1;
+          if (lanes_start) state_q <= RED_RUN;
         end
+        // With vl of 0 every path ends with vs1[0] and no flags, and nothing is written
         RED_RUN: begin
           if (int_valid || sum_valid) begin
-            result_q <= fp_sum ? sum_result : int_result;
-            fflags_q <= fflags_q | (fp_sum ? sum_fflags : int_fflags);
-            state_q  <= RED_WRITE;
+            result_q <= sum_valid ? sum_result : int_result;
+            fflags_q <= fflags_q | (sum_valid ? sum_fflags : int_fflags);
+            state_q  <= (cur_q.vl == '0) ? RED_DONE : RED_WRITE;
           end
         end
         RED_WRITE: if (wr_fire) state_q <= RED_DONE;
