@@ -200,11 +200,54 @@ M044   lsu_chk data    force_zero               ``ev_lsu_chk.sv:697``        kil
 M042 changes the reset value of ``piece_q`` in the address generator from 0 to
 1. The register is read only in the walk state, and the only way into that
 state is the start in the idle state, which clears ``piece_q`` first. So no
-test can see the change. We waive the row for that reason. It is the only
-waived row, and no eqy or mcy proof of the equivalence was run.
+test can see the change, and the row is waived as equivalent. It is the only
+waived row.
+
+The equivalence is proved by ``python3 dv/mutants/equiv.py M042``. The script
+puts the row's change on a copy of ``ev_lsu_ag.sv``, renames its module
+``ev_lsu_ag_mutant``, and builds a miter (``dv/mutants/equiv/ev_lsu_ag_miter.sv``)
+in which the original and the copy share every input, start in reset and must
+give equal outputs from the first reset edge on. Two runs check it, for
+``STORE`` 0 and 1:
+
+* SymbiYosys (``dv/mutants/equiv/ev_lsu_ag.sby``) runs it to a depth of 8
+  cycles with every register of both copies free at power-up. Both tasks pass
+  (about 25 minutes each on the shared machine).
+* ABC's ``dprove`` proves it without a bound on the AIGER model that
+  ``dv/mutants/equiv/ev_lsu_ag.ys`` writes. There every register without a
+  reset starts at zero in both copies, because the proof needs the two copies
+  to start in one state. ``dprove`` finds the register correspondence of the
+  two copies and then proves the miter by induction in about 15 seconds. Both
+  runs end with ``Networks are equivalent``.
+
+eqy was not run. It cuts the design at the registers it matches by name, so
+the partition that holds ``piece_q`` would see the walk state as a free input,
+where the copies differ. The same matching in Yosys's ``equiv_make`` and
+``equiv_induct`` (``piece_q`` and the wires computed from it left unmatched,
+induction over four cycles) was run and left the walk state's outputs
+unproved, because a walk that stalls can hold a different ``piece_q`` for any
+number of cycles. The equivalence holds only over the states reachable from
+reset, which the miter covers. As a check that the
+miter sees a difference, M041 (``ev_lsu_ag.sv:260``, killed by the tests)
+fails ``dprove`` in its third frame.
 
 M030 left the table when the read pipe lost its e1 stage, because its line in
 ``ev_lsu_rd.sv`` went away with it, so 41 rows remain.
+
+M039 and M040 were run again on the current tree with the flags of
+``mutants-ci`` (the test's own C++ optimization), as ``run.py`` does it: a copy
+of the tree, the unmutated ``test-red`` first, then the row's change on a copy
+and ``test-red`` there. The unmutated run passed in 11.2 minutes. M040 was
+killed by a result mismatch of the reduction testbench (43.5 minutes with its
+build), and so was M039 (45.7 minutes, a widening sum at seed 1 that also
+raised a wrong NV flag). The reduction unit is being rebuilt, so these lines may go away,
+and the rows then leave the table.
+
+All 41 rows still find their old text on the current tree, 24 of them on
+another line than the one drawn. M010, M022 and M029 now find their text twice,
+and ``run.py`` takes the occurrence nearest to the drawn line. Every unit with
+rows is in ``ci_units.txt``, so ``mutants-ci`` runs all 41, and M042 is the one
+waived row. The whole table was not run on the current tree here.
 
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~

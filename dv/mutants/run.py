@@ -93,9 +93,12 @@ def run_test(command, cwd, timeout, log_path, extra):
     """Run a test command in a copy. Returns (status, seconds) with status pass, fail,
     no build or timeout, and leaves the output in log_path."""
     start = time.time()
+    # a mutant copy is built without coverage, also when make ci runs the tests with it
+    env = {name: value for name, value in os.environ.items()
+           if name not in ("COVERAGE", "DVTOP_COVDIR")}
     with open(log_path, "w") as log:
         process = subprocess.Popen(["bash", "-c", f"{command} BUILD=build {extra}"], cwd=cwd,
-                                   stdout=log,
+                                   stdout=log, env=env,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         RUNNING.add(process.pid)
         try:
