@@ -911,7 +911,7 @@ done carries the flags. With vl of 0 nothing is written, and vd is released
 with the done.
 
 Lane port
-^^^^^^^^^
+~~~~~~~~~
 
 ``ev_red_lane_if`` carries the instruction fields (held for the whole
 instruction), one vs2 word per row, and the lane's result back. Both directions
@@ -940,7 +940,7 @@ keeps a credit count per lane and requests a vs2 row only while every lane has
 a credit, so a response always finds room.
 
 Lane tree
-^^^^^^^^^
+~~~~~~~~~
 
 The engine (``ev_lane_red``) sits beside the unit input flops of each lane.
 A vs2 word is widened as it enters the row queue for ``vfwredusum``,
@@ -980,7 +980,7 @@ add in flight, and that nothing is left in the engine when the result leaves.
 until the last one is in, and ORs the lanes' flags into the done.
 
 Row credits
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 ``ev_red`` holds one credit per entry of each lane's row queue, four per lane
 at reset. A vs2 row of a lane tree is requested only while every lane has a
@@ -994,7 +994,7 @@ same way, and the checker asserts that a row arrives only into a free entry
 and that the buffer is empty at the done.
 
 Timing of the lane tree
-^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~
 
 A level that waits for an add costs the unit latency plus two cycles (the
 input flops and the result queue): seven cycles on the FMA, six on the IALU
@@ -1019,7 +1019,7 @@ the rows and S over the slots for each stream. A lane micro-op that takes the
 unit every cycle holds the engine back until the unit is free again.
 
 Lanes step and scalar
-^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~
 
 Steps 3 and 4 of the association order see only the four lane results and
 ``vs1[0]``, at the result width in element 0 of each word.
@@ -1047,7 +1047,7 @@ the lanes' flags and of the signaling NaNs among the present lane results and
 signaling NaN because a lane with one active element passes it through.
 
 Ordered sums
-^^^^^^^^^^^^
+~~~~~~~~~~~~
 
 ``vfredosum`` and ``vfwredosum`` stream their elements through
 ``ev_red_ostream``. It holds two vs2 rows with one active bit per element (16
@@ -1067,7 +1067,7 @@ and with vl of 0 it is not written and no flag is raised. The sum is complete
 when every response is in, the stream is empty and the last add is back.
 
 Latency
-^^^^^^^
+~~~~~~~
 
 The figures below are derived from the pipeline depths (five FMA stages, the
 registers named above) and count cycles to the write offer, which
@@ -1089,7 +1089,7 @@ of rows without active elements is paced by the reads instead, one row per
 read round trip for each free entry.
 
 Verification
-^^^^^^^^^^^^
+~~~~~~~~~~~~
 
 The unit testbench (``make -f dv/unit/red/red.mk test-red``) runs ``ev_red``
 against a VRF model with random read and write ready and random scoreboard
