@@ -19,19 +19,24 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab test formal accuracy synth synth-fma synth-fdiv \
-  synth-perm synth-lane synth-lsu traces \
+.PHONY: all ci lint lint-verilator lint-slang elab test coverage docs formal accuracy synth \
+  synth-fma synth-fdiv synth-perm synth-lane synth-lsu traces \
   clean
 
 all: ci
 
-# Lint, elaboration, the tests and the mutants in one run, with one summary line. The three
-# chains run side by side, so the mutants and the checks fill the cores while the top-level
-# testbench builds, and only the top-level tests wait for that build.
+# Lint, elaboration, the tests with coverage and the mutants in one run, with one summary line.
+# The three chains run side by side, so the mutants and the checks fill the cores while the
+# top-level testbench builds, and only the top-level tests wait for that build. The tests run
+# once, on testbenches built with coverage on, and the coverage report follows them.
+COV_ENV = COVERAGE=1 DVTOP_COVDIR=$(abspath $(BUILD))/coverage
+
 ci:
-	BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py \
-	  dv/tests.list $(DVTOP_LIST) + dv/mutants/ci.list + dv/ci.list --jobs $(JOBS) \
-	  --logdir $(BUILD)/logs
+	rm -rf $(BUILD)/coverage
+	mkdir -p $(BUILD)/coverage
+	$(COV_ENV) BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py \
+	  dv/tests.list $(DVTOP_LIST) dv/coverage.list + dv/mutants/ci.list + dv/ci.list \
+	  --jobs $(JOBS) --logdir $(BUILD)/logs
 
 lint: lint-verilator lint-slang
 	@echo "lint: PASS"
@@ -54,6 +59,22 @@ include syn/syn.mk
 test:
 	BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py dv/tests.list \
 	  $(DVTOP_LIST) --jobs $(JOBS) --logdir $(BUILD)/logs
+
+# The tests of make test on testbenches built with --coverage-line, then the report, which
+# fails below 90% of the RTL's lines or branches or on a cover bin neither hit nor listed
+coverage:
+	rm -rf $(BUILD)/coverage
+	mkdir -p $(BUILD)/coverage
+	$(COV_ENV) BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py \
+	  dv/tests.list $(DVTOP_LIST) dv/coverage.list --jobs $(JOBS) --logdir $(BUILD)/logs
+
+# Every page of doc/ must build without a warning
+docs:
+	mkdir -p $(BUILD)/doc
+	status=0; for page in doc/*.rst; do \
+	  python3 -m docutils --halt=warning --report=warning $$page \
+	    $(BUILD)/doc/$$(basename $$page .rst).html || status=1; \
+	done; [ $$status = 0 ] && echo "docs: PASS"; exit $$status
 
 formal:
 	rm -rf $(BUILD)/formal

@@ -499,40 +499,188 @@ covergroup     sampled                               points and crosses
                                                       fault-only-first) x load or store
                                                       x nf 1 to 8, and indexed kind x
                                                       load or store x index EEW
+``cg_plan``    the scenarios of the plan below,       one bin per scenario
+               from the accepted instructions, the
+               model state, the answers and the
+               ports
 ============== ===================================== ====================================
 
-The testbench is always built with ``--coverage-user``, and a run writes its
-counts only when given ``+COVERAGE_FILE=<file>``. ``make dvtop-coverage`` runs the
-CI list that way and prints, from the summed data files, the bins hit per cover
-point and cross with the ones not hit (the counts are read from the data files,
-because ``get_coverage()`` returns 0 in Verilator). Some bins cannot be hit: a
-SEW above LMUL times ELEN is a reserved vtype, so the instruction runs with vill
-set and is not counted at any SEW, the classes without a mask bit (vset, CSR,
-whole-register and mask loads and stores) are never masked, and the
-fault-only-first kind of ``cg_segidx`` has no store bins to hit. No coverage figure is
-enforced, and CI does not run the coverage target.
+The scenarios of ``cg_plan`` are these. An answer is matched to its instruction
+by order, because every accepted instruction gets exactly one response.
 
-The rest of the plan is covered by construction in the named tests: vl 0 and vl
-above VLMAX requests, strides 0, negative, not a multiple of EEW and above a
-page, misaligned elements across beats and pages, backpressure on every channel,
-traps in all three issue modes, a flush during translation and reset under
-traffic.
+=============================== ===========================================================
+bin                             hit when
+=============================== ===========================================================
+``osum_vl_zero``                a ``vfredosum`` or ``vfwredosum`` is accepted with vl 0
+``osum_nan_middle``             one of them has a NaN on an active element other than the
+                                first and the last
+``resume_mask_undisturbed``     a masked arithmetic instruction is accepted with vstart
+                                above 0 under mask-undisturbed policy
+``ff_fault_first``              a fault-only-first load (also segment) answers a fault at
+                                element 0
+``ff_trim``                     any answer trims vl
+``scatter_ordered_overlap``     two active elements of an ordered indexed store write a
+                                common byte
+``fma_rdn``                     a multiply-add is accepted under RDN (the exact
+                                cancellation of ``rdn_cancel`` is checked by that test,
+                                not sampled)
+``reset_busy``                  reset is asserted while ``drained_o`` is low
+``accept_after_reset``          after such a reset, an instruction is accepted in the
+                                first cycle out of reset
+``flush_translating``           ``mmu_flush_req_i`` is high while a translation is
+                                outstanding
+``flag_nx`` to ``flag_nv``      an ``fflags_valid_o`` update carries that flag
+``vxsat``                       ``vxsat_valid_o`` pulses
+``bus_error``                   ``bus_error_o`` rises
+``vl_zero``                     an arithmetic instruction is accepted with vl 0
+``seg_fault_later``             a segment access answers a fault above element 0
+``idx_fault_later``             an indexed access answers a fault above element 0
+=============================== ===========================================================
+
+Each row of the test table maps to cover points as follows. The rows whose
+purpose is a rate or a latency (``chaining``, ``answer_latency``, ``mem_busy``,
+``fma_loop_64/16``, ``vrgather_rate``, ``rev_compare_rate``) check their own
+figure and have no cover point. So have ``hazards``, ``offsets``,
+``straddle``, ``mem_overlap``, ``masked_unmapped``, ``stale_translation``,
+``strided_in_beat``, ``idx_index_hazard``, ``mask_blocked``, the
+``rev_*_window`` rows and the ``red_*`` rows other than ``red_osum_nan``, whose
+scenarios (register and address overlaps between instructions in flight,
+addresses inside beats and pages, the operand values of reductions) are not
+sampled.
+
+=================================== ======================================================
+test rows                           cover points
+=================================== ======================================================
+``smoke``, ``csr``                  ``cg_insn`` classes vset, CSR, multiply-add and stores
+``fma_*``, ``fma_widen``            ``cg_insn`` FP classes x SEW x LMUL, ``cg_fp``
+``rdn_cancel``                      ``cg_plan.fma_rdn``, ``cg_fp.cp_frm``
+``random_*``, ``trap_holdoff``,     ``cg_resp.x_kind_mode``
+``illegal_behind_long``
+``resume_vstart``                   ``cg_plan.resume_mask_undisturbed``,
+                                    ``cg_insn.x_class_vstart``
+``flags``, ``red_flags``,           ``cg_plan.flag_*``
+``fp_compare_snan``
+``mem_faults``, ``idx_faults``,     ``cg_resp.x_cause_elem``, ``cg_plan.idx_fault_later``,
+``seg_access``                      ``cg_plan.seg_fault_later``
+``ff``, ``seg_ff``                  ``cg_plan.ff_fault_first``, ``cg_plan.ff_trim``,
+                                    ``cg_segidx`` fault-only-first bins
+``axi_errors``                      ``cg_axi``, ``cg_plan.bus_error``
+``tlb_flush``                       ``cg_plan.flush_translating``
+``reset``, ``reset_units``,         ``cg_plan.reset_busy``, ``cg_plan.accept_after_reset``
+``rev_red_reset``
+``page_sizes``                      ``cg_mmu``
+``fixed_point``, ``int_extremes``   ``cg_insn`` integer classes, ``cg_plan.vxsat``
+``fp_convert``, ``fp_rod``          ``cg_insn`` conversion and divide classes, frm reserved
+``perm``                            ``cg_insn`` permutation, mask and scalar classes
+``idx_scatter_*``                   ``cg_segidx.x_indexed_dir_eew``,
+                                    ``cg_plan.scatter_ordered_overlap``
+``random_segidx_*``                 ``cg_segidx``
+``red_osum_nan``                    ``cg_plan.osum_nan_middle``, ``cg_plan.osum_vl_zero``
+=================================== ======================================================
+
+The testbench is always built with ``--coverage-user``, and a run writes its
+counts only when given ``+COVERAGE_FILE=<file>`` (``run_top.sh`` gives it when
+``DVTOP_COVDIR`` is set). The counts are read from the data files, because
+``get_coverage()`` returns 0 in Verilator. ``dv/tb/cov_report.py`` sums the
+files, prints the bins hit per cover point and cross and fails on any bin that
+is neither hit nor listed as unreachable, with its reason, in
+``dv/coverage_exclusions.txt``. A listed bin that is hit fails the report too.
+The unreachable bins are the reserved vtypes (a SEW above LMUL times ELEN runs
+under vill and is counted at no SEW), the masked bins of encodings without a
+vm bit, ``vfrsub.vv`` (which does not exist) and the ``cg_segidx`` kinds that
+only segment classes reach (unit-stride, strided and fault-only-first at one
+field, and fault-only-first stores).
+
+Code coverage
+~~~~~~~~~~~~~
+
+``make coverage`` builds the unit testbenches and the top-level testbench with
+``--coverage-line`` (``COVERAGE=1``), runs the tests of ``make test`` once,
+with every run writing its own data file into ``build/coverage``, and then runs
+``cov_report.py`` on all of them. CI does the same within ``make ci``. The
+report counts the RTL of ``rtl/ev_top.f`` and the lists it names. The bound
+checkers, the testbenches and the models are not counted, and
+``dv/coverage.vlt`` turns the line coverage of ``dv/`` off so that the
+testbench is not instrumented. The report fails when the lines or the branches
+of the whole RTL fall below 90%, and it writes the lines and branches not hit,
+by unit, to ``build/coverage/missing.txt``.
+
+Verilator 5.052 has no separate branch coverage. ``--coverage-line`` gives two
+kinds of point, and the report counts them as follows:
+
+* A line point is a run of statements (a block, or one arm of an ``if`` or
+  ``case`` that holds statements) with the source lines it spans. The line
+  figure counts source lines: a line is hit when any point that spans it was
+  hit.
+* A branch point is one arm of a decision: the ``if`` and ``else`` arm of
+  every ``if`` (an ``else`` arm is counted even when the source has no
+  ``else``), every ``case`` item, and the two arms of every ``?:``. The branch
+  figure counts these arms, each once per source position, hit when any
+  instance in any run took it.
+
+A continuous assignment carries no point of its own, only the arms of a ``?:``
+in it, so a module written only with ``assign`` (``ev_lop3``, for example) is
+not in the figures. Points of a module instantiated several times are merged,
+so a figure is per line of source, not per instance. The report fails when a
+counted file with an ``always`` block has no point in any run, which means no
+testbench compiled it. Code points can be excluded by file and line in
+``dv/coverage_exclusions.txt``, each with its reason.
+
+The full ``make coverage`` has not been run. Its top-level testbench could not
+be built here: the first build with coverage was ended by the machine's memory
+guard during compilation, and the build slots stayed taken after that. So there
+is no top-level figure and no cover bin count yet, and the 90% limits are
+unchecked for the whole run. What was run is the unit chain of ``make test``
+with ``COVERAGE=1`` (``dv/tests.list`` without ``build:top``, two jobs), with
+every unit test but ``red_unit`` and ``fp_ref_unit`` finished. Those runs give
+the figures below (``cov_report.py`` over their 56 data files). They count only
+the files that the unit testbenches compile, so ev_red, ``rtl/top`` (apart from
+what the lane testbench uses) and the interfaces are missing, and the report
+fails on the ev_red files for that reason.
+
+========== ==================== ====================
+unit       lines hit            branches hit
+========== ==================== ====================
+ev_cmt     84 / 86 (97.7%)      39 / 41 (95.1%)
+common     17 / 17 (100%)       14 / 14 (100%)
+ev_cvt     307 / 307 (100%)     146 / 146 (100%)
+ev_fdiv    636 / 637 (99.8%)    226 / 227 (99.6%)
+ev_fma     283 / 293 (96.6%)    95 / 95 (100%)
+ev_ialu    361 / 375 (96.3%)    163 / 167 (97.6%)
+lane       622 / 663 (93.8%)    218 / 241 (90.5%)
+ev_lsu     1227 / 1229 (99.8%)  557 / 566 (98.4%)
+ev_perm    511 / 516 (99.0%)    251 / 262 (95.8%)
+ev_sb      194 / 194 (100%)     57 / 57 (100%)
+ev_seq     749 / 968 (77.4%)    436 / 628 (69.4%)
+all        5023 / 5317 (94.5%)  2206 / 2448 (90.1%)
+========== ==================== ====================
+
+Most of the lines not hit are in the decoders of ev_seq (``ev_seq_dec_perm``,
+``ev_seq_dec_lane``, ``ev_seq_dec_red``), whose unit test sends only part of the
+instruction set. The top-level tests send the instructions that the ev_seq unit
+test leaves out, but how much of the gap they close was not measured.
 
 CI and longer runs
 ~~~~~~~~~~~~~~~~~~
 
 ``.ci/run`` is what CI calls on a clean clone. It installs what the run needs
-(ccache from Debian and softfloatpy from PyPI) and runs ``make ci`` with one job
-per core. ``make ci`` hands the lists to ``dv/run_tests.py`` in one run, so its
-last line (``N passed, N failed``) counts every check. The lists form three
-chains that share the jobs and run side by side:
+(ccache from Debian, softfloatpy and docutils from PyPI) and runs ``make ci``
+with one job per core. ``make ci`` hands the lists to ``dv/run_tests.py`` in
+one run, so its last line (``N passed, N failed``) counts every check. The
+lists form three chains that share the jobs and run side by side:
 
-1. ``dv/tests.list`` and ``dv/tests/top.list``: the build of the top-level
-   testbench and the unit tests, then the top-level tests once the build and
-   the unit tests are done,
+1. ``dv/tests.list``, ``dv/tests/top.list`` and ``dv/coverage.list``: the
+   build of the top-level testbench and the unit tests, then the top-level
+   tests once the build and the unit tests are done, then the coverage report,
 2. ``dv/mutants/ci.list``: the mutant rows of the units in
    ``dv/mutants/ci_units.txt``,
-3. ``dv/ci.list``: lint, elaboration and the proofs (three at a time).
+3. ``dv/ci.list``: lint, elaboration, the proofs (three at a time) and the
+   documentation build (``make docs``, every page of ``doc/`` through docutils
+   with a warning counted as a failure).
+
+The first chain runs with ``COVERAGE=1``, so every testbench of it is built
+once, with line coverage, and every run writes its own data file. There is no
+second build without coverage. The mutant copies are built without coverage.
 
 Within a chain a ``---`` line waits for everything above it, and a failed build
 step fails the rest of its own chain. The mutants and the checks therefore fill
@@ -540,8 +688,9 @@ the cores while the testbench builds. ``dv/mutants/run.py`` runs the unmutated
 test of each unit first and starts a unit's rows as soon as that run has
 passed. Every Verilator build compiles through ccache, so the runtime library
 and every model file that a mutant leaves unchanged are compiled once and then
-shared by the unit builds and the mutant copies. ``make test`` runs the first
-chain alone.
+shared by the unit builds and the mutant copies. ``make coverage`` runs the
+first chain alone, and ``make test`` runs it without coverage and without the
+report.
 
 The top-level testbench runs every test task in a process of its own
 (``EV_TEST`` in ``dv/tb/ev_tb_top.sv``), which Verilator turns into a coroutine
@@ -585,6 +734,27 @@ different loads. The 2, 4 and 8 job figures of the build add the verilation to
 the measured CPU time of each compile unit, packed onto that many idle cores.
 They were not measured.
 
+With coverage on, the unit tests of ``dv/tests.list`` took the wall times below
+at two jobs, build included, on the same loaded machine. Their simulations are
+short next to their builds. The ev_sb unit test used 15.6 s of CPU for its
+three seeds with coverage and 18.0 s without, so its slowdown is within the
+noise of the machine. ev_seq took 240.6 s with coverage and 239.0 s without,
+build included. The top-level testbench with coverage verilated in about 7
+minutes and at least 2.4 GB, and its compilation was ended by the memory guard,
+so the slowdown of the top-level tests and the time of a whole ``make ci`` with
+coverage were not measured. ``make docs`` takes 5 s.
+
+==================== ========= ==================== =========
+unit test            wall time unit test            wall time
+==================== ========= ==================== =========
+``lane_unit``        1,930 s   ``lsu_unit``         802 s
+``fma_unit``         2,963 s   ``ialu_unit``        743 s
+``sb_unit``          1,675 s   ``cvt_unit``         523 s
+``lsu_chk_unit``     395 s     ``fdiv_unit``        515 s
+``seq_unit``         361 s     ``perm_unit``        269 s
+``cmt_unit``         203 s     ``lsu_planq_unit``   89 s
+==================== ========= ==================== =========
+
 By these figures, and about 2,000 s for the unit tests (an estimate, not
 measured), the whole ``make ci`` needs about 16,000 s of CPU, so it cannot end
 in under about 33 minutes on eight cores. The mutant runs are about half of
@@ -620,8 +790,13 @@ checks was found for either.
 
 ``make test-top`` builds the testbench in ``build/dvtop`` and runs
 ``dv/tests/top.list`` alone. ``make test-top-long`` runs
-``dv/tests/top_long.list`` with more seeds and a 5,000-instruction stream, and
-``make dvtop-coverage`` collects coverage. Neither is part of CI.
+``dv/tests/top_long.list``, which is not part of CI. Four of its tests run only
+there: the 5,000-instruction streams ``random_long``, ``random_units_long``,
+``random_segidx_long`` and ``random_review_long``. The rest of that list are
+further seeds of tests that CI runs with one seed (``random_b2b``,
+``random_memwait``, ``hazards``, ``random_step``, ``fma_fp16/32/64``,
+``fma_widen``, ``random_units_*``, ``fixed_point``, ``perm`` and
+``random_review_*``).
 
 The traces ``int_fixed``, ``fp_cvt_div``, ``perm_mask`` and ``reductions`` hold
 the integer and fixed-point, the conversion and divide, the permutation and
@@ -662,6 +837,35 @@ overlap, and every registered limit or partial minimum is at or below the
 masked minimum of the current fronts. ``sb_hazard_bmc`` is the bounded run of the same
 properties to depth 9. Simulation checks the same invariants at the full size
 in the scoreboard unit test and in every top-level test.
+
+Every proved property also runs in simulation as a concurrent assertion of a
+bound checker, as the table shows. The leading-one twins check the lane FMA on
+live data at the full sum width, in the FMA unit test and every top-level test.
+The scoreboard's row properties are proved for one chosen consumer, producer,
+slot and row, and their twin ``a_limit_safe`` checks the limits of every ID
+against the RAW, WAR and WAW bounds of the shadow model at once, in the
+scoreboard unit test and every top-level test. The input rules that the proof
+assumes (``m_*``) are asserted in simulation (``a_alloc_in_order``,
+``a_free_oldest``, ``a_prog_live_monotonic``), so the proof's environment is
+checked too.
+
+=================== ================================ ==========================================
+proof               property                         concurrent SVA twin in simulation
+=================== ================================ ==========================================
+``lop_bound``       ``a_within_one``                 ``a_lop_within_one`` (``ev_fma_chk``)
+``lop_bound``       ``a_exact``                      ``a_lop_exact`` (``ev_fma_chk``)
+``sb_hazard_*``     ``f_raw_row``                    ``a_limit_safe`` (``ev_sb_chk``)
+``sb_hazard_*``     ``f_waw_row``                    ``a_limit_safe`` (``ev_sb_chk``)
+``sb_hazard_*``     ``f_war_row``                    ``a_limit_safe`` (``ev_sb_chk``)
+``sb_hazard_*``     ``f_idle_zero``                  ``a_idle_zero`` (``ev_sb_chk``)
+``sb_hazard_*``     ``a_front_matches``,             the same assertions, which are compiled
+                    ``a_mask_matches``,              in both (``ev_sb_chk``)
+                    ``a_stage_below_fronts``,
+                    ``a_live_contiguous``,
+                    ``a_head_matches``
+=================== ================================ ==========================================
+
+No twin was missing, so no assertion was added.
 
 Trace format
 ------------

@@ -1,5 +1,7 @@
 # Top-level testbench of ev_top, included by the root Makefile
 
+include dv/coverage.mk
+
 DVTOP_BUILD := $(BUILD)/dvtop
 DVTOP_BIN := $(DVTOP_BUILD)/obj/ev_tb_top
 DVTOP_LIST := dv/tests/top.list
@@ -16,21 +18,22 @@ DVTOP_TB := dv/tb/ev_tb_pkg.sv dv/model/ev_ref_mem_pkg.sv dv/model/ev_fp_ref_pkg
   dv/model/ev_ref_model_pkg.sv dv/tb/ev_axi_slave_bfm.sv dv/tb/ev_mmu_bfm.sv \
   dv/tb/ev_issue_bfm.sv dv/tb/ev_tb_cov.sv dv/tb/ev_tb_top.sv dv/tb/ev_tb_dpi.cpp
 
-# Covergroups are always compiled; a run writes them only when given +COVERAGE_FILE.
+# Covergroups are always compiled, and line coverage with COVERAGE=1; a run writes its counts
+# only when given +COVERAGE_FILE.
 # Verilator joins its output files into DVTOP_GROUPS compile units. The number is fixed, not
 # the job count, so that the units balance over any number of jobs and ccache can reuse them.
 DVTOP_JOBS ?= 2
 DVTOP_GROUPS ?= 24
-DVTOP_FLAGS := --binary --timing --assert --coverage-user -j $(DVTOP_JOBS) --build-jobs $(DVTOP_JOBS) \
+DVTOP_FLAGS := --binary --timing --assert --coverage-user $(COV_VFLAGS) -j $(DVTOP_JOBS) --build-jobs $(DVTOP_JOBS) \
   --output-groups $(DVTOP_GROUPS) --top-module ev_tb_top \
   -Wno-fatal -Wno-lint -Wno-style -Idv/tb \
   --x-assign unique --x-initial unique
 
-.PHONY: test-top test-top-long dvtop-build dvtop-coverage
+.PHONY: test-top test-top-long dvtop-build
 
 dvtop-build: $(DVTOP_BIN)
 
-$(DVTOP_BIN): $(DVTOP_TB) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.sv' -o -name '*.f')
+$(DVTOP_BIN): $(DVTOP_TB) $(COV_MODE) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.sv' -o -name '*.f')
 	$(if $(DVTOP_FLISTS_MISSING),$(error missing file list: $(DVTOP_FLISTS_MISSING)))
 	mkdir -p $(DVTOP_BUILD)
 	$(VERILATOR) $(DVTOP_FLAGS) -Mdir $(DVTOP_BUILD)/obj -o ev_tb_top \
@@ -44,14 +47,3 @@ test-top: $(DVTOP_BIN)
 test-top-long: $(DVTOP_BIN)
 	DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py $(DVTOP_LONG_LIST) --known /dev/null \
 	  --logdir $(DVTOP_BUILD)/logs-long
-
-# The CI list with coverage written per run, then the summary; no figure is enforced
-dvtop-coverage: $(DVTOP_BIN)
-	rm -rf $(DVTOP_BUILD)/coverage
-	mkdir -p $(DVTOP_BUILD)/coverage
-	status=0; DVTOP_BIN=$(DVTOP_BIN) DVTOP_COVDIR=$(DVTOP_BUILD)/coverage \
-	  python3 dv/run_tests.py $(DVTOP_LIST) --known /dev/null --logdir $(DVTOP_BUILD)/logs-cov \
-	  || status=$$?; \
-	python3 dv/tb/cov_report.py $(DVTOP_BUILD)/coverage/*.dat > $(DVTOP_BUILD)/coverage/summary.txt \
-	  || exit 1; \
-	cat $(DVTOP_BUILD)/coverage/summary.txt; exit $$status

@@ -268,12 +268,154 @@ module ev_tb_cov
     x_indexed_dir_eew: cross cp_indexed, cp_dir, cp_index_eew;
   endgroup
 
+  // Scenarios of the test plan that no cross above shows
+  localparam int SC_OSUM_VL_ZERO = 0;
+  localparam int SC_OSUM_NAN_MIDDLE = 1;
+  localparam int SC_RESUME_MASK_UNDISTURBED = 2;
+  localparam int SC_FF_FAULT_FIRST = 3;
+  localparam int SC_FF_TRIM = 4;
+  localparam int SC_SCATTER_ORDERED_OVERLAP = 5;
+  localparam int SC_FMA_RDN = 6;
+  localparam int SC_RESET_BUSY = 7;
+  localparam int SC_ACCEPT_AFTER_RESET = 8;
+  localparam int SC_FLUSH_TRANSLATING = 9;
+  localparam int SC_FLAG_NX = 10;
+  localparam int SC_FLAG_UF = 11;
+  localparam int SC_FLAG_OF = 12;
+  localparam int SC_FLAG_DZ = 13;
+  localparam int SC_FLAG_NV = 14;
+  localparam int SC_VXSAT = 15;
+  localparam int SC_BUS_ERROR = 16;
+  localparam int SC_VL_ZERO = 17;
+  localparam int SC_SEG_FAULT_LATER = 18;
+  localparam int SC_IDX_FAULT_LATER = 19;
+
+  covergroup cg_plan with function sample (int scenario);
+    cp_scenario: coverpoint scenario {
+      bins osum_vl_zero = {SC_OSUM_VL_ZERO};
+      bins osum_nan_middle = {SC_OSUM_NAN_MIDDLE};
+      bins resume_mask_undisturbed = {SC_RESUME_MASK_UNDISTURBED};
+      bins ff_fault_first = {SC_FF_FAULT_FIRST};
+      bins ff_trim = {SC_FF_TRIM};
+      bins scatter_ordered_overlap = {SC_SCATTER_ORDERED_OVERLAP};
+      bins fma_rdn = {SC_FMA_RDN};
+      bins reset_busy = {SC_RESET_BUSY};
+      bins accept_after_reset = {SC_ACCEPT_AFTER_RESET};
+      bins flush_translating = {SC_FLUSH_TRANSLATING};
+      bins flag_nx = {SC_FLAG_NX};
+      bins flag_uf = {SC_FLAG_UF};
+      bins flag_of = {SC_FLAG_OF};
+      bins flag_dz = {SC_FLAG_DZ};
+      bins flag_nv = {SC_FLAG_NV};
+      bins vxsat = {SC_VXSAT};
+      bins bus_error = {SC_BUS_ERROR};
+      bins vl_zero = {SC_VL_ZERO};
+      bins seg_fault_later = {SC_SEG_FAULT_LATER};
+      bins idx_fault_later = {SC_IDX_FAULT_LATER};
+    }
+  endgroup
+
   cg_insn insn_cov = new;
   cg_segidx segidx_cov = new;
   cg_fp   fp_cov = new;
   cg_resp resp_cov = new;
   cg_axi  axi_cov = new;
   cg_mmu  mmu_cov = new;
+  cg_plan plan_cov = new;
+
+  // Classes of the accepted instructions whose response is still due, oldest first
+  int resp_class_q[$];
+  int early_answers;
+  int translations;
+  bit busy_q;
+  bit reset_after_traffic;
+  bit first_after_reset;
+  bit bus_error_q;
+
+
+  function automatic bit is_nan(logic [63:0] value, int sew_bits);
+    case (sew_bits)
+      16: return value[14:10] == '1 && value[9:0] != 0;
+      32: return value[30:23] == '1 && value[22:0] != 0;
+      64: return value[62:52] == '1 && value[51:0] != 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Ordered reductions with vl 0 or a NaN on an active element between the first and the last
+  function automatic void sample_osum(logic [31:0] insn);
+    int vs2 = int'(insn[24:20]);
+    int sew_bits = ev_ref_model_pkg::sew();
+    bit known;
+    if (ev_ref_model_pkg::vl == 0) begin
+      plan_cov.sample(SC_OSUM_VL_ZERO);
+      return;
+    end
+    for (int i = 1; i + 1 < int'(ev_ref_model_pkg::vl); i++) begin
+      if ((insn[25] || ev_ref_model_pkg::mask_bit(i)) &&
+          is_nan(ev_ref_model_pkg::get_elem(vs2, i, sew_bits / 8, known), sew_bits)) begin
+        plan_cov.sample(SC_OSUM_NAN_MIDDLE);
+        return;
+      end
+    end
+  endfunction
+
+  // An ordered scatter in which two active elements write a common byte
+  function automatic void sample_scatter(logic [31:0] insn);
+    int vs2 = int'(insn[24:20]);
+    int sew_bytes = ev_ref_model_pkg::sew() / 8;
+    int index_bytes = (insn[14:12] == 3'b000) ? 1 : (insn[14:12] == 3'b101) ? 2 :
+        (insn[14:12] == 3'b110) ? 4 : 8;
+    bit written[longint unsigned];
+    bit known;
+    for (int i = int'(ev_ref_model_pkg::vstart); i < int'(ev_ref_model_pkg::vl); i++) begin
+      longint unsigned offset;
+      if (!insn[25] && !ev_ref_model_pkg::mask_bit(i)) continue;
+      offset = ev_ref_model_pkg::get_elem(vs2, i, index_bytes, known);
+      for (int k = 0; k < sew_bytes; k++) begin
+        if (written.exists(offset + longint'(k))) begin
+          plan_cov.sample(SC_SCATTER_ORDERED_OVERLAP);
+          return;
+        end
+        written[offset+longint'(k)] = 1;
+      end
+    end
+  endfunction
+
+  function automatic void sample_plan(logic [31:0] insn, logic [2:0] frm, int cls);
+    bit vill = ev_ref_model_pkg::vill();
+    bit arithmetic = cls inside {[CL_FMA : CL_WFARITH], [CL_IALU : CL_FDIV]};
+    if (vill) return;
+    if (cls inside {CL_FMA, CL_WFMA} && frm == 3'd2) plan_cov.sample(SC_FMA_RDN);
+    if (arithmetic && ev_ref_model_pkg::vl == 0) plan_cov.sample(SC_VL_ZERO);
+    if (arithmetic && !insn[25] && ev_ref_model_pkg::vstart != 0 && !ev_ref_model_pkg::vtype[7])
+      plan_cov.sample(SC_RESUME_MASK_UNDISTURBED);
+    if (insn[6:0] == OPC_OPV && insn[14:12] == F3_OPFVV &&
+        insn[31:26] inside {6'b000011, 6'b110011})
+      sample_osum(insn);
+    if (cls == CL_STORE_IDX_ORD) sample_scatter(insn);
+  endfunction
+
+  // Memory answers by the class of the instruction they answer
+  function automatic void sample_answer(logic [2:0] kind, int elem);
+    int cls;
+    // An answer in the cycle of its acceptance may come before the push of its class
+    if (resp_class_q.size() == 0) begin
+      early_answers++;
+      if (kind == RESP_TRIM) plan_cov.sample(SC_FF_TRIM);
+      return;
+    end
+    cls = resp_class_q.pop_front();
+    if (kind == RESP_FAULT && elem == 0 && cls inside {CL_LOAD_FF, CL_LOAD_SEG_FF})
+      plan_cov.sample(SC_FF_FAULT_FIRST);
+    if (kind == RESP_TRIM) plan_cov.sample(SC_FF_TRIM);
+    if (kind == RESP_FAULT && elem > 0 &&
+        cls inside {[CL_LOAD_SEG : CL_STORE_SEG_IDX]} && !(cls inside {CL_LOAD_IDX_UNORD,
+        CL_LOAD_IDX_ORD, CL_STORE_IDX_UNORD, CL_STORE_IDX_ORD}))
+      plan_cov.sample(SC_SEG_FAULT_LATER);
+    if (kind == RESP_FAULT && elem > 0 && cls inside {[CL_LOAD_IDX_UNORD : CL_STORE_IDX_ORD]})
+      plan_cov.sample(SC_IDX_FAULT_LATER);
+  endfunction
 
   // Called by the issue model for every accepted instruction, before the model executes it
   function automatic void sample_insn(logic [31:0] insn, logic [2:0] frm);
@@ -284,6 +426,9 @@ module ev_tb_cov
     insn_cov.sample(cls, vill ? 0 : ev_ref_model_pkg::sew(),
                     vill ? -1 : int'(ev_ref_model_pkg::vtype[2:0]), has_vm && !insn[25],
                     ev_ref_model_pkg::vstart != 0);
+    sample_plan(insn, frm, cls);
+    if (early_answers > 0) early_answers--;
+    else resp_class_q.push_back(cls);
     if (cls inside {[CL_FMA : CL_WFARITH]})
       fp_cov.sample(fp_op_of(insn), insn[14:12] == F3_OPFVF, int'(frm));
     if (cls inside {[CL_LOAD_IDX_UNORD : CL_STORE_SEG_IDX]} && !vill) begin
@@ -299,16 +444,46 @@ module ev_tb_cov
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (resp_valid && resp_ready)
+      if (resp_valid && resp_ready) begin
         resp_cov.sample(
             int'(resp_kind), int'(ev_tb_top.u_issue.mode),
             (resp_kind == RESP_FAULT || resp_kind == RESP_ILLEGAL) ? int'(resp_cause) : 0,
             (resp_kind == RESP_FAULT) ? int'(resp_elem) : -1);
+        sample_answer(resp_kind, int'(resp_elem));
+      end
       if (rvalid && rready) axi_cov.sample(1'b0, int'(rresp));
       if (bvalid && bready) axi_cov.sample(1'b1, int'(bresp));
       if (mmu_resp_valid)
         mmu_cov.sample(int'(mmu_resp_size),
                        mmu_resp_page_fault ? 1 : mmu_resp_access_fault ? 2 : 0);
+
+      // Flags, saturation and bus errors as the core sees them
+      if (ev_tb_top.fflags_valid)
+        for (int f = 0; f < 5; f++) if (ev_tb_top.fflags[f]) plan_cov.sample(SC_FLAG_NX + f);
+      if (ev_tb_top.vxsat_valid) plan_cov.sample(SC_VXSAT);
+      if (ev_tb_top.bus_error && !bus_error_q) plan_cov.sample(SC_BUS_ERROR);
+      bus_error_q <= ev_tb_top.bus_error;
+
+      // A flush while a translation is outstanding
+      if (ev_tb_top.mmu_flush_req && translations > 0) plan_cov.sample(SC_FLUSH_TRANSLATING);
+      translations <= translations + int'(ev_tb_top.mmu_req_valid && ev_tb_top.mmu_req_ready) -
+          int'(mmu_resp_valid);
+
+      // Reset in mid-traffic and an instruction taken in the first cycle after it
+      if (first_after_reset && reset_after_traffic && ev_tb_top.issue_valid &&
+          ev_tb_top.issue_ready)
+        plan_cov.sample(SC_ACCEPT_AFTER_RESET);
+      first_after_reset <= 1'b0;
+      busy_q <= !ev_tb_top.drained;
+    end else begin
+      if (busy_q) plan_cov.sample(SC_RESET_BUSY);
+      reset_after_traffic <= reset_after_traffic | busy_q;
+      busy_q <= 1'b0;
+      first_after_reset <= 1'b1;
+      translations <= 0;
+      bus_error_q <= 1'b0;
+      resp_class_q.delete();
+      early_answers = 0;
     end
   end
 

@@ -2,6 +2,7 @@
 
 BUILD ?= build
 VERILATOR ?= verilator
+include dv/coverage.mk
 PYTHON ?= python3
 CVT_DIR := $(BUILD)/cvt
 CVT_SIM := $(CVT_DIR)/obj/Vtb_ev_cvt
@@ -17,9 +18,9 @@ CVT_DEPS := rtl/ev_pkg.sv rtl/fma/ev_lzc.sv $(wildcard rtl/cvt/*.sv) rtl/cvt/ev_
 
 .PHONY: test-cvt accuracy-cvt
 
-$(CVT_SIM): $(CVT_DEPS)
+$(CVT_SIM): $(COV_MODE) $(CVT_DEPS)
 	mkdir -p $(CVT_DIR)/obj
-	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_ev_cvt -Mdir $(CVT_DIR)/obj -MAKEFLAGS "OPT_FAST=-O2" \
 	  rtl/ev_pkg.sv rtl/fma/ev_lzc.sv -f rtl/cvt/ev_cvt.f -f rtl/cvt/ev_cvt_chk.f \
 	  dv/unit/cvt/tb_ev_cvt.sv \
@@ -28,7 +29,7 @@ $(CVT_SIM): $(CVT_DEPS)
 # CI subset: CVT_COUNT elements of every operation, with bubbles and resets in mid-traffic
 test-cvt: $(CVT_SIM)
 	$(PYTHON) -B $(CVT_GEN) --count $(CVT_COUNT) --seed $(CVT_SEED) --out $(CVT_DIR)/vectors.txt
-	$(CVT_SIM) +vectors=$(CVT_DIR)/vectors.txt +reset_every=20011 > $(CVT_DIR)/test-cvt.log 2>&1; \
+	$(CVT_SIM) $(COV_RUN) +vectors=$(CVT_DIR)/vectors.txt +reset_every=20011 > $(CVT_DIR)/test-cvt.log 2>&1; \
 	  status=$$?; grep -E 'MISMATCH|PROTOCOL|passed|failed|rror' $(CVT_DIR)/test-cvt.log | head -40; \
 	  exit $$status
 

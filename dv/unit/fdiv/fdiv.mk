@@ -2,6 +2,7 @@
 
 BUILD ?= build
 VERILATOR ?= verilator
+include dv/coverage.mk
 PYTHON ?= python3
 FDIV_DIR := $(BUILD)/fdiv
 FDIV_SIM := $(FDIV_DIR)/obj/Vtb_ev_fdiv
@@ -31,15 +32,15 @@ define fdiv_build
 	  || { tail -40 $(1)/build.log; exit 1; }
 endef
 
-$(FDIV_SIM): $(FDIV_DEPS)
-	$(call fdiv_build,$(FDIV_DIR)/obj,)
+$(FDIV_SIM): $(COV_MODE) $(FDIV_DEPS)
+	$(call fdiv_build,$(FDIV_DIR)/obj,$(COV_VFLAGS))
 
 $(FDIV_FAST_SIM): $(FDIV_DEPS)
 	$(call fdiv_build,$(FDIV_DIR)/obj_fast,-MAKEFLAGS "OPT_FAST=-O2")
 
 # $(1) vector file, $(2) log, $(3) extra plusargs
 define fdiv_run
-	$(FDIV_SIM) +vectors=$(1) $(3) > $(2) 2>&1; status=$$?; \
+	$(FDIV_SIM) $(COV_RUN) +vectors=$(1) $(3) > $(2) 2>&1; status=$$?; \
 	  grep -E 'passed|rror' $(2) | tail -3; \
 	  grep -q -E ' passed, 0 failed' $(2) && [ $$status -eq 0 ]
 endef

@@ -2,6 +2,7 @@
 
 BUILD ?= build
 VERILATOR ?= verilator
+include dv/coverage.mk
 PYTHON ?= python3
 FMA_DIR := $(BUILD)/fma
 FMA_SIM := $(FMA_DIR)/obj/Vtb_ev_fma
@@ -34,8 +35,8 @@ endef
 
 FMA_DEPS := rtl/ev_pkg.sv $(FMA_TB) $(wildcard rtl/fma/*.sv) $(FMA_RTL_F) $(FMA_CHK_F)
 
-$(FMA_SIM): $(FMA_DEPS)
-	$(call fma_build,$(FMA_DIR)/obj,)
+$(FMA_SIM): $(COV_MODE) $(FMA_DEPS)
+	$(call fma_build,$(FMA_DIR)/obj,$(COV_VFLAGS))
 
 # The accuracy run simulates about 26 million cycles, so its build is optimized for speed
 $(FMA_FAST_SIM): $(FMA_DEPS)
@@ -44,22 +45,22 @@ $(FMA_FAST_SIM): $(FMA_DEPS)
 # CI subset: the directed cases, then every format and op with FMA_COUNT random elements
 # each, checked on the unit and on the reference model
 test-fma: $(FMA_SIM)
-	$(FMA_SIM) +vectors=dv/tests/cases/fma_directed.vec +check=both \
+	$(FMA_SIM) $(COV_RUN) +vectors=dv/tests/cases/fma_directed.vec +check=both \
 	  > $(FMA_DIR)/test-fma-directed.log 2>&1; status=$$?; \
 	  grep -v '^MISMATCH' $(FMA_DIR)/test-fma-directed.log | grep -E 'passed|failed|rror'; \
 	  $(PYTHON) dv/unit/fma/gen_vectors.py --count $(FMA_COUNT) --seed $(FMA_SEED) \
 	    --out $(FMA_DIR)/vectors.txt || exit 1; \
-	  $(FMA_SIM) +vectors=$(FMA_DIR)/vectors.txt +check=both +reset_at=1000 > $(FMA_DIR)/test-fma.log 2>&1 \
+	  $(FMA_SIM) $(COV_RUN) +vectors=$(FMA_DIR)/vectors.txt +check=both +reset_at=1000 > $(FMA_DIR)/test-fma.log 2>&1 \
 	    || status=1; \
 	  grep -v '^MISMATCH' $(FMA_DIR)/test-fma.log | grep -E 'passed|failed|rror'; \
 	  exit $$status
 
 # The reference model alone on the same vectors
 test-fp-ref: $(FMA_SIM)
-	$(FMA_SIM) +vectors=dv/tests/cases/fma_directed.vec +check=ref
+	$(FMA_SIM) $(COV_RUN) +vectors=dv/tests/cases/fma_directed.vec +check=ref
 	$(PYTHON) dv/unit/fma/gen_vectors.py --count $(FMA_COUNT) --seed $(FMA_SEED) \
 	  --out $(FMA_DIR)/vectors.txt
-	$(FMA_SIM) +vectors=$(FMA_DIR)/vectors.txt +check=ref
+	$(FMA_SIM) $(COV_RUN) +vectors=$(FMA_DIR)/vectors.txt +check=ref
 
 # ACCURACY_COUNT elements per format and op on the unit (ACCURACY_CHECK=both adds the
 # reference model); one vector file per combination, removed after its run

@@ -2,6 +2,7 @@
 
 BUILD ?= build
 VERILATOR ?= verilator
+include dv/coverage.mk
 PYTHON ?= python3
 RED_DIR := $(BUILD)/red_unit
 RED_SIM := $(RED_DIR)/obj/Vtb_ev_red
@@ -10,11 +11,11 @@ RED_COUNT ?= 6
 
 .PHONY: test-red
 
-$(RED_SIM): dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv dv/unit/red/tb_red_lane.sv \
+$(RED_SIM): $(COV_MODE) dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv dv/unit/red/tb_red_lane.sv \
   $(wildcard rtl/red/*) $(wildcard rtl/fma/*) $(wildcard rtl/ialu/*) $(wildcard rtl/cvt/*) \
   rtl/lane/ev_lane_pkg.sv rtl/lane/ev_lane_red.sv rtl/if/ev_red_lane_if.sv rtl/ev_pkg.sv
 	mkdir -p $(RED_DIR)
-	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_ev_red -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \
 	  > $(RED_DIR)/build.log 2>&1 || { tail -40 $(RED_DIR)/build.log; exit 1; }
 
@@ -24,7 +25,7 @@ test-red: $(RED_SIM)
 	  $(PYTHON) dv/unit/red/gen_vectors.py --seed $$seed --count $(RED_COUNT) \
 	    --out $(RED_DIR)/cases-$$seed.txt || { status=1; continue; }; \
 	  reset=$$( [ $$seed = 2 ] && echo +reset_case=40 ); \
-	  $(RED_SIM) +vectors=$(RED_DIR)/cases-$$seed.txt +seed=$$seed $$reset \
+	  $(RED_SIM) $(COV_RUN) +vectors=$(RED_DIR)/cases-$$seed.txt +seed=$$seed $$reset \
 	    > $(RED_DIR)/run-$$seed.log 2>&1 \
 	    && grep -q '^PASS' $(RED_DIR)/run-$$seed.log \
 	    || { echo "ev_red seed $$seed failed"; grep -m 10 ERROR $(RED_DIR)/run-$$seed.log; \

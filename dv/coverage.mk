@@ -1,0 +1,21 @@
+# Line coverage switch shared by the top-level and unit testbench builds
+
+# COVERAGE=1 (set by make coverage and make ci) compiles every testbench with
+# --coverage-line and has every run write its own data file to COV_DIR
+COVERAGE ?= 0
+COV_DIR := $(abspath $(BUILD))/coverage
+COV_MODE := $(BUILD)/coverage.mode
+
+ifeq ($(COVERAGE),1)
+COV_VFLAGS := --coverage-line dv/coverage.vlt
+COV_RUN = +verilator+coverage+file+$$(mktemp -u $(COV_DIR)/unit-XXXXXXXX.dat)
+$(shell mkdir -p $(COV_DIR))
+else
+COV_VFLAGS :=
+COV_RUN =
+endif
+
+# The mode file changes only when COVERAGE does, so every testbench built the other way is
+# rebuilt, because the build flags are not in the prerequisites
+$(shell mkdir -p $(BUILD); [ "$$(cat $(COV_MODE) 2> /dev/null)" = "$(COVERAGE)" ] \
+  || echo "$(COVERAGE)" > $(COV_MODE))
