@@ -35,6 +35,8 @@ file                             contents
                                  ``ev_review_tests.svh``)
 ``dv/tb/ev_mem_tests.svh``       the tests and random streams of indexed and segment
                                  accesses, and the AXI address monitor
+``dv/tb/ev_busy_tests.svh``      stores under write backpressure, MMU requests per
+                                 page and the core's scalar accesses
 ``dv/tb/ev_trace_replay.svh``    the trace reader
 ``dv/tb/ev_tb_cov.sv``           the covergroups
 ``dv/tb/ev_tb_dpi.cpp``          writes the coverage data file before the testbench
@@ -44,8 +46,19 @@ file                             contents
                                  stops
 ================================ ====================================================
 
-A test is selected with ``+TEST=<name>`` and ``+SEED=<n>``. Every random choice
-comes from one generator seeded by ``+SEED``, and Verilator's own random
+A test is selected with ``+TEST=<name>`` and ``+SEED=<n>``. The random choices
+come from four generators, all seeded from ``+SEED``: one for the program (the
+instructions, their operands and the test's own settings) and one each for the
+AXI slave, the MMU model and the core side of the issue port (response ready,
+trap delay, withdrawals). The bus models draw every cycle, so with a single
+generator any change in the design's timing would also change the program. With
+separate generators a seed gives the same program whatever the timing.
+``+BUS_SEED=<n>`` reseeds the three bus generators alone and
+``+AXI_EXTRA_LATENCY=<n>`` adds n cycles to every AXI latency, so one program can
+be run under other timing. Every run prints a checksum of the program as the
+issue port accepted it (instructions with rs1, rs2, frm and vxrm, and the
+scalar accesses) before its last line, and two runs of one seed must print the
+same checksum. Verilator's own random
 initialization (``+verilator+rand+reset+2``) starts the vector register file
 and all uninitialized state at random values, so a test that depends on the
 register contents before it writes them fails. The last line of a run is
@@ -69,6 +82,15 @@ withdrawn at random and offered again after the trap. Any instruction accepted
 between a fault or illegal acceptance and the trap pulse is an error. The model
 executes an instruction in the cycle the port accepts it, so its state is
 always the architectural state behind the last accepted instruction.
+
+The issue model also plays the core's scalar loads and stores, in program order
+with the instructions. It holds one while ``mem_busy_o`` is high or a trap is
+not yet taken and then acts on the testbench memory in that cycle. A load must
+read what the model's memory holds after every older vector store. A store
+writes both memory images, and an AXI write that changes one of its bytes
+before a younger vector store has written that byte is an error (an older store
+arriving late). The random streams follow 4% of their stores with a scalar
+load or store of 1 to 8 bytes near the store's base address.
 
 Bus models
 ~~~~~~~~~~
@@ -94,6 +116,8 @@ nor write permission. A flush raises ``mmu_flush_req_i`` until the acknowledge a
 lowers it in the cycle after. A request that starts during a flush, an
 acknowledge without a request or with translations outstanding, and a request
 for a page that a test has marked as changed without a flush are errors.
+While a test asks for it, the MMU model counts requests per page, keyed by the
+page size and number of the table's answer.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -454,6 +478,26 @@ random_review_*         random streams (back-to-back and memory-wait, 400
                         accesses, vset* and vstart writes, on a noisy bus with
                         faulting pages and an SLVERR window; destinations stay below
                         the index groups v24 to v31
+memwait_whole_store     ``vs8r.v``, ``vs4r.v`` and ``vs2r.v`` to misaligned
+                        addresses (inside a page and across two pages) in
+                        memory-wait mode, with 150 to 400 cycles of AXI latency,
+                        AW and W ready 8% of the cycles and B valid 30%; in half the
+                        rounds an older ``vse64`` at LMUL 8 goes first. Behind each
+                        store come ``vfadd``, ``vadd``, ``vle64``, ``vfmacc`` on
+                        v8-v15 and single-register writes of the first and last
+                        source register. The stored bytes are compared with the
+                        model after every round
+mmu_once_per_page       one strided store or load at a time with the micro-TLB
+                        flushed: 40 and 48 pages of 4 KiB forward and backward,
+                        every other page, and 24 pages of 2 MiB. Every page the
+                        instruction touches must be asked for exactly once
+mmu_once_indexed        the same for ``vluxei64``, ``vsoxei64`` and ``vsuxei64``
+                        whose 48 elements visit each of 24 pages twice, in turn
+scalar_mem_busy         vector stores (unit-stride, whole-register, strided, at EEW
+                        64 and 8) on a slow bus, each followed by a scalar load and
+                        a scalar store on its bytes, a younger vector store over
+                        half of them, a scalar load of both halves and a vector
+                        load of the scalar store's bytes
 trace                   replay of ``+TRACE=<file>``
 trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace
@@ -464,6 +508,13 @@ The review tests pass on the design, with two exceptions listed in
 instruction accepted behind a pending value, and ``random_review_memwait``
 (seed 77) sees store bytes that the model does not expect. The existing tests
 of unordered indexed stores pass with the check by whole elements.
+
+The tests ``memwait_whole_store``, ``mmu_once_per_page``, ``mmu_once_indexed``
+and ``scalar_mem_busy``, the scalar accesses in the random streams and the
+program checksum under two bus timings have not yet been run on the design.
+Because the generators were split, every random seed now runs another program
+than before, so the seed 77 of ``random_review_memwait`` no longer repeats its
+failing program. ``memwait_whole_store`` is the directed form of that case.
 
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are
@@ -796,7 +847,8 @@ there: the 5,000-instruction streams ``random_long``, ``random_units_long``,
 further seeds of tests that CI runs with one seed (``random_b2b``,
 ``random_memwait``, ``hazards``, ``random_step``, ``fma_fp16/32/64``,
 ``fma_widen``, ``random_units_*``, ``fixed_point``, ``perm`` and
-``random_review_*``).
+``random_review_*``), among them seeds 401 to 420 of every random stream of
+the CI list.
 
 The traces ``int_fixed``, ``fp_cvt_div``, ``perm_mask`` and ``reductions`` hold
 the integer and fixed-point, the conversion and divide, the permutation and

@@ -45,6 +45,10 @@ package ev_ref_mem_pkg;
   int choice_of[longint unsigned];
   int next_choice = 0;
 
+  // Bytes of a scalar store that no vector store written after it has written again; an AXI
+  // write that changes one is an older store arriving late
+  byte unsigned scalar_guard[longint unsigned];
+
   function automatic void clear_all();
     pt4k.delete();
     pt2m.delete();
@@ -56,6 +60,7 @@ package ev_ref_mem_pkg;
     choice_pas.delete();
     choice_values.delete();
     choice_of.delete();
+    scalar_guard.delete();
   endfunction
 
   // Untouched memory reads as a hash of its address
@@ -98,9 +103,18 @@ package ev_ref_mem_pkg;
     next_choice++;
   endfunction
 
+  // A scalar store of the core, performed on both images at once
+  function automatic void scalar_write(longint unsigned pa, byte unsigned value);
+    preload(pa, value);
+    undecided.delete(pa);
+    if (choice_of.exists(pa)) drop_choice(choice_of[pa]);
+    scalar_guard[pa] = value;
+  endfunction
+
   function automatic void model_write(longint unsigned pa, byte unsigned value);
     model_mem[pa] = value;
     expected_writes[pa][value] = 1'b1;
+    scalar_guard.delete(pa);
     undecided.delete(pa);
     if (choice_of.exists(pa)) drop_choice(choice_of[pa]);
   endfunction

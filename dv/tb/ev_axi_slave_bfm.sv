@@ -47,6 +47,10 @@ module ev_axi_slave_bfm
   int b_valid_pct = 100;
   bit b_ready_check = 1;
 
+  // +AXI_EXTRA_LATENCY adds to every drawn latency, whatever the test sets
+  int extra_latency = 0;
+  initial if (!$value$plusargs("AXI_EXTRA_LATENCY=%d", extra_latency)) extra_latency = 0;
+
   // Error windows on physical addresses: [lo, hi) answered SLVERR or DECERR
   typedef struct {
     longint unsigned lo;
@@ -99,7 +103,7 @@ module ev_axi_slave_bfm
   endfunction
 
   function automatic int draw_latency();
-    return rnd_range(latency_min, latency_max);
+    return rnd_range_of(RNG_AXI, latency_min, latency_max) + extra_latency;
   endfunction
 
   // Address channel checks
@@ -238,6 +242,10 @@ module ev_axi_slave_bfm
             automatic longint unsigned pa = beat_addr + longint'(k);
             automatic byte unsigned value = wdata[8*k+:8];
             automatic bit ok = 0;
+            if (scalar_guard.exists(pa) && value != scalar_guard[pa])
+              tb_error($sformatf({"AXI W: byte 0x%0h written with 0x%02h over a scalar store of",
+                                  " 0x%02h that no younger vector store writes"}, pa, value,
+                                 scalar_guard[pa]));
             if (ev_ref_model_pkg::wild_bytes.exists(pa)) ok = 1;
             else if (expected_writes.exists(pa)) ok = expected_writes[pa][value];
             if (!ok)
@@ -278,14 +286,14 @@ module ev_axi_slave_bfm
       bvalid <= 0;
       rlast <= 0;
     end else begin
-      arready <= rnd_pct(ar_ready_pct);
-      awready <= rnd_pct(aw_ready_pct);
-      wready <= (write_q.size() > 0) && rnd_pct(w_ready_pct);
+      arready <= rnd_pct_of(RNG_AXI, ar_ready_pct);
+      awready <= rnd_pct_of(RNG_AXI, aw_ready_pct);
+      wready <= (write_q.size() > 0) && rnd_pct_of(RNG_AXI, w_ready_pct);
 
       // R holds its beat until taken
       if (!(rvalid && !rready_q)) begin
         if (read_q.size() > 0 && read_q[0].ready_cycle <= longint'(cycle) &&
-            rnd_pct(r_valid_pct)) begin
+            rnd_pct_of(RNG_AXI, r_valid_pct)) begin
           automatic longint unsigned beat_addr = (read_q[0].addr & ~64'h1F) + longint'(32 * r_beat);
           logic [255:0] data;
           automatic logic [1:0] resp = resp_for(beat_addr);
@@ -293,7 +301,7 @@ module ev_axi_slave_bfm
           // bytes below an unaligned start address are not part of the transfer
           if (r_beat == 0)
             for (int k = 0; k < 32; k++)
-            if (k < int'(read_q[0].addr[4:0])) data[8*k+:8] = rnd64()[7:0];
+            if (k < int'(read_q[0].addr[4:0])) data[8*k+:8] = rnd64_of(RNG_AXI)[7:0];
           if (resp != 0) error_addrs.push_back(beat_addr);
           rvalid <= 1;
           rdata <= data;
@@ -302,13 +310,13 @@ module ev_axi_slave_bfm
           rid <= 0;
         end else begin
           rvalid <= 0;
-          rdata <= {8{rnd64()[31:0]}};
+          rdata <= {8{rnd64_of(RNG_AXI)[31:0]}};
         end
       end
 
       if (!(bvalid && !bready_q)) begin
         if (bresp_q.size() > 0 && bresp_q[0].ready_cycle <= longint'(cycle) &&
-            rnd_pct(b_valid_pct)) begin
+            rnd_pct_of(RNG_AXI, b_valid_pct)) begin
           bvalid <= 1;
           bresp <= bresp_of_q[0];
           bid <= 0;

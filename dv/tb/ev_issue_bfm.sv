@@ -1,6 +1,7 @@
 // Issue side of the core: sends instructions, takes responses and traps, collects flags
 module ev_issue_bfm
   import ev_tb_pkg::*;
+  import ev_ref_mem_pkg::*;
 (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -21,7 +22,8 @@ module ev_issue_bfm
     input  logic [63:0] resp_tval,
     input  logic        fflags_valid,
     input  logic [ 4:0] fflags,
-    input  logic        vxsat_valid
+    input  logic        vxsat_valid,
+    input  logic        mem_busy
 );
 
   issue_mode_e mode = MODE_STEP;
@@ -56,6 +58,12 @@ module ev_issue_bfm
   resp_t last_resp;
   int accept_cycles[$];
   bit record_accepts = 0;
+
+  // Program as accepted, scalar accesses included, so that runs of one seed can be compared
+  longint unsigned program_checksum = 0;
+  int scalar_loads = 0;
+  int scalar_stores = 0;
+  int scalar_busy_cycles = 0;
 
   logic resp_pending;
   resp_t resp_q;
@@ -99,6 +107,10 @@ module ev_issue_bfm
         p.number = accepted;
         p.is_mem = ev_ref_model_pkg::last_is_mem;
         pending_q.push_back(p);
+        program_checksum = checksum_add(program_checksum, {32'(issue_insn), 24'd0, issue_vxrm,
+                                                           3'(issue_frm), 3'd0});
+        program_checksum = checksum_add(program_checksum, issue_rs1);
+        program_checksum = checksum_add(program_checksum, issue_rs2);
         accepted++;
         last_accept_cycle = longint'(cycle);
         if (record_accepts) accept_cycles.push_back(int'(cycle));
@@ -168,9 +180,10 @@ module ev_issue_bfm
       issue_trap_taken <= 0;
       resp_ready <= 0;
     end else begin
-      resp_ready <= rnd_pct(resp_ready_pct);
+      resp_ready <= rnd_pct_of(RNG_CORE, resp_ready_pct);
       issue_trap_taken <= 0;
-      if (traps_taken < traps_seen && !issue_trap_taken && rnd_range(0, trap_delay_max) == 0) begin
+      if (traps_taken < traps_seen && !issue_trap_taken &&
+          rnd_range_of(RNG_CORE, 0, trap_delay_max) == 0) begin
         issue_trap_taken <= 1;
         traps_taken++;
       end
@@ -183,35 +196,115 @@ module ev_issue_bfm
 
   // Offer one instruction; returns when it is accepted (and answered, by mode). The driving
   // runs in one process so that the simulator does not copy it into every caller.
+  typedef enum int {
+    REQUEST_INSN,
+    REQUEST_LOAD,
+    REQUEST_STORE
+  } request_kind_e;
+
   typedef struct {
+    request_kind_e kind;
     logic [31:0] insn;
     logic [63:0] rs1;
     logic [63:0] rs2;
+    int size;
   } request_t;
   request_t request_q[$];
   int requests_posted = 0;
   int requests_done = 0;
+  logic [63:0] scalar_load_value;
 
   task automatic issue(input logic [31:0] insn, input logic [63:0] rs1 = 0,
                        input logic [63:0] rs2 = 0);
     int id = requests_posted;
     request_t r;
+    r.kind = REQUEST_INSN;
     r.insn = insn;
     r.rs1 = rs1;
     r.rs2 = rs2;
+    r.size = 0;
     request_q.push_back(r);
     requests_posted++;
     wait (requests_done > id);
   endtask
 
+  // A scalar load or store of the core between two instructions, of 1 to 8 bytes at a virtual
+  // address; a load returns its value in data
+  task automatic scalar_access(input bit store, input longint unsigned va, input int size,
+                               inout logic [63:0] data);
+    int id = requests_posted;
+    request_t r;
+    r.kind = store ? REQUEST_STORE : REQUEST_LOAD;
+    r.insn = 0;
+    r.rs1 = va;
+    r.rs2 = data;
+    r.size = size;
+    request_q.push_back(r);
+    requests_posted++;
+    wait (requests_done > id);
+    if (!store) data = scalar_load_value;
+  endtask
+
   initial begin
     forever begin
       wait (request_q.size() > 0);
-      drive(request_q[0].insn, request_q[0].rs1, request_q[0].rs2);
+      if (request_q[0].kind == REQUEST_INSN)
+        drive(request_q[0].insn, request_q[0].rs1, request_q[0].rs2);
+      else perform_scalar(request_q[0].kind == REQUEST_STORE, request_q[0].rs1, request_q[0].size,
+                          request_q[0].rs2);
       void'(request_q.pop_front());
       requests_done++;
     end
   end
+
+  // The core holds a scalar access while mem_busy_o is high and behind an untaken trap. Once
+  // both are clear it acts on the testbench memory at once. The DUT changes its outputs at the
+  // rising edge only, so mem_busy_o is sampled whenever the clock is low.
+  task automatic perform_scalar(input bit store, input longint unsigned va, input int size,
+                                input logic [63:0] data);
+    int waited = 0;
+    if (clk_i !== 1'b0) @(negedge clk_i);
+    while (!rst_ni || mem_busy || trap_owed()) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > issue_timeout) begin
+        tb_error($sformatf("watchdog: scalar %s at 0x%0h held by mem_busy_o for %0d cycles",
+                           store ? "store" : "load", va, waited));
+        fatal_stop();
+      end
+    end
+    scalar_busy_cycles += waited;
+    scalar_load_value = 0;
+    for (int k = 0; k < size; k++) begin
+      logic [3:0] cause;
+      longint unsigned pa = translate(va + 64'(k), store, cause);
+      byte unsigned seen;
+      if (cause != 0) begin
+        tb_error($sformatf("scalar %s: byte 0x%0h faults (cause %0d), the test picks mapped bytes",
+                           store ? "store" : "load", va + 64'(k), cause));
+        continue;
+      end
+      if (store) begin
+        scalar_write(pa, data[8*k+:8]);
+        ev_ref_model_pkg::wild_bytes.delete(pa);
+        continue;
+      end
+      seen = bus_read(pa);
+      scalar_load_value[8*k+:8] = seen;
+      if (!ev_ref_model_pkg::wild_bytes.exists(pa) && !bus_byte_allowed(pa, seen))
+        tb_error($sformatf({"scalar load at 0x%0h: byte 0x%0h reads 0x%02h with mem_busy_o low,",
+                            " the vector stores before it leave 0x%02h"}, va, pa, seen,
+                           model_read(pa)));
+    end
+    if (store) scalar_stores++;
+    else scalar_loads++;
+    if (verbose)
+      tb_info($sformatf("scalar %s 0x%0h size %0d value 0x%0h after %0d cycles of mem_busy_o",
+                        store ? "store" : "load", va, size, store ? data : scalar_load_value,
+                        waited));
+    program_checksum = checksum_add(program_checksum, {va[61:0], store, 1'b1});
+    program_checksum = checksum_add(program_checksum, store ? data : 64'(size));
+  endtask
 
   task automatic drive(input logic [31:0] insn, input logic [63:0] rs1,
                        input logic [63:0] rs2);
@@ -240,11 +333,11 @@ module ev_issue_bfm
         fatal_stop();
       end
       // a trap came back while this one waits: withdraw it for a while
-      if (traps_seen != traps_at_offer && rnd_pct(withdraw_pct)) begin
+      if (traps_seen != traps_at_offer && rnd_pct_of(RNG_CORE, withdraw_pct)) begin
         @(negedge clk_i);
         issue_valid = 0;
-        issue_insn = rnd64()[31:0];
-        repeat (rnd_range(1, 3)) @(negedge clk_i);
+        issue_insn = rnd64_of(RNG_CORE)[31:0];
+        repeat (rnd_range_of(RNG_CORE, 1, 3)) @(negedge clk_i);
         while (trap_owed()) @(negedge clk_i);
         issue_valid = 1;
         issue_insn = insn;
@@ -256,9 +349,9 @@ module ev_issue_bfm
     end
     @(negedge clk_i);
     issue_valid = 0;
-    issue_insn = rnd64()[31:0];
-    issue_rs1 = rnd64();
-    issue_rs2 = rnd64();
+    issue_insn = rnd64_of(RNG_CORE)[31:0];
+    issue_rs1 = rnd64_of(RNG_CORE);
+    issue_rs2 = rnd64_of(RNG_CORE);
     if (mode == MODE_STEP || (mode == MODE_MEMWAIT && ev_ref_model_pkg::last_is_mem))
       wait_response(number);
   endtask
@@ -291,7 +384,7 @@ module ev_issue_bfm
     end
     @(negedge clk_i);
     issue_valid = 0;
-    issue_insn = rnd64()[31:0];
+    issue_insn = rnd64_of(RNG_CORE)[31:0];
     while (trap_owed()) @(negedge clk_i);
   endtask
 

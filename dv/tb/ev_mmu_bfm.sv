@@ -31,6 +31,16 @@ module ev_mmu_bfm
   longint unsigned requests_during_flush = 0;
   int request_count_of[longint unsigned];
 
+  // Requests per page while a test counts them, keyed by page size and page number
+  bit page_count_on = 0;
+  int page_requests[longint unsigned];
+
+  function automatic longint unsigned page_key(longint unsigned vpn, int size);
+    if (size == 2) return (64'd2 << 40) | (vpn >> 18);
+    if (size == 1) return (64'd1 << 40) | (vpn >> 9);
+    return vpn;
+  endfunction
+
   typedef struct {
     xlat_t x;
     longint ready_cycle;
@@ -69,12 +79,17 @@ module ev_mmu_bfm
       if (req_valid && req_ready) begin
         answer_t a;
         a.x = lookup(64'(req_vpn), req_store);
-        a.ready_cycle = longint'(cycle) + rnd_range(latency_min, latency_max);
+        a.ready_cycle = longint'(cycle) + rnd_range_of(RNG_MMU, latency_min, latency_max);
         answer_q.push_back(a);
         requests++;
         if (verbose)
           tb_info($sformatf("mmu request vpn 0x%0h store %0d (%0d outstanding)", req_vpn,
                             req_store, answer_q.size()));
+        if (page_count_on) begin
+          automatic longint unsigned key = page_key(64'(req_vpn), a.x.found ? a.x.size : 0);
+          if (page_requests.exists(key)) page_requests[key]++;
+          else page_requests[key] = 1;
+        end
         if (request_count_of.exists(64'(req_vpn))) request_count_of[64'(req_vpn)]++;
         else request_count_of[64'(req_vpn)] = 1;
         if (stale_vpn.exists(64'(req_vpn)))
@@ -96,7 +111,7 @@ module ev_mmu_bfm
       req_ready <= 0;
       resp_valid <= 0;
     end else begin
-      req_ready <= rnd_pct(ready_pct);
+      req_ready <= rnd_pct_of(RNG_MMU, ready_pct);
       if (answer_q.size() > 0 && answer_q[0].ready_cycle <= longint'(cycle)) begin
         automatic answer_t a = answer_q.pop_front();
         automatic logic [43:0] ppn = 44'(a.x.ppn);
@@ -104,10 +119,10 @@ module ev_mmu_bfm
           tb_info($sformatf("mmu answer ppn 0x%0h size %0d pf %0d af %0d", a.x.ppn, a.x.size,
                             a.x.page_fault, a.x.access_fault));
         // low VPN bits of large pages are ignored, so they are scrambled
-        if (a.x.size == 1) ppn[8:0] = rnd64()[8:0];
-        if (a.x.size == 2) ppn[17:0] = rnd64()[17:0];
+        if (a.x.size == 1) ppn[8:0] = rnd64_of(RNG_MMU)[8:0];
+        if (a.x.size == 2) ppn[17:0] = rnd64_of(RNG_MMU)[17:0];
         resp_valid <= 1;
-        resp_ppn <= a.x.found ? ppn : 44'(rnd64());
+        resp_ppn <= a.x.found ? ppn : 44'(rnd64_of(RNG_MMU));
         resp_size <= 2'(a.x.size);
         resp_read <= a.x.read;
         resp_write <= a.x.write;
@@ -115,9 +130,9 @@ module ev_mmu_bfm
         resp_access_fault <= a.x.access_fault;
       end else begin
         resp_valid <= 0;
-        resp_ppn <= 44'(rnd64());
-        resp_page_fault <= rnd64()[0];
-        resp_access_fault <= rnd64()[0];
+        resp_ppn <= 44'(rnd64_of(RNG_MMU));
+        resp_page_fault <= rnd64_of(RNG_MMU)[0];
+        resp_access_fault <= rnd64_of(RNG_MMU)[0];
       end
     end
   end

@@ -316,29 +316,55 @@ package ev_tb_pkg;
     $display("[%0d] %s", cycle, msg);
   endfunction
 
-  // Deterministic random source, seeded from +SEED
+  // Deterministic random sources, seeded from +SEED. The program draws from its own stream and
+  // every bus model from another, so a seed gives the same instructions whatever the design's
+  // timing.
+  typedef enum int {
+    RNG_PROGRAM,
+    RNG_AXI,
+    RNG_MMU,
+    RNG_CORE
+  } rng_stream_e;
+
+  localparam int RNG_STREAMS = 4;
+
   class ev_rng;
-    static longint unsigned state = 64'h9E37_79B9_7F4A_7C15;
+    static longint unsigned state[RNG_STREAMS];
+
+    static function longint unsigned mix(longint unsigned value);
+      value += 64'h9E37_79B9_7F4A_7C15;
+      value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
+      return value ^ (value >> 31);
+    endfunction
+
+    static function void seed_stream(int stream, longint unsigned value);
+      if (stream == RNG_PROGRAM)
+        state[stream] = value * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678_9ABC_DEF1;
+      else state[stream] = mix(value ^ (64'(stream) * 64'hD1B5_4A32_D192_ED03));
+      if (state[stream] == 0) state[stream] = 1;
+    endfunction
 
     static function void seed(longint unsigned value);
-      state = value * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678_9ABC_DEF1;
-      if (state == 0) state = 1;
+      for (int s = 0; s < RNG_STREAMS; s++) seed_stream(s, value);
     endfunction
 
-    static function longint unsigned next();
-      state ^= state << 13;
-      state ^= state >> 7;
-      state ^= state << 17;
-      return state;
+    static function longint unsigned next(int stream = RNG_PROGRAM);
+      longint unsigned x = state[stream];
+      x ^= x << 13;
+      x ^= x >> 7;
+      x ^= x << 17;
+      state[stream] = x;
+      return x;
     endfunction
 
-    static function int range(int lo, int hi);
+    static function int range(int lo, int hi, int stream = RNG_PROGRAM);
       if (hi <= lo) return lo;
-      return lo + int'(next() % longint'(hi - lo + 1));
+      return lo + int'(next(stream) % longint'(hi - lo + 1));
     endfunction
 
-    static function bit pct(int percent);
-      return range(0, 99) < percent;
+    static function bit pct(int percent, int stream = RNG_PROGRAM);
+      return range(0, 99, stream) < percent;
     endfunction
 
     static function logic [63:0] fp(int sew);
@@ -380,17 +406,41 @@ package ev_tb_pkg;
     ev_rng::seed(seed);
   endfunction
 
+  // The bus models' streams alone, for timing variants of one program
+  function automatic void rng_seed_bus(longint unsigned seed);
+    for (int s = RNG_AXI; s < RNG_STREAMS; s++) ev_rng::seed_stream(s, seed);
+  endfunction
+
+  // Program stream
   function automatic longint unsigned rnd64();
-    return ev_rng::next();
+    return ev_rng::next(RNG_PROGRAM);
   endfunction
 
   // Uniform in [lo, hi]
   function automatic int rnd_range(int lo, int hi);
-    return ev_rng::range(lo, hi);
+    return ev_rng::range(lo, hi, RNG_PROGRAM);
   endfunction
 
   function automatic bit rnd_pct(int pct);
-    return ev_rng::pct(pct);
+    return ev_rng::pct(pct, RNG_PROGRAM);
+  endfunction
+
+  // A bus model's own stream
+  function automatic longint unsigned rnd64_of(rng_stream_e stream);
+    return ev_rng::next(stream);
+  endfunction
+
+  function automatic int rnd_range_of(rng_stream_e stream, int lo, int hi);
+    return ev_rng::range(lo, hi, stream);
+  endfunction
+
+  function automatic bit rnd_pct_of(rng_stream_e stream, int pct);
+    return ev_rng::pct(pct, stream);
+  endfunction
+
+  // Running checksum of the program as the issue port accepted it
+  function automatic longint unsigned checksum_add(longint unsigned sum, longint unsigned value);
+    return ev_rng::mix(sum ^ value) + 64'h2545_F491_4F6C_DD1D;
   endfunction
 
   function automatic string kind_name(logic [2:0] kind); /*verilator no_inline_task*/

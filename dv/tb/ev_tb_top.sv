@@ -14,6 +14,7 @@ module ev_tb_top;
 
   string test_name = "smoke";
   longint unsigned seed = 1;
+  longint unsigned bus_seed = 0;
   longint unsigned max_cycles = 2_000_000;
   bit finishing = 0;
 
@@ -176,7 +177,8 @@ module ev_tb_top;
       .resp_tval       (resp_tval),
       .fflags_valid    (fflags_valid),
       .fflags          (fflags),
-      .vxsat_valid     (vxsat_valid)
+      .vxsat_valid     (vxsat_valid),
+      .mem_busy        (mem_busy)
   );
 
   ev_mmu_bfm u_mmu (
@@ -327,6 +329,9 @@ module ev_tb_top;
     if ($value$plusargs("COVERAGE_FILE=%s", coverage_file) &&
         ev_tb_coverage_write(coverage_file) == 0)
       tb_error("coverage: +COVERAGE_FILE given, but the testbench was built without coverage");
+    $display("program checksum 0x%016h over %0d instructions and %0d scalar accesses",
+             u_issue.program_checksum, u_issue.accepted,
+             u_issue.scalar_loads + u_issue.scalar_stores);
     if (error_count == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %s (%0d errors)", test_name, first_error, error_count);
     $fflush();
@@ -339,6 +344,8 @@ module ev_tb_top;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2_000_000;
     if ($test$plusargs("VERBOSE")) verbose = 1;
     rng_seed(seed);
+    // +BUS_SEED reseeds the bus models alone, so the program stays that of +SEED
+    if ($value$plusargs("BUS_SEED=%d", bus_seed)) rng_seed_bus(bus_seed);
     $display("test %s seed %0d", test_name, seed);
     ev_ref_model_pkg::reset_state();
     ev_ref_model_pkg::clear_flags();

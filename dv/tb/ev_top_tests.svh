@@ -133,6 +133,9 @@
     endcase
   endfunction
 
+  // Percentage of random stores followed by a scalar access on their bytes
+  int scalar_pct = 4;
+
   // One random load or store inside the data area
   task automatic random_mem(input int reg_lo = 0, input int reg_hi = 31);
     int l8 = ev_ref_model_pkg::lmul8();
@@ -171,6 +174,7 @@
       if (store) u_issue.issue(enc_vsm(r, X_BASE), base);
       else u_issue.issue(enc_vlm(r, X_BASE), base);
     end
+    if (store && rnd_pct(scalar_pct)) random_scalar(base);
   endtask
 
   task automatic random_vset();
@@ -1084,6 +1088,7 @@
   `include "ev_red_tests.svh"
   `include "ev_fp_tests.svh"
   `include "ev_review_tests.svh"
+  `include "ev_busy_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
