@@ -6,16 +6,20 @@ concrete cases through it. A second review of the plan later added cases R13 to
 R18, and a review of the lane units, the permutation unit and the segment
 accesses added R19 and R20. A review of the reduction unit's scoreboard windows,
 the indexed accesses and the credits of the compare mask rows, worked from the
-specification alone, added R21 to R29. Rows R1 to R20 changed the plan or the
+specification alone, added R21 to R29. A review of the unit-stride segment
+accesses in 64-byte bursts through a segment buffer, worked from the
+specification alone while that path was planned, added R30 to R37, of which R30
+and R33 changed the plan. Their tests were written from the specification and
+have not yet been run on the design. Rows R1 to R20 changed the plan or the
 design. Of the later rows, those whose fix reads "none" record a case that was
-worked through and found to be handled by the specification as written, so
-they name the rule that handles it and the test that keeps it. Each row is
-covered by the named top-level test (``make test``, ``dv/tests/top.list``) or
-run. The status of each test is in the README's known issues. The tests named
-by R21 to R29 pass on the design. ``rev_pending_value`` (R20) fails, because a
-fourth younger instruction is accepted behind a pending value, and
-``random_review_memwait`` fails with store bytes that the model does not
-expect. Both are listed in ``dv/known_failures.list``.
+worked through and found to be handled by the specification as written, so they
+name the rule that handles it and the test that keeps it. Each row is covered by
+the named top-level test (``make test``, ``dv/tests/top.list``) or run. The
+status of each test is in the README's known issues. The tests named by R21 to
+R29 pass on the design. ``rev_pending_value`` (R20) fails, because a fourth
+younger instruction is accepted behind a pending value, and
+``random_review_memwait`` fails with store bytes that the model does not expect.
+Both are listed in ``dv/known_failures.list``.
 
 .. list-table::
    :header-rows: 1
@@ -266,3 +270,90 @@ expect. Both are listed in ``dv/known_failures.list``.
        short compares (two per round trip through the lane pipeline), and the
        test prints it.
      - ``rev_compare_rate`` (rate printed), ``mask_blocked``
+   * - R30
+     - Twelve ``vlseg2e8.v`` at SEW 8 and LMUL 4 (256 segments, 512 bytes
+       each) back to back. The page checker walks a segment access one
+       segment per step, and entry stays closed until the answer, so each
+       access holds the port for about 256 cycles and the stream moves at
+       most 2 bytes per cycle. At EEW 8 the bound is nf bytes per cycle, below
+       the 16 of the segment rate target at every nf.
+     - major
+     - The checker checks a unit-stride segment access in one step like a
+       unit-stride access, with segments as its elements, and finds the
+       segment of a faulting byte by a multiply with a reciprocal of nf+1.
+       Strided and indexed segment accesses are still walked one segment per
+       step.
+     - ``seg_rate`` (rate and answer time printed)
+   * - R31
+     - ``vlseg2e32.v v8, (a0), v0.t`` at LMUL 1 with ``a0`` 64 bytes below an
+       unmapped page and v0 = 0x00FF, so segments 8 to 15 are inactive and
+       lie on that page. The range rule (every beat with a byte of the range
+       from vstart to evl is transferred) reads the unmapped page, against the
+       rule that a page only inactive elements touch is never accessed, and
+       reads inactive segments, against the rule that inactive elements never
+       access memory.
+     - minor
+     - open. The specification should exempt the beats of pages that only
+       inactive segments touch, as the ``no_access`` translations of the
+       checker do, and allow the reads of inactive bytes that share a beat
+       with active ones.
+     - ``masked_unmapped_segidx``
+   * - R32
+     - ``vlseg2e64.v v8`` at LMUL 4 behind a ``vfmacc`` at LMUL 8 that keeps
+       the lanes writing, with ``vfmacc.vf v16, f, v8`` chained on field 0.
+       Write progress ``g+1`` is reported once group ``g`` is read out of the
+       segment buffer, but its field rows then wait in the write queue and
+       can be held by lane reservations. The consumer may read row ``g`` of
+       v8 before it is written.
+     - critical
+     - open. Progress ``g+1`` must follow the write of row ``g`` of field 0,
+       not its read-out from the bank.
+     - ``seg_overlap_b2b``
+   * - R33
+     - ``vsseg3e16.v v16, (a0)`` whose segment 10 straddles into an unmapped
+       page, so the range ends at segment 10, and the same store resumed from
+       vstart 10. The write pipe sent a stream row with the row's active-byte
+       mask, described by v0 alone. Without vstart and the limit in that mask,
+       the bytes of segment 10 below the page, and on resume those of segments
+       0 to 9, go out with WSTRB on.
+     - critical
+     - The byte enables of a store stream row are off for inactive segments,
+       below vstart and at and above the limit, and only the stream rows
+       inside the range leave the store segment buffer.
+     - ``seg_fault_page``, ``seg_resume_mu``
+   * - R34
+     - Reset while a ``vsseg8e64`` write burst is stopped after its first beat
+       and a ``vlseg8e64`` has reads in flight, so the segment buffers hold a
+       closed bank. A bank left closed after reset would write rows of the old
+       load into the destination of the first segment load after reset.
+     - major
+     - none. After reset every queue is empty (specification, Clock and
+       reset), the segment buffers included, and the first access after reset
+       is taken in its first cycle.
+     - ``seg_reset``
+   * - R35
+     - ``vlseg4e16ff.v`` trimmed at segment 9, which starts 4 bytes below an
+       unmapped page, so segments 8 and 9 share a 64-byte block. The block is
+       read, and no field of segment 9 may be written.
+     - major
+     - none. The range ends at the trimming segment, and the load side masks
+       every field row by the limit.
+     - ``seg_ff_burst``
+   * - R36
+     - ``vlseg4e32.v v8`` and ``vlseg3e32.v v10`` back to back (WAW on v10 and
+       v11), a ``vfmacc`` reading field 1, a ``vsseg2e32.v v11`` and a
+       ``vlseg2e32.v v11`` right behind it (WAR). The loads write their field
+       rows out of row order.
+     - major
+     - none. Every row write is gated on ``dst_lim`` by its own row, and a
+       segment load reports progress only for field 0 before it closes, so
+       the younger writers and readers of the other fields wait.
+     - ``seg_overlap_b2b``
+   * - R37
+     - Segment accesses at nf 2 to 8 whose base is 1, 31, 33 or 63 bytes into a
+       block, or 100 bytes below a page boundary, with vl below VLMAX.
+     - minor
+     - none. The stream rows of the range are walked as for ``vle8``, so the
+       bursts, rotate and page pops are those of a misaligned unit-stride
+       access.
+     - ``seg_misaligned``, ``seg_rate`` (byte counts at the port)
