@@ -395,6 +395,55 @@ random_segidx_*         random streams (step, back-to-back and memory-wait) of
                         noisy AXI and MMU timing, SLVERR and DECERR windows and
                         faulting pages; index groups v24 to v31 hold 64-bit words
                         below 2^16, so every index EEW stays near the data area
+seg_rate                twelve unit-stride ``vlseg`` or ``vsseg`` back to back at nf
+                        2 to 8, EEW 8 and 64, LMUL 4, 2 or 1 (the largest group
+                        with nf times LMUL at most 8), 64-byte aligned, at 40
+                        cycles latency without backpressure. It prints the bytes
+                        of the range moved per cycle between the last beats of
+                        the third and the tenth access and fails below 16. It
+                        also fails when a byte of a range crosses the AXI port
+                        twice or never, when a block that the range covers in
+                        both halves is not moved by one 64-byte burst, or when a
+                        two-beat burst carries a beat without a byte of the
+                        range, for these and for one misaligned load and store
+                        per shape with vl one below VLMAX. The answer time is
+                        printed
+seg_fault_page          unit-stride segments at nf 2, 3, 5 and 8 and every EEW that
+                        straddle a page boundary by one byte, half and all but one
+                        byte of the segment, the upper page unmapped or with an
+                        access fault, loads and stores, unmasked and masked (the
+                        straddling segment inactive, the next one faulting). The
+                        answer, the memory and no WSTRB on the faulting and later
+                        segments are checked, then the instruction resumes from
+                        vstart with the page mapped and no WSTRB below vstart
+seg_ff_burst            ``vlseg<nf>e<eew>ff`` at nf 2, 4 and 7, every EEW, LMUL 1
+                        and 2, trimmed at segment 1, in the middle and at the last
+                        segment, by a segment that straddles the page or starts
+                        on it, masked and from a nonzero vstart; vl is read back
+                        and a load at the trimmed vl follows; a fault at segment 0
+seg_masked_store        masked ``vsseg`` at nf 2 to 8 and every EEW, misaligned,
+                        with alternating, random, last-only and sparse masks and vl
+                        below VLMAX; no WSTRB on inactive and tail segments, memory
+                        compared after each store; masked loads of the same shapes
+seg_overlap_b2b         segment loads back to back into overlapping groups, FMAs
+                        reading a loaded field (field 0 while an FMA at LMUL 8
+                        keeps the lanes writing), a store of groups still being
+                        written, a load into that store's source and a load of the
+                        bytes it writes, SEW 8 to 64, at 40 cycles latency and on a
+                        noisy bus
+seg_reset               reset with a ``vsseg8e64`` write burst stopped after its
+                        first beat and a load's reads outstanding, then with two
+                        segment loads' reads in flight; a whole-register access in
+                        the first cycle after reset, then segment loads and stores
+                        back to back
+seg_misaligned          ``vlseg``/``vsseg`` at nf 2 to 8 and every EEW from byte
+                        offsets 1, 31, 33 and 63 into a block and 100 bytes below a
+                        page boundary, vl below VLMAX and some from a nonzero
+                        vstart, on a noisy bus
+seg_resume_mu           masked ``vlseg``/``vsseg`` under mask undisturbed from a
+                        nonzero vstart, with vstart equal to vl, and a masked load
+                        that faults on an active straddling segment and is resumed
+                        from it
 red_osum_nan            ``vfredosum`` and ``vfwredosum`` at SEW 16, 32 and 64, LMUL 1
                         and 8, with a quiet NaN and a signaling NaN in the middle of
                         the vector, the signaling NaN inactive and last, and vl of 0
@@ -515,6 +564,10 @@ program checksum under two bus timings have not yet been run on the design.
 Because the generators were split, every random seed now runs another program
 than before, so the seed 77 of ``random_review_memwait`` no longer repeats its
 failing program. ``memwait_whole_store`` is the directed form of that case.
+
+The ``seg_*`` tests of the unit-stride segment burst path have not been run
+yet. ``seg_rate`` is listed in ``dv/known_failures.list``, because the design
+still moves a segment access one field per single-beat transfer.
 
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are

@@ -1089,6 +1089,7 @@
   `include "ev_fp_tests.svh"
   `include "ev_review_tests.svh"
   `include "ev_busy_tests.svh"
+  `include "ev_seg_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
