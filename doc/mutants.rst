@@ -234,20 +234,21 @@ fails ``dprove`` in its third frame.
 M030 left the table when the read pipe lost its e1 stage, because its line in
 ``ev_lsu_rd.sv`` went away with it, so 41 rows remain.
 
-M039 and M040 were run again on the current tree with the flags of
-``mutants-ci`` (the test's own C++ optimization), as ``run.py`` does it: a copy
-of the tree, the unmutated ``test-red`` first, then the row's change on a copy
-and ``test-red`` there. The unmutated run passed in 11.2 minutes. M040 was
-killed by a result mismatch of the reduction testbench (43.5 minutes with its
-build), and so was M039 (45.7 minutes, a widening sum at seed 1 that also
-raised a wrong NV flag). The reduction unit is being rebuilt, so these lines may go away,
-and the rows then leave the table.
+M039 and M040 were run on the reduction unit as it stood before its rebuild,
+with the flags of ``mutants-ci`` (the test's own C++ optimization), as
+``run.py`` does it: a copy of the tree, the unmutated ``test-red`` first, then
+the row's change on a copy and ``test-red`` there. The unmutated run passed in
+11.2 minutes. M040 was killed by a result mismatch of the reduction testbench
+(43.5 minutes with its build), and so was M039 (45.7 minutes, a widening sum at
+seed 1 that also raised a wrong NV flag). The rebuild of ``ev_red`` then
+removed both lines from ``ev_red_fsum.sv``, so M039 and M040 left the table and
+39 rows remain. ev_red has no row until a later draw adds some.
 
-All 41 rows still find their old text on the current tree, 24 of them on
-another line than the one drawn. M010, M022 and M029 now find their text twice,
+Before the rebuild of ``ev_red``, all 41 rows found their old text, 24 of
+them on another line than the one drawn. M010, M022 and M029 now find their text twice,
 and ``run.py`` takes the occurrence nearest to the drawn line. Every unit with
-rows is in ``ci_units.txt``, so ``mutants-ci`` runs all 41, and M042 is the one
-waived row. The whole table was not run on the current tree here.
+rows is in ``ci_units.txt``, so ``mutants-ci`` runs every row, and M042 is the
+one waived row. The whole table was not run on the current tree here.
 
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~
