@@ -104,3 +104,30 @@ netlist-xreset: $(SYN_DIR)/netlist.v
 	vvp -n $(NETLIST_DIR)/xreset.vvp | tee -a $(NETLIST_DIR)/xreset.log | grep -q "^xreset: PASS" \
 	  || { grep "^xreset" $(NETLIST_DIR)/xreset.log; exit 1; }
 	grep "^xreset" $(NETLIST_DIR)/xreset.log
+
+# Layout of every block with the OpenROAD flow in $(FLOW_HOME), outside CI.
+# The blocks and their sizes are in syn/pnr/config.mk. A block that is placed
+# as a macro inside another is laid out first and writes its abstract. Two
+# blocks can run at once with make -j2.
+PNR_DIR ?= $(BUILD)/pnr
+PNR_MACRO_BLOCKS = fma ialu cvt fdiv lane_red vrf_bank perm_rows perm_cmp perm_mwr \
+  red_fsum red_int lsu_chk lsu_rd lsu_wr
+PNR_BLOCKS = cmt seq sb $(PNR_MACRO_BLOCKS) vrf lane perm red lsu v0_bcast lane_join mask_join
+PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_DIR))
+
+.PHONY: pnr
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_BLOCKS) > $(PNR_DIR)/summary.txt; \
+	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
+
+# A failing flow step leaves its reports missing, which the summary reports as a failure
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(PNR_DIR)
+	-$(PNR_FLOW) BLOCK=$* finish $(if $(filter $*,$(PNR_MACRO_BLOCKS)),generate_abstract) > $(PNR_DIR)/$*.log 2>&1
+
+pnr-vrf: pnr-vrf_bank
+pnr-lane: pnr-fma pnr-ialu pnr-cvt pnr-fdiv pnr-lane_red pnr-vrf_bank
+pnr-perm: pnr-perm_rows pnr-perm_cmp pnr-perm_mwr
+pnr-red: pnr-red_fsum pnr-red_int
+pnr-lsu: pnr-lsu_chk pnr-lsu_rd pnr-lsu_wr

@@ -1,0 +1,118 @@
+# OpenROAD flow configuration of one layout block, chosen with BLOCK=<name>
+
+PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BLOCK ?= cmt
+
+export PLATFORM = asap7
+export NUM_CORES ?= 2
+export DESIGN_NICKNAME = $(BLOCK)
+
+# Blocks: top module, wrapper file, top-level parameters (name value pairs)
+# and core utilization in percent where it differs from the default
+TOP_cmt = ev_cmt
+TOP_seq = ev_seq
+TOP_sb = ev_sb_core
+PARAMS_sb = NUM_IDS 8 NUM_PROG 8
+TOP_fma = ev_fma_lane
+FILES_fma = syn/pnr/ev_fma_lane.sv
+TOP_fdiv = ev_fdiv_lane
+FILES_fdiv = syn/pnr/ev_fdiv_lane.sv
+TOP_ialu = ev_ialu_lane
+FILES_ialu = syn/pnr/ev_ialu_lane.sv
+TOP_cvt = ev_cvt_lane
+FILES_cvt = syn/pnr/ev_cvt_lane.sv
+TOP_vrf_bank = ev_vrf_bank
+TOP_vrf = ev_vrf
+MACROS_vrf = g_bank[0].u_bank:vrf_bank g_bank[1].u_bank:vrf_bank
+TOP_lane = ev_lane
+MACROS_lane = u_fma:fma u_ialu:ialu u_cvt:cvt u_fdiv:fdiv u_red:lane_red \
+  u_vrf.g_bank[0].u_bank:vrf_bank u_vrf.g_bank[1].u_bank:vrf_bank
+TOP_lane_red = ev_lane_red
+TOP_perm_rows = ev_perm_rows
+TOP_perm_cmp = ev_perm_cmp
+TOP_perm_mwr = ev_perm_mwr
+TOP_perm = ev_perm
+MACROS_perm = u_eng.u_rows:perm_rows u_eng.u_cmp:perm_cmp u_mwr:perm_mwr
+TOP_red_fsum = ev_red_fsum
+TOP_red_int = ev_red_int
+TOP_red = ev_red
+MACROS_red = u_fsum:red_fsum u_int:red_int
+TOP_lsu_chk = ev_lsu_chk
+TOP_lsu_rd = ev_lsu_rd
+TOP_lsu_wr = ev_lsu_wr
+TOP_lsu = ev_lsu
+MACROS_lsu = u_chk:lsu_chk u_rd:lsu_rd u_wr:lsu_wr
+TOP_v0_bcast = ev_v0_bcast
+TOP_lane_join = ev_lane_join
+TOP_mask_join = ev_lane_mask_join
+
+export DESIGN_NAME = $(TOP_$(BLOCK))
+export VERILOG_TOP_PARAMS = $(PARAMS_$(BLOCK))
+export CORE_UTILIZATION = $(or $(UTIL_$(BLOCK)),40)
+ifeq ($(DESIGN_NAME),)
+  $(error unknown layout block '$(BLOCK)')
+endif
+
+# Sources: the shipped file list with the RAM model swapped for the macro
+# wrapper, and the block's own wrapper
+read_list = $(if $(1),$(foreach line,$(shell sed -e '/^\/\//d' -e 's/^-f /@/' $(PROJECT_ROOT)/$(1)),\
+  $(if $(filter @%,$(line)),$(call read_list,$(patsubst @%,%,$(line))),$(line))))
+RTL_FILES = $(subst rtl/common/ev_ram_1r1w.sv,syn/ram/ev_ram_1r1w.sv,$(call read_list,rtl/ev_top.f))
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(RTL_FILES)) \
+  $(addprefix $(PROJECT_ROOT)/,$(FILES_$(BLOCK)))
+export SDC_FILE = $(PROJECT_ROOT)/syn/pnr/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+
+# Arrays over 4,096 bits sit on fakeregfile macros, whose one library serves both corners
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for synthesis and repair, both corners for timing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The platform's adder map is left out, because it builds half adders from
+# HAxp5 cells, which the platform's own don't-use list excludes.
+export ADDER_MAP_FILE =
+
+# Children with blocks of their own: instance and block, placed as the
+# abstracts that their finished layouts wrote
+macro_instance = $(word 1,$(subst :, ,$(1)))
+macro_block = $(word 2,$(subst :, ,$(1)))
+macro_stem = $(WORK_HOME)/results/asap7/$(call macro_block,$(1))/base/$(TOP_$(call macro_block,$(1)))
+MACROS = $(MACROS_$(BLOCK))
+export PNR_MACROS = $(foreach macro,$(MACROS),$(call macro_instance,$(macro)) $(TOP_$(call macro_block,$(macro))))
+export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/syn/pnr/macros.tcl
+MACRO_STEMS = $(sort $(foreach macro,$(MACROS),$(call macro_stem,$(macro))))
+ADDITIONAL_LEFS += $(addsuffix .lef,$(MACRO_STEMS))
+WC_LIB_FILES += $(addsuffix _WC.lib,$(MACRO_STEMS))
+BC_LIB_FILES += $(addsuffix _BC.lib,$(MACRO_STEMS))
+export ADDITIONAL_GDS = $(foreach stem,$(MACRO_STEMS),$(dir $(stem))6_final.gds)
+
+# The platform's grids for hierarchical layouts: a block that is placed as a
+# macro brings its power pins out on M5, and its parent crosses it with M6
+# stripes. Macros are one level deep, because a block in the middle would
+# need pins above M6.
+CHILD_BLOCKS = $(sort $(foreach list,$(filter MACROS_%,$(.VARIABLES)),\
+  $(foreach macro,$($(list)),$(call macro_block,$(macro)))))
+ifneq ($(filter $(BLOCK),$(CHILD_BLOCKS)),)
+  ifneq ($(MACROS),)
+    $(error block '$(BLOCK)' is placed as a macro and has macros of its own)
+  endif
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+else ifneq ($(MACROS),)
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
+
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/pnr/signoff.tcl
