@@ -81,6 +81,7 @@ module ev_cmt
   endfunction
 
   assign resp_in.ready = rst_ni && (rq_count_q != RQ_CNT_W'(RESPQ_DEPTH));
+  assign resp_in.spare = rst_ni && (rq_count_q < RQ_CNT_W'(RESPQ_DEPTH - 1));
   assign push = resp_in.valid && resp_in.ready;
   assign push_mem = push && resp_in.entry.mem;
 

@@ -5,7 +5,9 @@ interface ev_resp_if;
   logic        valid;
   logic        ready;
   resp_entry_t entry;
+  // room for one more record behind the one offered now
+  logic        spare;
 
-  modport seq(output valid, output entry, input ready);
-  modport cmt(input valid, input entry, output ready);
+  modport seq(output valid, output entry, input ready, input spare);
+  modport cmt(input valid, input entry, output ready, output spare);
 endinterface

@@ -80,11 +80,19 @@ module ev_seq_entry
   assign e_done = (!e_resp_pend_q | resp_fire) & (!e_chk_pend_q | chk_fire) &
       (!e_iq_pend_q | iq_fire);
 
-  // A no-fault answer reopens entry in its own cycle, because it leaves vl and
-  // vstart as they are.
+  // Every accepted instruction needs its own place in the response queue, the
+  // record still held here included. Pops of this cycle are not counted, so
+  // the port's ready does not reach issue_ready_o.
+  logic resp_room;
+
+  assign resp_room = (e_valid_q & e_resp_pend_q) ? resp.spare : resp.ready;
+
+  // The last memory answer is in and the next record has its place. A no-fault
+  // answer reopens entry in its own cycle, because it leaves vl and vstart as
+  // they are.
   logic answered;
 
-  assign answered = !mem_wait_q | (ans.valid & (ans.ans.kind == RESP_NOFAULT));
+  assign answered = (!mem_wait_q | (ans.valid & (ans.ans.kind == RESP_NOFAULT))) & resp_room;
   assign issue_ready_o = rst_ni & answered & !trap_wait_q & (!e_valid_q | e_done);
   assign accept = issue_valid_i & issue_ready_o;
   assign busy_o = e_valid_q;

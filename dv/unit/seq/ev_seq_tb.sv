@@ -68,11 +68,21 @@ module ev_seq_tb;
     return backpressure == 0 || ($urandom % 100) >= backpressure;
   endfunction
 
-  // Response sink
+  // Response sink: a queue of RESPQ_DEPTH records that drains at random, as ev_cmt does
   resp_entry_t resp_log[$];
+  int resp_held = 0;
   always @(posedge clk) begin
-    resp.ready <= rst_n & coin();
-    if (resp.valid && resp.ready) resp_log.push_back(resp.entry);
+    int held;
+    held = resp_held;
+    if (resp.valid && resp.ready) begin
+      resp_log.push_back(resp.entry);
+      held++;
+    end
+    if (held != 0 && coin()) held--;
+    if (!rst_n) held = 0;
+    resp_held = held;
+    resp.ready <= rst_n && held < int'(RESPQ_DEPTH);
+    resp.spare <= rst_n && held < int'(RESPQ_DEPTH) - 1;
   end
 
   // Page checker model: one answer per check after a delay
