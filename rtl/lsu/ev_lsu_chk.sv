@@ -414,33 +414,72 @@ module ev_lsu_chk
     end
   end
 
+  // Resolve stage
+  phase_e                                  phase_q;
+  // the step stage has used vstart up
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t                                    s2_ctx_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    s2_last_q;
+  logic                                    s2_answered_q;
+  logic   [   VADDR_W-1:0]                 s2_lo_q;
+  logic   [           1:0][    PAGE_W-1:0] s2_page_q;
+  logic   [           1:0]                 s2_need_q;
+  logic   [    ELEM_W-1:0]                 s2_ea_lo_q;
+  logic   [    ELEM_W-1:0]                 s2_ea_hi_q;
+  logic   [    ELEM_W-1:0]                 s2_eb_lo_q;
+  logic   [    ELEM_W-1:0]                 s2_eb_hi_q;
+  logic   [           1:0]                 pend_q;
+  logic   [           1:0]                 upgrade_q;
+  logic   [           1:0][UTLB_IDX_W-1:0] hit_idx_q;
+  logic   [           1:0]                 fault_q;
+  logic   [           1:0]                 access_q;
+  logic   [           1:0][     PPN_W-1:0] ppn_q;
+  logic   [           1:0][  PGSIZE_W-1:0] size_q;
+  logic   [           1:0]                 any_q;
+  logic   [           1:0][    ELEM_W-1:0] first_q;
+  logic   [      VL_W-1:0]                 limit;
+  logic                                    faulted_q;
+  logic   [    ELEM_W-1:0]                 fault_elem_q;
+  logic                                    fault_page_q;
+  logic                                    fault_boundary_q;
+  logic                                    v0_known_q;
+  logic                                    req_wait_q;
+  logic                                    req_page_q;
+
   // Lookup of both pages of the step
-  logic [           1:0][     VPN_W-1:0] tlb_vpn;
-  logic [           1:0]                 tlb_hit;
-  logic [           1:0][UTLB_IDX_W-1:0] tlb_hit_idx;
-  logic [           1:0][     PPN_W-1:0] tlb_ppn;
-  logic [           1:0][  PGSIZE_W-1:0] tlb_size;
-  logic [           1:0]                 tlb_read;
-  logic [           1:0]                 tlb_write;
+  logic   [           1:0][     VPN_W-1:0] tlb_vpn;
+  logic   [           1:0]                 tlb_hit;
+  logic   [           1:0][UTLB_IDX_W-1:0] tlb_hit_idx;
+  logic   [           1:0][     PPN_W-1:0] tlb_ppn;
+  logic   [           1:0][  PGSIZE_W-1:0] tlb_size;
+  logic   [           1:0]                 tlb_read;
+  logic   [           1:0]                 tlb_write;
 
-  logic                                  tlb_fill;
-  logic                                  tlb_fill_replace;
-  logic [UTLB_IDX_W-1:0]                 tlb_fill_idx;
-  logic [     VPN_W-1:0]                 tlb_fill_vpn;
-  logic                                  tlb_flush;
+  logic                                    tlb_fill;
+  logic                                    tlb_fill_replace;
+  logic   [UTLB_IDX_W-1:0]                 tlb_fill_idx;
+  logic   [     VPN_W-1:0]                 tlb_fill_vpn;
+  logic                                    tlb_flush;
 
-  logic [           1:0][    PAGE_W-1:0] s1_page;
-  logic [           1:0]                 s1_need;
-  logic [           1:0]                 s1_canon;
-  logic [           1:0]                 s1_perm;
-  logic [           1:0]                 s1_ok;
-  logic                                  s1_all_ok;
-  logic [    ELEM_W-1:0]                 s1_ea_lo;
-  logic [    ELEM_W-1:0]                 s1_ea_hi;
-  logic [    ELEM_W-1:0]                 s1_eb_lo;
-  logic [    ELEM_W-1:0]                 s1_eb_hi;
-  logic [           1:0]                 s1_known;
-  logic [           1:0]                 s1_ask;
+  logic   [           1:0][    PAGE_W-1:0] s1_page;
+  logic   [           1:0]                 s1_need;
+  logic   [           1:0]                 s1_canon;
+  logic   [           1:0]                 s1_perm;
+  logic   [           1:0]                 s1_ok;
+  logic                                    s1_all_ok;
+  logic   [    ELEM_W-1:0]                 s1_ea_lo;
+  logic   [    ELEM_W-1:0]                 s1_ea_hi;
+  logic   [    ELEM_W-1:0]                 s1_eb_lo;
+  logic   [    ELEM_W-1:0]                 s1_eb_hi;
+  logic   [           1:0]                 s1_known;
+  logic   [           1:0]                 s1_known_access;
+  logic   [           1:0]                 s1_ask;
+  logic   [           1:0]                 s1_reuse;
+  logic   [           1:0]                 s1_recent_fault;
+  logic   [           1:0]                 s1_recent_access;
+  logic   [           1:0][     PPN_W-1:0] s1_recent_ppn;
+  logic   [           1:0][  PGSIZE_W-1:0] s1_recent_size;
 
   assign s1_page[PAGE_A] = s1_q.lo[VADDR_W-1:PAGE_OFFSET_W];
   assign s1_page[PAGE_B] = s1_q.hi[VADDR_W-1:PAGE_OFFSET_W];
@@ -454,16 +493,39 @@ module ev_lsu_chk
     s1_need[PAGE_B]  = !s1_q.empty & (s1_page[PAGE_A] != s1_page[PAGE_B]);
     s1_canon[PAGE_A] = canonical(s1_q.lo[VADDR_W-1:SV39_TOP]);
     s1_canon[PAGE_B] = canonical(s1_q.hi[VADDR_W-1:SV39_TOP]);
+
+    // The resolve stage still holds the outcome of the step before, which the
+    // micro-TLB may since have evicted. A walk that is not indexed touches a
+    // page only in consecutive steps, so taking the outcome from there asks
+    // the MMU once per page of the instruction.
+    for (int p = 0; p < 2; p++) begin
+      s1_reuse[p] = 1'b0;
+      s1_recent_fault[p] = 1'b0;
+      s1_recent_access[p] = 1'b0;
+      s1_recent_ppn[p] = '0;
+      s1_recent_size[p] = PGSIZE_4K;
+      for (int r = 0; r < 2; r++) begin
+        if (!s1_q.first && s2_need_q[r] && same_page(s1_page[p], s2_page_q[r], size_q[r])) begin
+          s1_reuse[p] = 1'b1;
+          s1_recent_fault[p] = fault_q[r];
+          s1_recent_access[p] = access_q[r];
+          s1_recent_ppn[p] = ppn_q[r];
+          s1_recent_size[p] = size_q[r];
+        end
+      end
+    end
+
     for (int p = 0; p < 2; p++) begin
       s1_perm[p] = s1_q.ctx.store ? tlb_write[p] : tlb_read[p];
-      s1_ok[p]   = s1_canon[p] & tlb_hit[p] & s1_perm[p];
+      s1_ok[p]   = s1_canon[p] & (s1_reuse[p] ? !s1_recent_fault[p] : tlb_hit[p] & s1_perm[p]);
     end
     s1_all_ok = (!s1_need[PAGE_A] | s1_ok[PAGE_A]) & (!s1_need[PAGE_B] | s1_ok[PAGE_B]);
 
     // A page that already faulted for this instruction is not asked for again
     for (int p = 0; p < 2; p++) begin
-      s1_known[p] = s1_need[p] & s1_canon[p] & !s1_ok[p] & known_valid_q &
-          (s1_page[p] == known_page_q);
+      s1_known[p] = s1_need[p] & s1_canon[p] & !s1_ok[p] &
+          (s1_reuse[p] | (known_valid_q & (s1_page[p] == known_page_q)));
+      s1_known_access[p] = s1_reuse[p] ? s1_recent_access[p] : known_access_q;
       s1_ask[p] = s1_need[p] & s1_canon[p] & !s1_ok[p] & !s1_known[p];
     end
 
@@ -532,43 +594,11 @@ module ev_lsu_chk
   end
 
   // Resolve stage
-  phase_e                               phase_q;
-  // the step stage has used vstart up
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t                                 s2_ctx_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 s2_last_q;
-  logic                                 s2_answered_q;
-  logic   [VADDR_W-1:0]                 s2_lo_q;
-  logic   [        1:0][    PAGE_W-1:0] s2_page_q;
-  logic   [        1:0]                 s2_need_q;
-  logic   [ ELEM_W-1:0]                 s2_ea_lo_q;
-  logic   [ ELEM_W-1:0]                 s2_ea_hi_q;
-  logic   [ ELEM_W-1:0]                 s2_eb_lo_q;
-  logic   [ ELEM_W-1:0]                 s2_eb_hi_q;
-  logic   [        1:0]                 pend_q;
-  logic   [        1:0]                 upgrade_q;
-  logic   [        1:0][UTLB_IDX_W-1:0] hit_idx_q;
-  logic   [        1:0]                 fault_q;
-  logic   [        1:0]                 access_q;
-  logic   [        1:0][     PPN_W-1:0] ppn_q;
-  logic   [        1:0][  PGSIZE_W-1:0] size_q;
-  logic   [        1:0]                 any_q;
-  logic   [        1:0][    ELEM_W-1:0] first_q;
-  logic   [   VL_W-1:0]                 limit;
-  logic                                 faulted_q;
-  logic   [ ELEM_W-1:0]                 fault_elem_q;
-  logic                                 fault_page_q;
-  logic                                 fault_boundary_q;
-  logic                                 v0_known_q;
-  logic                                 req_wait_q;
-  logic                                 req_page_q;
-
-  logic                                 masked_known;
-  logic                                 ffs_any;
-  logic   [ ELEM_W-1:0]                 ffs_first;
-  logic   [ ELEM_W-1:0]                 ffs_lo;
-  logic   [ ELEM_W-1:0]                 ffs_hi;
+  logic              masked_known;
+  logic              ffs_any;
+  logic [ELEM_W-1:0] ffs_first;
+  logic [ELEM_W-1:0] ffs_lo;
+  logic [ELEM_W-1:0] ffs_hi;
 
   assign masked_known = !s2_ctx_q.vm & v0_known_q;
   assign limit = faulted_q ? VL_W'(fault_elem_q) : s2_ctx_q.evl;
@@ -798,10 +828,18 @@ module ev_lsu_chk
         upgrade_q[p] <= tlb_hit[p];
         hit_idx_q[p] <= tlb_hit_idx[p];
         fault_q[p] <= (s1_need[p] & !s1_canon[p]) | s1_known[p];
-        access_q[p] <= s1_known[p] & known_access_q;
-        ppn_q[p] <= s1_canon[p] ? tlb_ppn[p] : '0;
-        size_q[p] <= s1_canon[p] ? tlb_size[p] : PGSIZE_4K;
-        any_q[p] <= 1'b0;
+        access_q[p] <= s1_known[p] & s1_known_access[p];
+        if (!s1_canon[p]) begin
+          ppn_q[p]  <= '0;
+          size_q[p] <= PGSIZE_4K;
+        end else if (s1_reuse[p]) begin
+          ppn_q[p]  <= s1_recent_ppn[p];
+          size_q[p] <= s1_recent_size[p];
+        end else begin
+          ppn_q[p]  <= tlb_ppn[p];
+          size_q[p] <= tlb_size[p];
+        end
+        any_q[p]   <= 1'b0;
         first_q[p] <= '0;
       end
     end else begin

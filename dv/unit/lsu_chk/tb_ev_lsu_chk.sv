@@ -183,6 +183,8 @@ module tb_ev_lsu_chk;
 
   mmu_req_t mmu_q[$];
   int unsigned mmu_requests = 0;
+  // pages asked for since the last check entered, for the one-request rule
+  int unsigned asked[logic [VPN_W-1:0]];
   int unsigned mmu_max_latency = 6;
   logic fault_size_1g = 1'b0;
 
@@ -199,6 +201,8 @@ module tb_ev_lsu_chk;
         q.due   = cycle + 1 + ($urandom % mmu_max_latency);
         mmu_q.push_back(q);
         mmu_requests++;
+        if (asked.exists(q.vpn)) fail($sformatf("page %h asked for again in one check", q.vpn));
+        asked[q.vpn] = 1;
         if (debug) $display("%0d: req vpn %h store %0d", cycle, q.vpn, q.store);
       end
       mmu.req_ready  <= ($urandom % 4) != 0;
@@ -459,6 +463,7 @@ module tb_ev_lsu_chk;
       if (++wait_cycles > TIMEOUT) $fatal(1, "entry timeout");
     end while (!chk.ready);
     fire_cycle = cycle;
+    asked.delete();
     exp_ans = model(in, mask);
     if (debug) $display("%0d: check %0d %s %s mask %h", cycle, checks, name, show(in), mask[63:0]);
     true_v0 = mask;
@@ -713,6 +718,19 @@ module tb_ev_lsu_chk;
     m = {VLEN / 2{2'b10}};
     check(make(1'b0, MEM_UNIT, SEW_64, R4K + 64'h6000 - 64'd4, 64, 0, 1'b0), m, 4,
           "masked straddle");
+    // Every page is asked for once per instruction. A walk down over straddling
+    // elements meets each page twice, on two unmapped pages in a row, and across
+    // more pages than the micro-TLB holds.
+    m = '0;
+    check(make(1'b0, MEM_STRIDED, SEW_64, R4K + 64'h2A000 - 64'd4, 6, 0, 1'b0, -64'd4096), m, 0,
+          "masked straddle down over unmapped pages");
+    m[5] = 1'b1;
+    check(make(1'b1, MEM_STRIDED, SEW_32, R4K + 64'h2A000 - 64'd2, 6, 0, 1'b0, -64'd4096), m, 3,
+          "masked straddle down to a fault");
+    check(make(1'b0, MEM_STRIDED, SEW_64, RRUN + 64'h40FFC, 40, 0, 1'b1, -64'd4096), ones, 0,
+          "straddle down over 41 pages");
+    check(make(1'b1, MEM_STRIDED, SEW_16, RRUN + 64'h7FFF, 256, 0, 1'b1, 64'd4095), ones, 0,
+          "straddle up over 256 pages");
 
     // A fault response says nothing about the size of the page, so the next
     // page of a straddling element is asked for on its own
