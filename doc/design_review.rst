@@ -6,20 +6,19 @@ concrete cases through it. A second review of the plan later added cases R13 to
 R18, and a review of the lane units, the permutation unit and the segment
 accesses added R19 and R20. A review of the reduction unit's scoreboard windows,
 the indexed accesses and the credits of the compare mask rows, worked from the
-specification alone, added R21 to R29. A review of the unit-stride segment
+specification alone, added R21 to R29. A review of the planned unit-stride segment
 accesses in 64-byte bursts through a segment buffer, worked from the
-specification alone while that path was planned, added R30 to R37, of which R30
-and R33 changed the plan. Their tests were written from the specification and
-have not yet been run on the design. Rows R1 to R20 changed the plan or the
+specification alone, added R30 to R37, of which R30 and R33 changed that plan.
+The burst path is not part of this design yet, so these rows and their tests
+are ahead of it, and the segment accesses still move one field per transfer. Rows R1 to R20 changed the plan or the
 design. Of the later rows, those whose fix reads "none" record a case that was
-worked through and found to be handled by the specification as written, so they
-name the rule that handles it and the test that keeps it. Each row is covered by
-the named top-level test (``make test``, ``dv/tests/top.list``) or run. The
-status of each test is in the README's known issues. The tests named by R21 to
-R29 pass on the design. ``rev_pending_value`` (R20) fails, because a fourth
-younger instruction is accepted behind a pending value, and
-``random_review_memwait`` fails with store bytes that the model does not expect.
-Both are listed in ``dv/known_failures.list``.
+worked through and found to be handled by the specification as written, so
+they name the rule that handles it and the test that keeps it. Each row is
+covered by the named top-level test (``make test``, ``dv/tests/top.list``) or
+run. The status of each test is in the README's known issues. The tests named
+by R21 to R29 and ``rev_pending_value`` (R20) pass on the design.
+``random_review_memwait`` fails with store bytes that the model does not
+expect and is listed in ``dv/known_failures.list``.
 
 .. list-table::
    :header-rows: 1

@@ -84,7 +84,9 @@ Entry closes, that is ``issue_ready_o`` stays low,
   is answered with a fault, until the cycle after ``issue_trap_taken_i`` is
   seen high,
 * while the instruction queue (16 entries) or the response queue (4 entries)
-  is full.
+  is full. An instruction takes its place in the response queue when it is
+  accepted and gives it up when its response is taken, so at most four
+  accepted instructions are ever without their response.
 
 A trim answer does not need ``issue_trap_taken_i``. The core pulses
 ``issue_trap_taken_i`` only after it has taken a fault or illegal response from
@@ -174,8 +176,10 @@ mmu_flush_ack_o         out   1      one-cycle acknowledge
 Responses come back in request order, any number of cycles later, and the VPU
 may have several requests outstanding. A response with a fault bit set is the
 answer for the access type of its request. The read and write bits are the
-page's permissions as the micro-TLB may cache them. The VPU does not ask the MMU
-again for a page it has already checked for an instruction.
+page's permissions as the micro-TLB may cache them. The VPU asks the MMU once
+per distinct page per instruction. An indexed access is the exception: its
+elements may come back to a page after more than 16 others, and it then asks
+again for a page that the micro-TLB has evicted.
 
 A flush request is acknowledged once no memory instruction lies between its
 page check and its completion and the micro-TLB is empty. No memory instruction

@@ -37,6 +37,14 @@ The answer fills in the pending record and, for a fault or trim, updates vstart
 or vl at entry. After an illegal instruction or a fault answer, entry stays
 closed until ``issue_trap_taken_i`` is seen.
 
+The record of the instruction in the entry register already counts against the
+response queue. ``ev_cmt`` tells entry whether the queue has a free place
+(``ready``) and whether it has a second one (``spare``), both from its
+registered count, and entry accepts an instruction only if its record will find
+a place. So at most four accepted instructions are without their response, and
+behind a pending scalar value the fourth younger instruction waits until the
+value has left the port. ``ev_top_chk`` asserts that bound on the ports.
+
 The dispatcher takes the queue head, allocates the next of 16 IDs in circular
 order, registers the instruction with ``ev_sb`` (``alloc_*``) and pushes it into
 the four-deep queue of its unit. IDs are freed in the same circular order by
@@ -300,7 +308,22 @@ walks every page its active elements can touch from vstart to evl, looks each
 up in the 16-entry micro-TLB (asking the MMU on a miss) and finds the first
 faulting element. For a masked instruction whose check finds a fault, the
 checker waits until ``v0_busy`` is low, then reads its v0 copy and ignores
-faults of inactive elements. For a unit-stride access whose pages hit in the micro-TLB the answer comes at
+faults of inactive elements.
+
+A strided or segment walk touches a page only in consecutive steps, because
+its addresses move in one direction. The step stage therefore takes the
+outcome of a page that the step before it resolved (translation or fault)
+from the resolve stage's registers and not from the micro-TLB, which may have
+evicted it in between, so such a walk asks the MMU once per page. An indexed
+walk can come back to a page after any number of others, and then asks again
+when the micro-TLB no longer holds it. The checker also keeps the latest
+faulting page of the instruction, because the micro-TLB never holds a fault.
+The checker's unit testbench (``make -f dv/unit/lsu_chk/lsu_chk.mk
+test-lsu-chk``) fails any check that asks for one page twice. Its directed
+cases include strided walks down over straddling elements, across two unmapped
+pages and across 41 mapped pages, and a walk up across 256 pages.
+
+For a unit-stride access whose pages hit in the micro-TLB the answer comes at
 most two cycles after the ``chk`` handshake, and ``ev_cmt`` may put it on the
 response port in the cycle it arrives, so the core sees it at most three
 cycles after the instruction was accepted. It answers on ``ev_ans_if`` and passes to the
@@ -460,6 +483,12 @@ done from ``ev_done_if`` (the lanes, the read pipe, the write pipe), ORs the
 flags into a per-ID accumulator and retires done IDs in order, freeing them in
 ``ev_sb``. At retirement it emits the instruction's fflags and vxsat as a
 sticky update.
+
+``ev_top_war_chk`` keeps, for every register row, the allocation number of the
+last instruction that wrote it (every lane unit, the divider, the read pipe,
+``ev_perm`` and ``ev_red``), and asserts at every LSU register read (store data
+and index rows) that the row was not written by an instruction younger than
+the reader, in the cycle of the read included.
 
 Conversion unit
 ---------------

@@ -552,10 +552,9 @@ trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace
 ======================= ===========================================================
 
-The review tests pass on the design, with two exceptions listed in
-``dv/known_failures.list``: ``rev_pending_value`` sees a fourth younger
-instruction accepted behind a pending value, and ``random_review_memwait``
-(seed 77) sees store bytes that the model does not expect. The existing tests
+The review tests pass on the design, with one exception listed in
+``dv/known_failures.list``: ``random_review_memwait`` (seed 77) sees store
+bytes that the model does not expect. The existing tests
 of unordered indexed stores pass with the check by whole elements.
 
 The tests ``memwait_whole_store``, ``mmu_once_per_page``, ``mmu_once_indexed``

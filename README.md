@@ -145,7 +145,7 @@ and wires.
 ## Known issues
 
 Tests listed in `dv/known_failures.list` fail on this design and do not fail
-CI. It holds `rev_pending_value` and `random_review_memwait` at present.
+CI. It holds `random_review_memwait` at present.
 
 - The reduction unit still reads the source rows through its one VRF port,
   one row per cycle, and hands each lane its word of every row, so a lane's
@@ -175,9 +175,9 @@ CI. It holds `rev_pending_value` and `random_review_memwait` at present.
   the rate and checks no figure, because none is specified).
 - A pending `vmv.x.s`, `vfmv.f.s`, `vcpop.m` or `vfirst.m` holds the responses
   of younger instructions, and entry closes when the four-entry response
-  queue fills behind it (see the specification). The test `rev_pending_value`
-  finds a fourth younger instruction accepted in that state, against the
-  specification's three, so it is a known failure.
+  queue fills behind it (see the specification). The record an instruction
+  holds in entry counts against the queue, so the fourth younger instruction
+  waits for the value (`rev_pending_value`).
 - An indexed access keeps entry closed until its answer, and the answer waits
   for the older writers of its index rows, so a long divide in front of a
   gather keeps every younger instruction out (design review R26). A gather
@@ -186,9 +186,11 @@ CI. It holds `rev_pending_value` and `random_review_memwait` at present.
 - `random_review_memwait` (seed 77) sees AXI write bytes that no store of the
   reference model writes. They come from a `vs8r.v` (instruction 196, to a
   misaligned address) whose data leaves about 1,700 cycles after it was
-  accepted. Whether the design reads a register that a younger instruction
-  has already written, or the model is wrong, has not been decided, so the
-  test is a known failure.
+  accepted. The two wrong bytes are the first two bytes of v0, which four
+  older instructions write just before it. `ev_top_war_chk` does not fire, so
+  no younger instruction wrote the rows before the store read them. An
+  ordering fault among the older writers of v0, or a model fault, has not been
+  ruled out, so the test is a known failure.
 - The ev_ialu multiplier is a plain AND array without Booth recoding, which
   costs area. vzext and vsext by 4 and 8 register their source at whole-group
   rate, so a younger writer of that source waits until they retire.
@@ -224,9 +226,10 @@ CI. It holds `rev_pending_value` and `random_review_memwait` at present.
   minutes). `make ci` needs about 16,000 s of CPU, half of it for the mutants.
   The design simulates at about 250 cycles per second. The CI section of
   `doc/verification.rst` gives the stage times.
-- The page checker may ask the MMU again for a page it already checked when
-  one strided instruction touches more than 16 pages and the micro-TLB evicts
-  the page in between.
+- An indexed access whose elements come back to a page after more than 16
+  other pages asks the MMU again for it, once the micro-TLB has evicted it.
+  Every other access asks once per page (`make -f dv/unit/lsu_chk/lsu_chk.mk
+  test-lsu-chk` counts the requests of every check).
 - The testbench checks `mem_busy_o` but does not model the core's scalar
   accesses that it holds back.
 - Coverage is collected (`make dvtop-coverage`) but no figure is enforced and
