@@ -98,15 +98,18 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the shipped file list, with
 the waivers and their reasons in `rtl/lint.vlt`), `make elab` (Yosys reads the
 whole design and finds no latch, combinational loop, undriven or multiply
-driven net), `make formal` (the SymbiYosys proofs), the unit and top-level
-tests of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) and
-the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
+driven net), `make formal` (the SymbiYosys proofs), `make docs` (docutils
+builds every page of `doc/` without a warning), the unit and top-level tests
+of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) on
+testbenches built with line coverage, the coverage report of `make coverage`
+and the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
 copies only, see `doc/mutants.rst`), all in one run that ends with one
 `N passed, N failed` line. `.ci/run` installs what the run needs and calls
 `make ci` with one job per core. Other targets are `make synth` and the
 single-unit runs `make synth-sb`, `synth-fma`, `synth-fdiv`, `synth-perm`,
-`synth-red`, `synth-lane` and `synth-lsu`, `make accuracy`, `make traces` and
-`make dvtop-coverage`.
+`synth-red`, `synth-lane` and `synth-lsu`, `make netlist-sim` and
+`make netlist-xreset` on the netlist of `make synth`, `make pnr`,
+`make accuracy`, `make traces` and `make test-top-long`.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, OpenSTA
 and Python 3 with softfloatpy. The traces of the RVV test programs were made
@@ -137,10 +140,51 @@ and wires.
 | ev_lsu alone, same conditions | positive slack | 148,738 cells (19,604 flip-flops, 21 fakeregfile macros), +742.7 ps worst slack, from the read address generator through the order check back into its walk | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the previous per-slot ev_fdiv | positive slack | 214,204 cells, +477.7 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` |
-| ev_red alone, same conditions | positive slack | 161,286 cells (its FMA 42,571), +755.7 ps worst slack | `make synth-red` |
+| ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
 | lint, elaboration and tests in CI, 8 cores | about 10 minutes | 50 minutes for the whole `make ci` with the mutants beside the tests, 3,018 s to the last top-level test (missed), in a clean run on this machine, which other test runs shared for about 20 of those minutes. The mutant stage failed in that run, because the reduction unit's testbench at -O0 outran its limit. The CI mutants are now built with each test's own flags | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
+
+## Place and route
+
+`make pnr` lays the design out with the stock OpenROAD flow on ASAP7, block by
+block, outside CI. The whole design (about 1.5 million cells) is far too large
+for one layout, so every block holds at most 50,000 cells after synthesis. All
+blocks share one flow configuration, `syn/pnr/config.mk`, which picks the block
+with `BLOCK=<name>`, and one constraint file, `syn/pnr/constraint.sdc`. The
+clock is 2.5 ns. Inputs have a maximum delay of 500 ps and a minimum of 60 ps,
+and outputs a maximum of 500 ps and a minimum of 30 ps. There is no timing
+exception. Synthesis and repair use the slow corner (WC), and the routed block
+is timed at WC and BC. `make -j2 pnr` runs two blocks at once.
+
+A block passes when it has at most 50,000 cells, every signal net is routed,
+the detailed router reports no DRC violation, and the worst setup and hold
+slack are not negative at WC or BC. `syn/pnr/report.py` prints these figures
+per block with its area, utilization and run time, and fails on a missing
+report or an unparsed line.
+
+A unit over 50,000 cells is laid out as its submodules, and its own logic in a
+parent block that holds the children as macros, placed from the abstracts that
+the children's layouts write. Macros are one level deep. The lane block, for
+example, holds `ev_lane` with the register file's own logic and operand
+collector, and places the four arithmetic units, `ev_lane_red` and the two
+register banks as macros. The arithmetic units go through wrappers in
+`syn/pnr/` that give them the lane's tag type, so their pins match the lane.
+ev_sb is laid out as its core at 8 IDs (29,121 cells), because the core at 16
+IDs is 89,622 cells.
+
+No block has been laid out to the end yet. The one trial, `ev_cmt` (6,738
+cells), ran through global routing with +898.8 ps setup slack at WC and
++1,209.9 ps at BC and +7.8 ps and +17.2 ps hold slack, and was stopped in
+detailed routing because the machine ran short of memory. Its routed nets, DRC
+count and final slack are therefore not known. Three blocks cannot meet the
+plan yet. The flow refuses `ev_seq`, because its dispatcher's instruction queue
+is a 16 x 294-bit `ev_fifo` (4,704 bits), over the 4,096-bit limit for
+flip-flop arrays and not behind the RAM wrapper. `ev_perm_rows` (67,136 cells)
+has no submodule or size parameter that would bring it under 50,000 cells. The
+sum engine of the reduction unit counted 94,019 cells before its rebuild, and
+has not been counted since. The top level's own logic (the AND of the lanes'
+ready signals and the divide issue and write agreement) is in no block.
 
 ## Known issues
 
@@ -149,20 +193,24 @@ CI. It holds `random_review_memwait` at present.
 
 - The reduction unit still reads the source rows through its one VRF port,
   one row per cycle, and hands each lane its word of every row, so a lane's
-  rows step takes about R cycles for R rows rather than R/2. After the lanes
-  step, the FP sum engine still walks its rows and slots levels over the four
-  lane results, which only pass values on but wait about six cycles each for
-  its FMA. Its 64-word buffer and the integer datapath's 512-bit accumulator
-  keep their full size, although only the ordered sums need them. The
-  reduction latencies in the microarchitecture page are derived from pipeline
-  depths and not measured, and the per-lane row credits of ev_red have no
-  assertion yet. vfredmax and vfredmin run on the lane's CVT unit, because
-  the FMA has no maximum or minimum.
+  rows step takes about R cycles for R rows rather than R/2. The reduction
+  latencies in the microarchitecture page are derived from pipeline depths
+  and not measured, except the ordered sums' 5 cycles per active element
+  (`make test`, `red_unit`). The ordered sums read their source rows at the
+  pace of their adds, so they hold their sources longer than the other
+  reductions. vfredmax and vfredmin run on the lane's CVT unit, because the
+  FMA has no maximum or minimum.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.58 and 3.39 FMAs per cycle).
-- Segment accesses move one field per transfer, about one field per cycle.
-  The gather figure is about 4% over its target, because a read slot is held
+- Segment accesses move one field per transfer, about one field per cycle,
+  against the requirement that the LSU coalesce accesses into 64-byte bursts.
+  A burst path for unit-stride segments through two segment buffers is being
+  built outside this tree. It reached 18.8 to 32 bytes per cycle in the LSU
+  unit testbench, but its store side wrote stray bytes in one random
+  top-level test and its LSU grew to 365,102 cells, so it is not part of this
+  design. `seg_rate` (in `dv/known_failures.list`) checks the 16 bytes per
+  cycle that the burst path must reach. The gather figure is about 4% over its target, because a read slot is held
   about 42 cycles and 32 slots give a ceiling of about 0.76 to 0.78.
 - The permutation unit runs one instruction at a time and writes its first
   destination row only after its last source row has been read, so a chain
@@ -194,11 +242,14 @@ CI. It holds `random_review_memwait` at present.
 - The ev_ialu multiplier is a plain AND array without Booth recoding, which
   costs area. vzext and vsext by 4 and 8 register their source at whole-group
   rate, so a younger writer of that source waits until they retire.
-- The random top-level tests draw their instructions and the bus models'
-  delays from one generator, so a change of any unit's latency changes the
-  program a seed produces. Bisecting a random failure by undoing one unit at a
-  time is therefore not conclusive. This is how a `vmv.s.x` fault (element 0
-  not written when vstart was above 0) was first blamed on the divide unit.
+- The random top-level tests now draw the program, the AXI model, the MMU
+  model and the core side of the issue port from four generators, so a seed
+  gives the same program whatever the design's timing (each run prints a
+  program checksum). The split gave every seed a new program, so seed 77 of
+  `random_review_memwait` no longer replays the failing `vs8r.v`, and the
+  known failure above was found on the generator before the split.
+  `memwait_whole_store` is its directed form. The 280 new seeds of
+  `make test-top-long` (401 to 420 of every random test) have not been run.
 - ev_sb computes the limits of all 16 IDs every cycle, because its interface
   hands every unit the limits of every ID. Its minimum trees hold one leaf per
   pair of a live ID and an older one (120 pairs). It synthesizes to 89,622
@@ -218,7 +269,7 @@ CI. It holds `random_review_memwait` at present.
   instruction tables (about 12,300 cells each), the page checker (17,371) and
   the address generators (about 10,000 each). The store row buffer (8 rows,
   2,472 bits) is under the 4,096-bit limit and stays in flip-flops.
-- `make pnr` does not exist yet.
+- `make pnr` has laid out no block to the end yet (see Place and route).
 - CI is over both of its budgets. Lint, elaboration and tests need about 15
   minutes on eight idle cores (an estimate from single runs on a shared
   machine), bounded by the single-threaded verilation of the top-level
@@ -230,12 +281,18 @@ CI. It holds `random_review_memwait` at present.
   other pages asks the MMU again for it, once the micro-TLB has evicted it.
   Every other access asks once per page (`make -f dv/unit/lsu_chk/lsu_chk.mk
   test-lsu-chk` counts the requests of every check).
-- The testbench checks `mem_busy_o` but does not model the core's scalar
-  accesses that it holds back.
+- The issue BFM models the core's scalar loads and stores that `mem_busy_o`
+  holds back (`scalar_mem_busy`, and about 4% of the stores in the random
+  streams).
 - Coverage is collected (`make dvtop-coverage`) but no figure is enforced and
   CI does not run it.
-- Mutant row M042 survives and is waived as equivalent (see
-  `doc/mutants.rst`). No eqy or mcy proof of that equivalence was run.
+- Mutant row M042 survives and is waived as equivalent. eqy cannot prove it,
+  because it matches registers by name and the mutated reset value makes the
+  walk state differ. A miter of the two address generators from reset was
+  proved by ABC's `dprove` and by a bounded run to depth 8
+  (`dv/mutants/equiv.py`, see `doc/mutants.rst`). M039 and M040 were killed
+  on the reduction unit before its rebuild and left the table with their
+  lines, and ev_red has no mutant row until a later draw adds some.
 - The rows of the first mutant draw were committed after their first run had
   started. The table those runs used is byte for byte the committed one. The
   rows of the later draws were committed before they ran.
