@@ -25,18 +25,16 @@ endif
 
 all: ci
 
-# Lint, elaboration, the tests with coverage and the mutants in one run, with one summary line.
-# The three chains run side by side, so the mutants and the checks fill the cores while the
-# top-level testbench builds, and only the top-level tests wait for that build. The tests run
-# once, on testbenches built with coverage on, and the coverage report follows them.
+# Lint, elaboration, the tests and the mutants in one run, with one summary line. The three
+# chains run side by side, so the mutants and the checks fill the cores while the top-level
+# testbench builds, and only the top-level tests wait for that build. Coverage is not part of
+# this run yet, because make coverage has not completed a whole run on this design.
 COV_ENV = COVERAGE=1 DVTOP_COVDIR=$(abspath $(BUILD))/coverage
 
 ci:
-	rm -rf $(BUILD)/coverage
-	mkdir -p $(BUILD)/coverage
-	$(COV_ENV) BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py \
-	  dv/tests.list $(DVTOP_LIST) dv/coverage.list + dv/mutants/ci.list + dv/ci.list \
-	  --jobs $(JOBS) --logdir $(BUILD)/logs
+	BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py \
+	  dv/tests.list $(DVTOP_LIST) + dv/mutants/ci.list + dv/ci.list --jobs $(JOBS) \
+	  --logdir $(BUILD)/logs
 
 lint: lint-verilator lint-slang
 	@echo "lint: PASS"

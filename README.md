@@ -134,7 +134,7 @@ and wires.
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
-| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,473,468 cells (186,295 µm², 16 fakeregfile macros), −1,173 ps worst slack and 18,874 failing endpoints (missed), every one of them on paths from ev_perm's read request through the lanes' read arbitration into their register files. Run on the tree before this version's ev_fdiv, LSU, reduction and ev_perm changes, in 2 h 19 min and 7.9 GB | `make synth` |
+| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,543,223 cells (196,000 µm², 21 fakeregfile macros), −969.5 ps worst slack and 18,779 failing endpoints (missed). Every failing path starts at the LSU write pipe's register-read request and runs through the AND of the four lanes' ready signals on the LSU, ev_perm and ev_red read ports and each lane's read arbitration and bank select into a read response register. Run on the tree before this version's reduction, entry and page-checker changes, in 2 h 51 min on a shared machine, at most 7.3 GB | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions | positive slack | 190,101 cells (18,291 flip-flops), +554 ps worst slack, from `dst_lim` through the mask writer's choice to the read request | `make synth-perm` |
 | ev_lsu alone, same conditions | positive slack | 148,738 cells (19,604 flip-flops, 21 fakeregfile macros), +742.7 ps worst slack, from the read address generator through the order check back into its walk | `make synth-lsu` |
@@ -255,16 +255,16 @@ CI. It holds `random_review_memwait` at present.
   pair of a live ID and an older one (120 pairs). It synthesizes to 89,622
   cells (`make synth-sb`), and its size cannot follow what the units consume
   until that interface changes.
-- The whole design missed 2.5 ns in its one complete `make synth` run, by
-  1,173 ps. Every failing path started in ev_perm, whose read request went
-  combinationally through the AND of the four lanes' ready signals into each
-  lane's read arbiter and register-file bank select. ev_perm now sends its
-  read requests from a two-entry slice of flip-flops, but `make synth` has not
-  been run again since, so the whole design's slack after that change is not
-  measured. In that run the lane fan-out of the micro-ops (every lane's valid
-  from the ready of all four) had +781 ps, from a lane sequencer to an operand
-  queue entry, and no path that started outside ev_perm failed. The run was
-  made on the tree before this version's ev_fdiv, LSU and reduction changes.
+- The whole design misses 2.5 ns by 969.5 ps (`make synth`). The read ports
+  that ev_lsu, ev_perm and ev_red share across the four lanes take a row only
+  when all four lanes are ready, and each lane's ready depends on its own
+  arbitration between those ports, so the request of one port passes through
+  all four lanes' arbiters into the next port's request before it reaches a
+  bank select. The slice in front of ev_perm's requests, added after the first
+  run (−1,173 ps), removed ev_perm's own logic from those paths but not the
+  chain through the lanes. Breaking it needs a registered grant or a
+  per-lane skid buffer on the shared read ports. Outside those paths the worst
+  slack is +231 ps (the lanes' mask inputs from ev_perm).
 - ev_lsu is 148,738 cells (`make synth-lsu`). Its largest blocks are the two
   instruction tables (about 12,300 cells each), the page checker (17,371) and
   the address generators (about 10,000 each). The store row buffer (8 rows,
