@@ -552,21 +552,26 @@ trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace
 ======================= ===========================================================
 
-The review tests pass on the design, with one exception listed in
-``dv/known_failures.list``: ``random_review_memwait`` (seed 77) sees store
-bytes that the model does not expect. The existing tests
-of unordered indexed stores pass with the check by whole elements.
+The review tests pass on the design. ``random_review_memwait`` (seed 77) saw
+store bytes that the model did not expect while the program and the bus
+models shared one generator. Since the generators were split, seed 77 runs
+another program and passes, and so does its directed form
+``memwait_whole_store``, so that failure is not reproduced by any test now.
+The existing tests of unordered indexed stores pass with the check by whole
+elements.
 
-The tests ``memwait_whole_store``, ``mmu_once_per_page``, ``mmu_once_indexed``
-and ``scalar_mem_busy``, the scalar accesses in the random streams and the
-program checksum under two bus timings have not yet been run on the design.
-Because the generators were split, every random seed now runs another program
-than before, so the seed 77 of ``random_review_memwait`` no longer repeats its
-failing program. ``memwait_whole_store`` is the directed form of that case.
+``memwait_whole_store``, ``mmu_once_per_page`` and ``scalar_mem_busy`` pass.
+``mmu_once_indexed`` fails, because the specification lets an indexed access
+ask again for a page that the micro-TLB has evicted, and the test expects one
+request per page. The check that one seed gives the same program checksum under
+two bus timings has not been run.
 
-The ``seg_*`` tests of the unit-stride segment burst path have not been run
-yet. ``seg_rate`` is listed in ``dv/known_failures.list``, because the design
-still moves a segment access one field per single-beat transfer.
+Of the ``seg_*`` tests, all pass on the design as it is except two.
+``seg_rate`` fails, because the design still moves a segment access one field
+per single-beat transfer. ``seg_reset`` fails with W data that no store of the
+model writes after a reset with 32 writes outstanding, and whether the design
+or the testbench is wrong has not been decided. Both are listed in
+``dv/known_failures.list``.
 
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are
@@ -729,11 +734,12 @@ counted file with an ``always`` block has no point in any run, which means no
 testbench compiled it. Code points can be excluded by file and line in
 ``dv/coverage_exclusions.txt``, each with its reason.
 
-The full ``make coverage`` has not been run. Its top-level testbench could not
-be built here: the first build with coverage was ended by the machine's memory
-guard during compilation, and the build slots stayed taken after that. So there
-is no top-level figure and no cover bin count yet, and the 90% limits are
-unchecked for the whole run. What was run is the unit chain of ``make test``
+The full ``make coverage`` has not been run to its report, so there is no
+top-level figure and no cover bin count yet, and the 90% limits are unchecked
+for the whole run. For that reason ``make ci`` does not run it yet. The
+top-level testbench with coverage was built once (36 minutes on a shared
+machine), and the unit testbench of ev_red with coverage compiled for over 35
+minutes. What was run is the unit chain of ``make test``
 with ``COVERAGE=1`` (``dv/tests.list`` without ``build:top``, two jobs), with
 every unit test but ``red_unit`` and ``fp_ref_unit`` finished. Those runs give
 the figures below (``cov_report.py`` over their 56 data files). They count only
@@ -772,18 +778,19 @@ with one job per core. ``make ci`` hands the lists to ``dv/run_tests.py`` in
 one run, so its last line (``N passed, N failed``) counts every check. The
 lists form three chains that share the jobs and run side by side:
 
-1. ``dv/tests.list``, ``dv/tests/top.list`` and ``dv/coverage.list``: the
-   build of the top-level testbench and the unit tests, then the top-level
-   tests once the build and the unit tests are done, then the coverage report,
+1. ``dv/tests.list`` and ``dv/tests/top.list``: the build of the top-level
+   testbench and the unit tests, then the top-level tests once the build and
+   the unit tests are done,
 2. ``dv/mutants/ci.list``: the mutant rows of the units in
    ``dv/mutants/ci_units.txt``,
 3. ``dv/ci.list``: lint, elaboration, the proofs (three at a time) and the
    documentation build (``make docs``, every page of ``doc/`` through docutils
    with a warning counted as a failure).
 
-The first chain runs with ``COVERAGE=1``, so every testbench of it is built
-once, with line coverage, and every run writes its own data file. There is no
-second build without coverage. The mutant copies are built without coverage.
+``make coverage`` runs the first chain with ``COVERAGE=1``, so every testbench
+of it is built once, with line coverage, every run writes its own data file,
+and ``dv/coverage.list`` adds the report at its end. The mutant copies are
+always built without coverage.
 
 Within a chain a ``---`` line waits for everything above it, and a failed build
 step fails the rest of its own chain. The mutants and the checks therefore fill
@@ -791,9 +798,8 @@ the cores while the testbench builds. ``dv/mutants/run.py`` runs the unmutated
 test of each unit first and starts a unit's rows as soon as that run has
 passed. Every Verilator build compiles through ccache, so the runtime library
 and every model file that a mutant leaves unchanged are compiled once and then
-shared by the unit builds and the mutant copies. ``make coverage`` runs the
-first chain alone, and ``make test`` runs it without coverage and without the
-report.
+shared by the unit builds and the mutant copies. ``make test`` runs the first
+chain alone.
 
 The top-level testbench runs every test task in a process of its own
 (``EV_TEST`` in ``dv/tb/ev_tb_top.sv``), which Verilator turns into a coroutine

@@ -141,7 +141,7 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the previous per-slot ev_fdiv | positive slack | 214,204 cells, +477.7 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 50 minutes for the whole `make ci` with the mutants beside the tests, 3,018 s to the last top-level test (missed), in a clean run on this machine, which other test runs shared for about 20 of those minutes. The mutant stage failed in that run, because the reduction unit's testbench at -O0 outran its limit. The CI mutants are now built with each test's own flags | `.ci/run` |
+| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 50 minutes for the whole `make ci` with the mutants beside the tests, 3,018 s to the last top-level test (missed), in a clean run on this machine, which other test runs shared for about 20 of those minutes. The mutant stage failed in that run, because the reduction unit's testbench at -O0 outran its limit. The CI mutants are now built with each test's own flags. This version was not run through a whole `.ci/run`. Its lint, elaboration, proofs, docs, mutants (39 rows) and every unit test but ev_red's passed in a run with coverage on, ev_red's passed in a run of its own, and its top-level tests were run on the coverage run's testbench | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 
@@ -189,7 +189,7 @@ ready signals and the divide issue and write agreement) is in no block.
 ## Known issues
 
 Tests listed in `dv/known_failures.list` fail on this design and do not fail
-CI. It holds `random_review_memwait` at present.
+CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
 
 - The reduction unit still reads the source rows through its one VRF port,
   one row per cycle, and hands each lane its word of every row, so a lane's
@@ -231,24 +231,30 @@ CI. It holds `random_review_memwait` at present.
   gather keeps every younger instruction out (design review R26). A gather
   behind a `vdivu` of its index at LMUL 4 was answered 335 cycles after
   acceptance (`rev_idx_window`).
-- `random_review_memwait` (seed 77) sees AXI write bytes that no store of the
-  reference model writes. They come from a `vs8r.v` (instruction 196, to a
-  misaligned address) whose data leaves about 1,700 cycles after it was
-  accepted. The two wrong bytes are the first two bytes of v0, which four
-  older instructions write just before it. `ev_top_war_chk` does not fire, so
-  no younger instruction wrote the rows before the store read them. An
-  ordering fault among the older writers of v0, or a model fault, has not been
-  ruled out, so the test is a known failure.
+- A data fault seen once is not reproduced now. While the program and the
+  bus models shared one generator, `random_review_memwait` (seed 77) saw a
+  `vs8r.v` (to a misaligned address, its data leaving about 1,700 cycles after
+  acceptance) write two wrong bytes, the first two bytes of v0, which four
+  older instructions (among them a `vmsbc` and a `vmadc`, whose mask
+  destinations ev_perm writes) wrote just before it. `ev_top_war_chk` did not
+  fire, so no younger instruction wrote those rows first. An ordering fault
+  among the older writers of v0 or a model fault was not ruled out. With its
+  own generator, seed 77 now runs another program and passes, and so does the
+  directed `memwait_whole_store`, so the fault is open and no test shows it.
+- `seg_reset` fails: after a reset in the middle of a segment store burst,
+  with 32 AXI writes outstanding, W data leaves the port that no store of the
+  model writes. Whether the design or the testbench is wrong has not been
+  decided.
+- `mmu_once_indexed` fails: an indexed access whose elements come back to a
+  page after more than 16 other pages asks the MMU again for it. The
+  specification allows that, and the test expects one request per page.
 - The ev_ialu multiplier is a plain AND array without Booth recoding, which
   costs area. vzext and vsext by 4 and 8 register their source at whole-group
   rate, so a younger writer of that source waits until they retire.
 - The random top-level tests now draw the program, the AXI model, the MMU
   model and the core side of the issue port from four generators, so a seed
   gives the same program whatever the design's timing (each run prints a
-  program checksum). The split gave every seed a new program, so seed 77 of
-  `random_review_memwait` no longer replays the failing `vs8r.v`, and the
-  known failure above was found on the generator before the split.
-  `memwait_whole_store` is its directed form. The 280 new seeds of
+  program checksum). The split gave every seed a new program. The 280 new seeds of
   `make test-top-long` (401 to 420 of every random test) have not been run.
 - ev_sb computes the limits of all 16 IDs every cycle, because its interface
   hands every unit the limits of every ID. Its minimum trees hold one leaf per
@@ -277,15 +283,21 @@ CI. It holds `random_review_memwait` at present.
   minutes). `make ci` needs about 16,000 s of CPU, half of it for the mutants.
   The design simulates at about 250 cycles per second. The CI section of
   `doc/verification.rst` gives the stage times.
-- An indexed access whose elements come back to a page after more than 16
-  other pages asks the MMU again for it, once the micro-TLB has evicted it.
-  Every other access asks once per page (`make -f dv/unit/lsu_chk/lsu_chk.mk
-  test-lsu-chk` counts the requests of every check).
+- Every access other than an indexed one asks the MMU once per page
+  (`make -f dv/unit/lsu_chk/lsu_chk.mk test-lsu-chk` counts the requests of
+  every check, and `mmu_once_per_page` those of strided accesses over up to 48
+  pages).
 - The issue BFM models the core's scalar loads and stores that `mem_busy_o`
   holds back (`scalar_mem_busy`, and about 4% of the stores in the random
   streams).
-- Coverage is collected (`make dvtop-coverage`) but no figure is enforced and
-  CI does not run it.
+- `make coverage` builds every testbench with line coverage and fails below
+  90% of the RTL's lines or branches or on a test-plan cover bin that is
+  neither hit nor listed in `dv/coverage_exclusions.txt`. It has not completed
+  a run, so CI does not run it yet and no whole figure exists. Over the unit
+  tests alone (without ev_red's), 94.5% of the lines and 90.1% of the branches
+  of the files they compile were hit, with ev_seq lowest at 77.4% and 69.4%
+  (its decoders, see `doc/verification.rst`). Built with coverage, the ev_red
+  unit testbench compiles for over half an hour.
 - Mutant row M042 survives and is waived as equivalent. eqy cannot prove it,
   because it matches registers by name and the mutated reset value makes the
   walk state differ. A miter of the two address generators from reset was
