@@ -100,15 +100,15 @@ the waivers and their reasons in `rtl/lint.vlt`), `make elab` (Yosys reads the
 whole design and finds no latch, combinational loop, undriven or multiply
 driven net), `make formal` (the SymbiYosys proofs), `make docs` (docutils
 builds every page of `doc/` without a warning), the unit and top-level tests
-of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) on
-testbenches built with line coverage, the coverage report of `make coverage`
-and the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
+of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) and the
+mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
 copies only, see `doc/mutants.rst`), all in one run that ends with one
 `N passed, N failed` line. `.ci/run` installs what the run needs and calls
 `make ci` with one job per core. Other targets are `make synth` and the
 single-unit runs `make synth-sb`, `synth-fma`, `synth-fdiv`, `synth-perm`,
 `synth-red`, `synth-lane` and `synth-lsu`, `make netlist-sim` and
 `make netlist-xreset` on the netlist of `make synth`, `make pnr`,
+`make coverage` (not yet part of `make ci`, see the known issues),
 `make accuracy`, `make traces` and `make test-top-long`.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, OpenSTA
