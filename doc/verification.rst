@@ -705,7 +705,7 @@ Code coverage
 ``make coverage`` builds the unit testbenches and the top-level testbench with
 ``--coverage-line`` (``COVERAGE=1``), runs the tests of ``make test`` once,
 with every run writing its own data file into ``build/coverage``, and then runs
-``cov_report.py`` on all of them. CI does the same within ``make ci``. The
+``cov_report.py`` on all of them. The
 report counts the RTL of ``rtl/ev_top.f`` and the lists it names. The bound
 checkers, the testbenches and the models are not counted, and
 ``dv/coverage.vlt`` turns the line coverage of ``dv/`` off so that the
@@ -848,10 +848,9 @@ at two jobs, build included, on the same loaded machine. Their simulations are
 short next to their builds. The ev_sb unit test used 15.6 s of CPU for its
 three seeds with coverage and 18.0 s without, so its slowdown is within the
 noise of the machine. ev_seq took 240.6 s with coverage and 239.0 s without,
-build included. The top-level testbench with coverage verilated in about 7
-minutes and at least 2.4 GB, and its compilation was ended by the memory guard,
-so the slowdown of the top-level tests and the time of a whole ``make ci`` with
-coverage were not measured. ``make docs`` takes 5 s.
+build included. The top-level testbench with coverage built in 36 minutes on a
+shared machine. The slowdown of the top-level tests and the time of a whole
+``make ci`` with coverage were not measured. ``make docs`` takes 5 s.
 
 ==================== ========= ==================== =========
 unit test            wall time unit test            wall time
