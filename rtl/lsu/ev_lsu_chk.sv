@@ -52,6 +52,9 @@ module ev_lsu_chk
   localparam int unsigned IDX_BYTE_W = 12;
   localparam int unsigned ROWQ_DEPTH = 2;
   localparam int unsigned ROWQ_CNT_W = $clog2(ROWQ_DEPTH + 1);
+  localparam int unsigned QUOT_IN_W = 10;
+  localparam int unsigned RECIP_W = 14;
+  localparam int unsigned RECIP_SHIFT = 13;
 
   typedef struct packed {
     logic                store;
@@ -59,6 +62,7 @@ module ev_lsu_chk
     logic                fof;
     logic                vm;
     vsew_e               eew;
+    logic [2:0]          nf;
     logic [VSTART_W-1:0] vstart;
     logic [VL_W-1:0]     evl;
   } ctx_t;
@@ -111,6 +115,25 @@ module ev_lsu_chk
     return ((a ^ b) & mask) == '0;
   endfunction
 
+  // Segment of a byte offset: x / (nf + 1) for x below 1024, by a multiply with
+  // ceil(2^13 / (nf + 1)), which is exact over that range
+  function automatic logic [QUOT_IN_W-1:0] per_segment(logic [QUOT_IN_W-1:0] x, logic [2:0] nf);
+    logic [RECIP_W-1:0] recip;
+    logic [QUOT_IN_W+RECIP_W-1:0] product;
+    unique case (nf)
+      3'd0: recip = RECIP_W'(8192);
+      3'd1: recip = RECIP_W'(4096);
+      3'd2: recip = RECIP_W'(2731);
+      3'd3: recip = RECIP_W'(2048);
+      3'd4: recip = RECIP_W'(1639);
+      3'd5: recip = RECIP_W'(1366);
+      3'd6: recip = RECIP_W'(1171);
+      default: recip = RECIP_W'(1024);
+    endcase
+    product = (QUOT_IN_W + RECIP_W)'(x) * (QUOT_IN_W + RECIP_W)'(recip);
+    return QUOT_IN_W'(product >> RECIP_SHIFT);
+  endfunction
+
   function automatic logic [CAUSE_W-1:0] fault_cause(logic store, logic access);
     if (store) return access ? CAUSE_STORE_ACCESS : CAUSE_STORE_PAGE;
     return access ? CAUSE_LOAD_ACCESS : CAUSE_LOAD_PAGE;
@@ -160,6 +183,7 @@ module ev_lsu_chk
   logic                 in_empty;
   logic                 in_segment;
   logic  [   SEG_W-1:0] in_bytes;
+  logic  [         3:0] in_fields;
   logic  [OFFSET_W-1:0] in_off_lo;
   logic  [OFFSET_W-1:0] in_off_hi;
 
@@ -171,17 +195,19 @@ module ev_lsu_chk
     in_ctx.fof = (chk.instr.mode == MEM_FOF);
     in_ctx.vm = chk.instr.vm;
     in_ctx.eew = in_data_eew;
+    in_ctx.nf = '0;
     in_ctx.vstart = chk.instr.vstart;
     in_ctx.evl = chk.instr.evl;
-    // Unit-stride segment accesses are walked like strided ones, one segment
-    // per step, because the element of a byte offset would need a divide
+    // A unit-stride segment access is checked in one step with its segments as
+    // elements, strided and indexed ones one segment per step
     in_segment = (chk.instr.nf != '0) & (chk.instr.mode != MEM_WHOLE);
-    in_bytes = in_segment ? SEG_W'({1'b0, chk.instr.nf} + 4'd1) << in_data_eew :
-        SEG_W'(1) << in_data_eew;
-    in_unit = (chk.instr.mode != MEM_STRIDED) & !in_segment & !in_indexed;
+    in_fields = in_segment ? {1'b0, chk.instr.nf} + 4'd1 : 4'd1;
+    in_bytes = SEG_W'(in_fields) << in_data_eew;
+    in_unit = (chk.instr.mode != MEM_STRIDED) & !in_indexed;
+    if (in_unit & in_segment) in_ctx.nf = chk.instr.nf;
     in_empty = (VL_W'(chk.instr.vstart) >= chk.instr.evl);
-    in_off_lo = OFFSET_W'(chk.instr.vstart) << chk.instr.eew;
-    in_off_hi = (OFFSET_W'(chk.instr.evl) << chk.instr.eew) - 1'b1;
+    in_off_lo = (OFFSET_W'(chk.instr.vstart) << chk.instr.eew) * OFFSET_W'(in_fields);
+    in_off_hi = ((OFFSET_W'(chk.instr.evl) << chk.instr.eew) * OFFSET_W'(in_fields)) - 1'b1;
   end
 
   // Element walk of strided and segment accesses
@@ -488,6 +514,9 @@ module ev_lsu_chk
 
   always_comb begin
     logic [OFFSET_W-1:0] distance;
+    logic [OFFSET_W-1:0] below;
+
+    below = '0;
 
     s1_need[PAGE_A]  = !s1_q.empty;
     s1_need[PAGE_B]  = !s1_q.empty & (s1_page[PAGE_A] != s1_page[PAGE_B]);
@@ -539,8 +568,10 @@ module ev_lsu_chk
     end else begin
       s1_ea_lo = s1_q.ctx.vstart;
       s1_eb_hi = ELEM_W'(s1_q.ctx.evl - 1'b1);
-      s1_ea_hi = s1_need[PAGE_B] ? ELEM_W'((distance - 1'b1) >> s1_q.ctx.eew) : s1_eb_hi;
-      s1_eb_lo = ELEM_W'(distance >> s1_q.ctx.eew);
+      below = distance - 1'b1;
+      s1_ea_hi = s1_need[PAGE_B] ?
+          ELEM_W'(per_segment(QUOT_IN_W'(below >> s1_q.ctx.eew), s1_q.ctx.nf)) : s1_eb_hi;
+      s1_eb_lo = ELEM_W'(per_segment(QUOT_IN_W'(distance >> s1_q.ctx.eew), s1_q.ctx.nf));
     end
   end
 
@@ -890,9 +921,14 @@ module ev_lsu_chk
 
   // Answer
   logic [VADDR_W-1:0] fault_vaddr;
+  logic [OFFSET_W-1:0] fault_elems;
+  logic [OFFSET_W-1:0] fault_offset;
 
+  // a unit-stride segment access counts whole segments from its first byte
+  assign fault_elems = OFFSET_W'(fault_elem_q - s2_ea_lo_q);
+  assign fault_offset = (fault_elems << s2_ctx_q.eew) * OFFSET_W'({1'b0, s2_ctx_q.nf} + 4'd1);
   assign fault_vaddr = fault_boundary_q ? {s2_page_q[PAGE_B], PAGE_OFFSET_W'(0)} :
-      s2_lo_q + (VADDR_W'(fault_elem_q - s2_ea_lo_q) << s2_ctx_q.eew);
+      s2_lo_q + VADDR_W'(fault_offset);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

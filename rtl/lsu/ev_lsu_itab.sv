@@ -5,7 +5,10 @@
 module ev_lsu_itab
   import ev_pkg::*;
   import ev_lsu_pkg::*;
-(
+#(
+    // unit-stride segment accesses move their range in bursts, as unit-stride ones
+    parameter bit SEG_BURST = 1'b0
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
            ev_mem_if.dst                mem,
@@ -78,14 +81,21 @@ module ev_lsu_itab
     logic [GRP_BYTE_W-1:0] hi_last;
     logic [VADDR_W-1:0] va_lo;
     logic [VADDR_W-1:0] va_last;
+    logic [3:0] fields;
+    logic [GRP_BYTE_W-1:0] range_lo;
+    logic [GRP_BYTE_W-1:0] range_end;
+    logic burst;
 
     prep = '0;
     prep.id = prep_instr_q.id;
-    // segment accesses walk their fields one piece at a time, like strided ones
+    // segment accesses walk their fields one piece at a time, like strided ones,
+    // unless their range moves in bursts
     prep.seg = (prep_instr_q.nf != '0) && (prep_instr_q.mode != MEM_WHOLE);
     prep.nf = prep.seg ? prep_instr_q.nf : '0;
     prep.indexed = (prep_instr_q.mode == MEM_IDX_UNO) || (prep_instr_q.mode == MEM_IDX_ORD);
-    prep.strided = (prep_instr_q.mode == MEM_STRIDED) || prep.seg || prep.indexed;
+    burst = SEG_BURST && prep.seg &&
+        ((prep_instr_q.mode == MEM_UNIT) || (prep_instr_q.mode == MEM_FOF));
+    prep.strided = (prep_instr_q.mode == MEM_STRIDED) || (prep.seg && !burst) || prep.indexed;
     // the data of an indexed access is SEW wide, eew names the index width
     prep.eew = prep.indexed ? prep_instr_q.sew : prep_instr_q.eew;
     prep.vm = prep_instr_q.vm;
@@ -121,8 +131,12 @@ module ev_lsu_itab
     prep.hi_byte = GRP_BYTE_W'(prep_limit_q) << prep.eew;
     hi_last = prep.hi_byte - GRP_BYTE_W'(1);
     prep.last_row = REL_ROW_W'(hi_last >> BEAT_OFF_W);
-    va_lo = prep_instr_q.base + VADDR_W'(prep.lo_byte);
-    va_last = prep_instr_q.base + VADDR_W'(hi_last);
+    // the memory range of a burst segment access holds every field of its segments
+    fields = burst ? {1'b0, prep.nf} + 4'd1 : 4'd1;
+    range_lo = prep.lo_byte * GRP_BYTE_W'(fields);
+    range_end = prep.hi_byte * GRP_BYTE_W'(fields);
+    va_lo = prep_instr_q.base + VADDR_W'(range_lo);
+    va_last = prep_instr_q.base + VADDR_W'(range_end - GRP_BYTE_W'(1));
     prep.first_va = prep.strided ? prep_instr_q.base : va_lo;
     prep.base_off = prep_instr_q.base[PAGE_OFFSET_W-1:0];
     prep.last_off = va_last[PAGE_OFFSET_W:0];

@@ -4,3 +4,4 @@ rtl/lsu/ev_lsu_wr_chk.sv
 rtl/lsu/ev_lsu_ord_chk.sv
 rtl/lsu/ev_lsu_itab_chk.sv
 rtl/lsu/ev_lsu_planq_chk.sv
+rtl/lsu/ev_lsu_segbuf_chk.sv

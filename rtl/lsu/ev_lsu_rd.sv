@@ -52,7 +52,9 @@ module ev_lsu_rd
   logic frame_unused;
   logic [FRAME_W-1:0] frame;
 
-  ev_lsu_itab u_itab (
+  ev_lsu_itab #(
+      .SEG_BURST(1'b1)
+  ) u_itab (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .mem             (ld),
@@ -442,6 +444,7 @@ module ev_lsu_rd
   emit_t                             emit_in;
   logic                              emitq_space;
   logic                              emitq_valid;
+  logic                              emitq_pop;
   emit_t                             emitq_head;
   logic  [$clog2(EMITQ_DEPTH+1)-1:0] unused_emitq_count;
   logic                              emit_has_row;
@@ -462,7 +465,7 @@ module ev_lsu_rd
       .push_ready_o(emitq_space),
       .push_data_i (emit_in),
       .pop_valid_o (emitq_valid),
-      .pop_ready_i (e2_free),
+      .pop_ready_i (emitq_pop),
       .pop_data_o  (emitq_head),
       .count_o     (unused_emitq_count)
   );
@@ -515,23 +518,89 @@ module ev_lsu_rd
     end
   end
 
-  // Row mask and write, straight from the head of the emit queue
+  // Segment buffer. The stream rows of a unit-stride segment load go from the
+  // head of the emit queue into the buffer, which gives back field rows. Rows of
+  // other loads wait until the buffer is empty, so rows leave in order.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lsu_instr_t head_instr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic head_seg;
+  logic seg_in_ready;
+  logic seg_out_valid;
+  logic seg_out_has_row;
+  logic seg_out_final;
+  logic [TAB_IDX_W-1:0] seg_out_tab;
+  logic [REL_ROW_W-1:0] seg_out_row;
+  logic [ROW_W-1:0] seg_out_data;
+  logic seg_empty;
+  logic e2_load;
+
+  assign head_instr = entry[emit_tab];
+  assign head_seg = head_instr.seg && !head_instr.strided;
+
+  ev_lsu_segbuf u_segbuf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (emitq_valid && head_seg),
+      .in_has_row_i    (emit_has_row),
+      .in_final_i      (emit_final),
+      .in_tab_i        (emit_tab),
+      .in_row_i        (emit_row),
+      .in_data_i       (emit_data),
+      .in_nf_i         (head_instr.nf),
+      .in_eew_i        (head_instr.eew[1:0]),
+      .in_field_shift_i(head_instr.field_shift),
+      .in_rows_i       (head_instr.rows),
+      .in_ready_o      (seg_in_ready),
+      .out_valid_o     (seg_out_valid),
+      .out_has_row_o   (seg_out_has_row),
+      .out_final_o     (seg_out_final),
+      .out_tab_o       (seg_out_tab),
+      .out_row_o       (seg_out_row),
+      .out_data_o      (seg_out_data),
+      .out_ready_i     (e2_free),
+      .empty_o         (seg_empty)
+  );
+
+  assign emitq_pop = emitq_valid && (head_seg ? seg_in_ready : (e2_free && seg_empty));
+  assign e2_load = seg_out_valid || (emitq_valid && !head_seg && seg_empty);
+
+  // Row mask and write, from the segment buffer or the head of the emit queue
+  logic sel_has_row;
+  logic sel_final;
+  logic [TAB_IDX_W-1:0] sel_tab;
+  logic [REL_ROW_W-1:0] sel_row;
+  logic [ROW_W-1:0] sel_data;
+  logic [ROW_BYTES-1:0] sel_rcv;
   lsu_instr_t emit_instr;
   logic [ROW_BYTES-1:0] row_mask;
+  logic sel_field0;
 
-  assign emit_instr = entry[emit_tab];
+  // every byte of the range has arrived in a field row, so only the row mask applies
+  assign sel_has_row = seg_out_valid ? seg_out_has_row : emit_has_row;
+  assign sel_final = seg_out_valid ? seg_out_final : emit_final;
+  assign sel_tab = seg_out_valid ? seg_out_tab : emit_tab;
+  assign sel_row = seg_out_valid ? seg_out_row : emit_row;
+  assign sel_data = seg_out_valid ? seg_out_data : emit_data;
+  assign sel_rcv = seg_out_valid ? '1 : emit_rcv;
+  assign emit_instr = entry[sel_tab];
+  assign sel_field0 = (sel_row >> emit_instr.field_shift) == '0;
 
   ev_lsu_rowmask u_rowmask (
       .instr_i(emit_instr),
       .v0_i   (v0_i),
-      .row_i  (emit_row),
+      .row_i  (sel_row),
       .mask_o (row_mask)
   );
 
   logic e2_valid_q;
   logic e2_has_row_q;
   logic e2_final_q;
+  // kept for the bound checker, which lets segment rows leave row order
+  /* verilator lint_off UNUSEDSIGNAL */
   logic e2_seg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic e2_report_q;
   logic [ID_W-1:0] e2_id_q;
   logic [REL_ROW_W-1:0] e2_row_q;
   logic [REL_ROW_W-1:0] e2_rows_q;
@@ -558,6 +627,7 @@ module ev_lsu_rd
       e2_has_row_q <= 1'b0;
       e2_final_q <= 1'b0;
       e2_seg_q <= 1'b0;
+      e2_report_q <= 1'b0;
       e2_id_q <= '0;
       e2_row_q <= '0;
       e2_rows_q <= '0;
@@ -565,17 +635,21 @@ module ev_lsu_rd
       e2_data_q <= '0;
       e2_be_q <= '0;
     end else if (e2_free) begin
-      e2_valid_q <= emitq_valid;
-      if (emitq_valid) begin
-        e2_has_row_q <= emit_has_row;
-        e2_final_q <= emit_final;
+      e2_valid_q <= e2_load;
+      if (e2_load) begin
+        e2_has_row_q <= sel_has_row;
+        e2_final_q <= sel_final;
         e2_seg_q <= emit_instr.seg;
+        // Rows of field 0 are written in order ahead of the other fields, so a burst
+        // segment load reports them. Other segment loads report only at the end.
+        e2_report_q <= sel_has_row && (sel_row < emit_instr.rows) &&
+            (emit_instr.seg ? (!emit_instr.strided && sel_field0) : 1'b1);
         e2_id_q <= emit_instr.id;
-        e2_row_q <= emit_row;
+        e2_row_q <= sel_row;
         e2_rows_q <= emit_instr.rows;
-        e2_abs_q <= ROW_IDX_W'({emit_instr.vd, 1'b0}) + ROW_IDX_W'(emit_row);
-        e2_data_q <= emit_data;
-        e2_be_q <= (emit_row < emit_instr.rows) ? (emit_rcv & row_mask) : '0;
+        e2_abs_q <= ROW_IDX_W'({emit_instr.vd, 1'b0}) + ROW_IDX_W'(sel_row);
+        e2_data_q <= sel_data;
+        e2_be_q <= (sel_row < emit_instr.rows) ? (sel_rcv & row_mask) : '0;
       end
     end
   end
@@ -599,9 +673,7 @@ module ev_lsu_rd
       final_q <= 1'b0;
       final_id_q <= '0;
     end else begin
-      // segment fields write their rows out of order, so only the final count is reported
-      prog.wr_valid <= e2_done &&
-          (e2_final_q || (e2_has_row_q && !e2_seg_q && (e2_row_q < e2_rows_q)));
+      prog.wr_valid <= e2_done && (e2_final_q || e2_report_q);
       prog.rd_valid <= e2_done && e2_final_q;
       if (e2_done) begin
         prog.wr_id <= e2_id_q;

@@ -268,7 +268,9 @@ module tb_ev_lsu_chk;
   function automatic mem_ans_t model(mem_instr_t in, logic [VLEN-1:0] mask);
     mem_ans_t a;
     int unsigned bytes = elem_bytes(in);
-    logic per_element = in.mode == MEM_STRIDED || (in.mode != MEM_WHOLE && in.nf != 0);
+    // a unit-stride segment access is checked in one step, with its segments as elements
+    logic per_element = in.mode == MEM_STRIDED ||
+        (!(in.mode inside {MEM_WHOLE, MEM_UNIT, MEM_FOF}) && in.nf != 0);
     int fe = -1;
     int first_touch = -1;
     logic v0_read;
