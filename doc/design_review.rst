@@ -9,8 +9,9 @@ the indexed accesses and the credits of the compare mask rows, worked from the
 specification alone, added R21 to R29. A review of the planned unit-stride segment
 accesses in 64-byte bursts through a segment buffer, worked from the
 specification alone, added R30 to R37, of which R30 and R33 changed that plan.
-The burst path is not part of this design yet, so these rows and their tests
-are ahead of it, and the segment accesses still move one field per transfer. Rows R1 to R20 changed the plan or the
+The burst path is built for segment loads. Segment stores still move one field
+per transfer, so the store cases of R33 and R34 and of their tests are ahead of
+the design. Rows R1 to R20 changed the plan or the
 design. Of the later rows, those whose fix reads "none" record a case that was
 worked through and found to be handled by the specification as written, so
 they name the rule that handles it and the test that keeps it. Each row is
@@ -305,8 +306,9 @@ expect and is listed in ``dv/known_failures.list``.
        can be held by lane reservations. The consumer may read row ``g`` of
        v8 before it is written.
      - critical
-     - open. Progress ``g+1`` must follow the write of row ``g`` of field 0,
-       not its read-out from the bank.
+     - Progress ``g+1`` is reported when row ``g`` of field 0 is written to
+       the register file, in the cycle after its write, and not when the
+       group is read out of the segment buffer.
      - ``seg_overlap_b2b``
    * - R33
      - ``vsseg3e16.v v16, (a0)`` whose segment 10 straddles into an unmapped

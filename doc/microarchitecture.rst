@@ -356,15 +356,54 @@ the store just before it.
 
 A segment access carries its field count in ``nf`` and is registered with
 ``ev_sb`` as one group of ``(nf+1) * EMUL`` registers (one register per field
-for a fractional EMUL). The checker walks it one segment per step, so a fault
-anywhere in a segment stops the walk at that segment. In the pipes a segment
-access is walked like a strided one, with the stride ``(nf+1) * EEW`` bytes
-for the unit-stride form, and every element is followed by its fields in
-turn. Each field is its own transfer (two where it crosses a beat), and its
-destination row is ``field * 2 * max(EMUL, 1)`` rows above the row of the
-element in the first field. This is the segment transpose. The read pipe
-writes each field into its row with byte enables, so the rows of one load
-are written out of order, and it reports write progress only when the
+for a fractional EMUL). The checker checks a unit-stride segment access in one
+step like a unit-stride access, with its segments as the elements. Its range
+runs from ``vstart * (nf+1) * EEW`` to ``evl * (nf+1) * EEW`` bytes above the
+base, and the segment that holds a page boundary is the boundary's offset
+divided by the segment size. We shift the offset right by log2 EEW and multiply
+it by ``ceil(2^13 / (nf+1))``, which gives the quotient exactly for offsets
+below 1,024 bytes, while a segment range never exceeds 512. So a segment that
+straddles into a faulting page is the faulting element, and none of its fields
+is accessed. Strided and indexed segment accesses are still walked one segment
+per step.
+
+A unit-stride segment load (``vlseg``, ``vlseg...ff``) moves its range as a
+``vle8`` of the same bytes would. The read pipe walks the 64-byte blocks of the
+range, rotates the beats to the base and assembles stream rows, with the page
+pops, order checks and bursts of a unit-stride access. The stream rows then go
+to the segment buffer (``ev_lsu_segbuf``) and not to the write stage. Because a
+segment is ``(nf+1) * EEW`` bytes, ``nf+1`` stream rows hold exactly ``32/EEW``
+whole segments, which is row ``g`` of every field, and we call them group
+``g``. The group of stream row ``r`` is ``r / (nf+1)``, taken by a multiply
+with ``ceil(2^8 / (nf+1))``. The buffer has two banks of eight stream rows. One
+fills while the other is read out, one field row per cycle and field 0 first,
+as row ``f * 2 * max(EMUL, 1) + g`` of the destination group. The read-out shifts
+the bank down by ``f * EEW`` bytes and takes byte ``k`` of unit ``i`` from byte
+``i * (nf+1) * EEW + k``, a choice among 32 fixed positions per output byte by
+``nf`` and EEW. For example, ``vlseg3e16`` fills its bank with stream rows 0 to
+2 (segments 0 to 15), and row 0 of field 1 takes bytes 2, 3, 8, 9, 14, 15 and
+so on. A bank closes with its last stream row or with the final row of the
+load, and a stream row above the destination group (the tail of a misaligned
+last beat) is dropped. A field row is written with the row mask alone
+(vstart, the limit and v0). Every byte of the range has arrived by then, and a
+byte of the bank that did not arrive belongs to a segment below vstart or at
+or above the limit, so its data is never used. Rows of other loads wait at the
+head of the emit queue until the buffer is empty, so row writes stay in
+instruction order.
+
+A burst segment load writes field 0 ahead of the other fields of each group,
+so it reports write progress ``g+1`` when row ``g`` of field 0 has been
+written, and the whole group when it closes. A consumer chained on field 0
+thus follows the writes, and one that reads another field waits for the end
+of the load. Every row write is gated on ``dst_lim`` by its own row.
+
+Segment stores and strided and indexed segment loads are walked like strided
+accesses, with the stride ``(nf+1) * EEW`` bytes for the unit-stride store, and
+every element is followed by its fields in turn. Each field is its own transfer
+(two where it crosses a beat), and its destination row is ``field * 2 *
+max(EMUL, 1)`` rows above the row of the element in the first field. The read
+pipe writes each such field into its row with byte enables, so the rows of one
+load are written out of order, and it reports write progress only when the
 instruction closes. The write pipe's row reader reads the row of every field
 of every element in the same order as the address generator, tagged with a
 running field count, and the beat stage pairs each transfer with the read of
@@ -433,14 +472,19 @@ read plan and B plan            40 x 109 bits each        2 macros each
 W plan                          40 x 109 bits             1 macro
 instruction table, one per pipe 8 records                 flip-flops
 store row buffer                8 x (256 + 53) bits       flip-flops
+segment buffer                  2 x 8 x 256 bits          flip-flops
 =============================== ========================= ======================
 
 The W plan never reads the address of a transfer, which fills one of the two
 64-bit columns, so synthesis drops that macro. ``make synth-lsu`` maps
-``ev_lsu`` to 148,738 cells, of them 19,604 flip-flops, and 21 macros, with
-+742.7 ps of worst slack before placement. The worst path runs from the read
-address generator's transfer register through the order check against older
-stores back into the generator's walk.
+``ev_lsu`` to 206,216 cells, of them 23,751 flip-flops, and 21 macros, with
++687.9 ps of worst slack before placement. The worst path runs from the
+checker's instruction input through the range multiply of a segment access
+into the page of the step register. The segment buffer and its read-out make
+most of the growth of the read pipe from 24,758 to 79,332 cells (the run
+before the burst path gave 151,134 cells for ``ev_lsu``). Its 4,096 bits are
+exactly at the limit for flip-flops, and the byte shifter and the 32-way
+choice of the read-out are larger than the bank itself.
 
 A plan queue (``ev_lsu_planq``) holds one ``xfer_t`` for every transfer that
 has left the address generator and not yet been matched with its beats or its

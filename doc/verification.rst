@@ -566,9 +566,10 @@ ask again for a page that the micro-TLB has evicted, and the test expects one
 request per page. The check that one seed gives the same program checksum under
 two bus timings has not been run.
 
-Of the ``seg_*`` tests, all pass on the design as it is except two.
-``seg_rate`` fails, because the design still moves a segment access one field
-per single-beat transfer. ``seg_reset`` fails with W data that no store of the
+Of the ``seg_*`` tests, all passed on the design before the burst path for
+segment loads except two, and they have not been run on the design with it.
+``seg_rate`` fails on its store cases, because segment stores still move one
+field per single-beat transfer. ``seg_reset`` fails with W data that no store of the
 model writes after a reset with 32 writes outstanding, and whether the design
 or the testbench is wrong has not been decided. Both are listed in
 ``dv/known_failures.list``.

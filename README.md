@@ -137,7 +137,7 @@ and wires.
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,543,223 cells (196,000 µm², 21 fakeregfile macros), −969.5 ps worst slack and 18,779 failing endpoints (missed). Every failing path starts at the LSU write pipe's register-read request and runs through the AND of the four lanes' ready signals on the LSU, ev_perm and ev_red read ports and each lane's read arbitration and bank select into a read response register. Run on the tree before this version's reduction, entry and page-checker changes, in 2 h 51 min on a shared machine, at most 7.3 GB | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions | positive slack | 190,101 cells (18,291 flip-flops), +554 ps worst slack, from `dst_lim` through the mask writer's choice to the read request | `make synth-perm` |
-| ev_lsu alone, same conditions | positive slack | 148,738 cells (19,604 flip-flops, 21 fakeregfile macros), +742.7 ps worst slack, from the read address generator through the order check back into its walk | `make synth-lsu` |
+| ev_lsu alone, same conditions | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the previous per-slot ev_fdiv | positive slack | 214,204 cells, +477.7 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
@@ -203,14 +203,14 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.58 and 3.39 FMAs per cycle).
-- Segment accesses move one field per transfer, about one field per cycle,
-  against the requirement that the LSU coalesce accesses into 64-byte bursts.
-  A burst path for unit-stride segments through two segment buffers is being
-  built outside this tree. It reached 18.8 to 32 bytes per cycle in the LSU
-  unit testbench, but its store side wrote stray bytes in one random
-  top-level test and its LSU grew to 365,102 cells, so it is not part of this
-  design. `seg_rate` (in `dv/known_failures.list`) checks the 16 bytes per
-  cycle that the burst path must reach. The gather figure is about 4% over its target, because a read slot is held
+- Unit-stride segment loads move their range in 64-byte bursts and a segment
+  buffer turns the stream into field rows. Their rate in `seg_rate` has not
+  been measured on this design yet. Segment stores
+  still move one field per transfer, about one field per cycle, against the
+  requirement that the LSU coalesce accesses into 64-byte bursts, so
+  `seg_rate` (in `dv/known_failures.list`) still fails on its store cases.
+  Strided and indexed segment accesses move one field per transfer by design.
+- The gather figure is about 4% over its target, because a read slot is held
   about 42 cycles and 32 slots give a ceiling of about 0.76 to 0.78.
 - The permutation unit runs one instruction at a time and writes its first
   destination row only after its last source row has been read, so a chain
