@@ -200,7 +200,8 @@ integrator. The VPU uses read ID 0 and write ID 0, so responses return in order.
   ``vlseg...ff``) use 64-byte aligned bursts of two beats. An end block that
   the access touches in one beat only gets a single-beat burst. The range of a
   segment load runs from the first byte of segment vstart to the last byte of
-  the segment below the limit, so every byte of it crosses the port once.
+  the segment below the limit, so every byte of it on an accessed page
+  crosses the port once.
 * Strided and indexed accesses, strided and indexed segment accesses and
   unit-stride segment stores use single-beat transfers with the address
   aligned down to 32 bytes, one per element (per field of a segment). An

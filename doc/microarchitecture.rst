@@ -385,11 +385,14 @@ the bank down by ``f * EEW`` bytes and takes byte ``k`` of unit ``i`` from byte
 so on. A bank closes with its last stream row or with the final row of the
 load, and a stream row above the destination group (the tail of a misaligned
 last beat) is dropped. A field row is written with the row mask alone
-(vstart, the limit and v0). Every byte of the range has arrived by then, and a
-byte of the bank that did not arrive belongs to a segment below vstart or at
-or above the limit, so its data is never used. Rows of other loads wait at the
+(vstart, the limit and v0). A byte of the bank that did not arrive belongs to
+a segment below vstart, to one at or above the limit or to an inactive segment
+on a page that is never accessed, so its data is never used. Rows of other loads wait at the
 head of the emit queue until the buffer is empty, so row writes stay in
-instruction order.
+instruction order. The LSU unit testbench streams 24 such loads back to back
+for every nf from 2 to 8 at EEW 8 and 64 with a 40-cycle memory and measures
+32.0 bytes per cycle from the first R beat to the last, which is the R
+channel's rate (``make -f dv/unit/lsu/lsu.mk lsu-perf``).
 
 A burst segment load writes field 0 ahead of the other fields of each group,
 so it reports write progress ``g+1`` when row ``g`` of field 0 has been

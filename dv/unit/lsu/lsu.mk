@@ -27,7 +27,7 @@ test-lsu: $(LSU_SIM)
 	         echo "FAIL tb_ev_lsu seed $$s strict_raw $$m"; exit 1; }; \
 	done; done; echo "PASS test-lsu"
 
-# streaming vle64/vse64 at LMUL 8, 40-cycle memory, no backpressure
+# streaming vle64/vse64 at LMUL 8 and unit-stride segment loads, 40-cycle memory, no backpressure
 lsu-perf: $(LSU_SIM)
 	$(LSU_SIM) $(COV_RUN) +test=perf | grep "perf\|PASS\|FAIL"
 

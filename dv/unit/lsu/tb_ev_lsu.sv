@@ -1198,8 +1198,16 @@ module tb_ev_lsu;
   // Streaming loads and stores of 512 bytes at SEW 64, LMUL 8 as in the FMA loop
   int r_beats = 0;
   int w_beats = 0;
+  int r_first = 0;
+  int r_last = 0;
+  bit r_arm = 0;
   always @(posedge clk) begin
-    if (axi.r_valid && axi.r_ready) r_beats++;
+    if (axi.r_valid && axi.r_ready) begin
+      if (r_arm) r_first = cycle;
+      r_arm = 0;
+      r_beats++;
+      r_last = cycle;
+    end
     if (axi.w_valid && axi.w_ready) w_beats++;
   end
 
@@ -1242,6 +1250,29 @@ module tb_ev_lsu;
     $display(
         "perf offset %0d: %0d cycles for %0d loads and %0d stores of 512 bytes (%0d R beats, %0d W beats), %0.1f cycles per load",
         offset, cycle - t0, iters, iters, r_beats - r0, w_beats - w0, real'(cycle - t0) / iters);
+  endtask
+
+  // Unit-stride segment loads back to back, 64-byte aligned and 1 KiB apart, at the largest
+  // LMUL with fields * LMUL of at most 8. The rate counts the bytes of the ranges from the
+  // first R beat to the last, so the first memory latency is left out.
+  task automatic test_seg_perf(int fields, vsew_e eew, int count);
+    int regs = (fields == 2) ? 4 : (fields <= 4) ? 2 : 1;
+    int bytes = regs * VLENB * fields;
+    int r0;
+    drain();
+    r0 = r_beats;
+    r_arm = 1;
+    for (int n = 0; n < count; n++) begin
+      ins_t ins;
+      ins = mk(0, MEM_UNIT, eew, regs, (n % 2) ? 16 : 8, VBASE + 64'h4000 + 64'(1024 * (n % 8)),
+               0, 0, 1'b1);
+      ins.nf = fields - 1;
+      issue(ins);
+    end
+    drain();
+    $display("perf vlseg%0de%0d: %0d loads of %0d bytes, %0d R beats, %0.1f bytes per cycle",
+             fields, 8 << int'(eew), count, bytes, r_beats - r0,
+             real'(count * bytes) / real'(r_last - r_first + 1));
   endtask
 
   // vluxei64 at SEW 64 and LMUL 8 with random indices over a 64 KiB table in
@@ -1420,6 +1451,11 @@ module tb_ev_lsu;
       compare("stream 16-byte aligned");
       test_gather_perf(16);
       compare("gather stream");
+      for (int fields = 2; fields <= 8; fields++) begin
+        test_seg_perf(fields, SEW_8, 24);
+        test_seg_perf(fields, SEW_64, 24);
+      end
+      compare("segment load stream");
     end
     if (only == "all" || only == "buserr") begin
       bus_error_clear <= 1'b1;

@@ -130,6 +130,7 @@ and wires.
 | FMA-loop throughput, 64-byte aligned arrays | 3.6 FMAs per cycle | 4.00 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.58 over the whole run | `make test` (`fma_loop_64`) |
 | FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 3.76 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.39 over the whole run | `make test` (`fma_loop_16`) |
 | Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
+| Unit-stride segment loads, 24 back to back per shape, nf 2 to 8 at EEW 8 and 64, 40-cycle memory, in the LSU unit testbench (the top-level `seg_rate` not run on this design) | 16 bytes per cycle | 32.0 at every shape, from the first R beat to the last, with 32 bytes per R beat | `make -f dv/unit/lsu/lsu.mk lsu-perf` |
 | Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | 0.780 elements written to the lanes per cycle | `make test` (`gather`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
@@ -204,8 +205,10 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.58 and 3.39 FMAs per cycle).
 - Unit-stride segment loads move their range in 64-byte bursts and a segment
-  buffer turns the stream into field rows. Their rate in `seg_rate` has not
-  been measured on this design yet. Segment stores
+  buffer turns the stream into field rows. In the LSU unit testbench they
+  stream at 32.0 bytes per cycle at every nf from 2 to 8 at EEW 8 and 64, the
+  rate of the R channel (`make -f dv/unit/lsu/lsu.mk lsu-perf`). The
+  top-level `seg_rate` has not been run on this design yet. Segment stores
   still move one field per transfer, about one field per cycle, against the
   requirement that the LSU coalesce accesses into 64-byte bursts, so
   `seg_rate` (in `dv/known_failures.list`) still fails on its store cases.
