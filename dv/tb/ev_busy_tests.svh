@@ -67,6 +67,71 @@
     u_issue.mode = MODE_STEP;
   endtask
 
+  // One mask writer of v0: a carry or borrow out with v0 as carry-in, an unmasked one, a compare
+  // masked by v0 or a mask-logical instruction
+  task automatic mask_write_v0(input int kind, input int src);
+    case (kind % 6)
+      0: op_vv("vmsbc", 0, src, src + 1, 0);
+      1: op_vv("vmadc", 0, src + 2, src + 3, 0);
+      2: op_vx("vmadc", 0, src, 64'h7F, 1);
+      3: op_vv("vmseq", 0, src + 1, src + 1, 0);
+      4: begin
+        if (ev_ref_model_pkg::sew() >= 16) op_vv("vmflt", 0, src + 2, src, 0);
+        else op_vv("vmsltu", 0, src + 2, src, 0);
+      end
+      default: op_vv("vmxor", 0, 0, 1);
+    endcase
+  endtask
+
+  // Mask writes of v0 through ev_perm right in front of a whole-register store of a group that
+  // starts at v0, to a misaligned address, on a bus that takes writes slowly. The store must
+  // read every v0 row after the last older mask write of it. Younger instructions then write
+  // v0 and the rest of the group again. Half the rounds put an older LMUL 8 store in front, so
+  // the whole-register store waits longer for the write port.
+  task automatic test_memwait_v0_store();
+    int sews[4] = '{8, 16, 32, 64};
+    int sizes[4] = '{8, 1, 2, 4};
+    init_registers();
+    bus_quiet();
+    u_axi.latency_min = 100;
+    u_axi.latency_max = 300;
+    u_axi.aw_ready_pct = 10;
+    u_axi.w_ready_pct = 10;
+    u_axi.b_valid_pct = 30;
+    u_axi.ar_ready_pct = 70;
+    u_axi.r_valid_pct = 70;
+    u_mmu.latency_min = 1;
+    u_mmu.latency_max = 30;
+    u_mmu.ready_pct = 50;
+    for (int round = 0; round < 24; round++) begin
+      int sew = sews[round % 4];
+      int nreg = sizes[round / 4 % 4];
+      int writers = 1 + round % 4;
+      int avl = (round % 3 == 0) ? 16 : rnd_range(1, 64);
+      longint unsigned va = VA_DATA + 64'((2 + 2 * round) * 4096) + 64'(1 + 2 * rnd_range(0, 40));
+      byte unsigned expected[$];
+      string where;
+      if (round % 6 == 5) va = VA_DATA + 64'((3 + 2 * round) * 4096) - 64'(2 * nreg * 8 + 3);
+      where = $sformatf("round %0d: %0d mask writes of v0 at SEW %0d, vl %0d, then vs%0dr.v v0 at 0x%0h",
+                        round, writers, sew, avl, nreg, va);
+      u_issue.mode = (round % 2 == 0) ? MODE_MEMWAIT : MODE_B2B;
+      vsetvli(64, 3, -1);
+      if (round % 4 >= 2) vse(64, 24, VA_DATA + 64'(56 * 4096) + 64'(512 * (round % 8)) + 64'h18);
+      vsetvli(sew, 0, avl);
+      for (int w = 0; w < writers; w++) mask_write_v0(round + w, 8 + 4 * (w % 3));
+      u_issue.issue(enc_vsr(nreg, 0, X_BASE), va);
+      span_of_model(va, nreg * VLENB, expected);
+
+      // younger writers of v0 and of the rest of the group
+      mask_write_v0(round + 3, 16);
+      if (nreg > 1) op_vv("vadd", 1, 20, 21);
+      op_vv("vmseq", 0, 12, 13);
+      wait_drained();
+      check_span(where, va, expected);
+    end
+    u_issue.mode = MODE_STEP;
+  endtask
+
   // One memory instruction alone with the micro-TLB flushed, counting MMU requests per page.
   // Every page it touches must be asked for exactly once.
   task automatic count_page_requests(input string where, input logic [31:0] insn,
@@ -215,6 +280,7 @@
   endtask
 
   `EV_TEST("memwait_whole_store", test_memwait_whole_store())
+  `EV_TEST("memwait_v0_store", test_memwait_v0_store())
   `EV_TEST("mmu_once_per_page", test_mmu_once_per_page())
   `EV_TEST("mmu_once_indexed", test_mmu_once_indexed())
   `EV_TEST("scalar_mem_busy", test_scalar_mem_busy())
