@@ -488,7 +488,11 @@ sticky update.
 last instruction that wrote it (every lane unit, the divider, the read pipe,
 ``ev_perm`` and ``ev_red``), and asserts at every LSU register read (store data
 and index rows) that the row was not written by an instruction younger than
-the reader, in the cycle of the read included.
+the reader, in the cycle of the read included. ``ev_top_raw_chk`` is its
+mirror image. It keeps, for every row, the allocation number of the youngest
+instruction whose LSU read has taken it, and asserts that no older instruction
+writes the row in a later cycle, because that read would have taken the row
+before its producer wrote it.
 
 Conversion unit
 ---------------

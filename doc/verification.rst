@@ -536,6 +536,15 @@ memwait_whole_store     ``vs8r.v``, ``vs4r.v`` and ``vs2r.v`` to misaligned
                         v8-v15 and single-register writes of the first and last
                         source register. The stored bytes are compared with the
                         model after every round
+memwait_v0_store        one to four mask writes of v0 (``vmsbc`` and ``vmadc`` with v0
+                        as carry, an unmasked ``vmadc``, compares masked by v0,
+                        ``vmxor``) at SEW 8 to 64, right in front of a ``vs1r.v`` to
+                        ``vs8r.v`` of v0 to a misaligned address, in memory-wait and
+                        back-to-back mode, with 100 to 300 cycles of AXI latency, AW
+                        and W ready 10% of the cycles and MMU latency up to 30; in
+                        half the rounds an older ``vse64`` at LMUL 8 goes first.
+                        Younger mask writes of v0 follow. The stored bytes are
+                        compared with the model after every round
 mmu_once_per_page       one strided store or load at a time with the micro-TLB
                         flushed: 40 and 48 pages of 4 KiB forward and backward,
                         every other page, and 24 pages of 2 MiB. Every page the
@@ -557,6 +566,8 @@ store bytes that the model did not expect while the program and the bus
 models shared one generator. Since the generators were split, seed 77 runs
 another program and passes, and so does its directed form
 ``memwait_whole_store``, so that failure is not reproduced by any test now.
+``memwait_v0_store``, which puts the older mask writes of v0 right in front of
+the store, and the checker ``ev_top_raw_chk`` have not been built or run yet.
 The existing tests of unordered indexed stores pass with the check by whole
 elements.
 
