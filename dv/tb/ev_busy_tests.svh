@@ -103,6 +103,30 @@
     u_mmu.latency_min = 1;
     u_mmu.latency_max = 30;
     u_mmu.ready_pct = 50;
+    // The case of random_review_memwait seed 77 before the generator split: at SEW 16, LMUL 8
+    // and vl 256, two FMAs and two mask writes of v0, then vs8r.v v0 eight bytes into a beat
+    u_issue.mode = MODE_MEMWAIT;
+    begin
+      byte unsigned expected[$];
+      longint unsigned va = VA_DATA + 64'(60 * 4096) + 64'h788;
+      vsetvli(16, 3, 256);
+      u_issue.frm = FRM_RTZ;
+      op_vv("vfnmsac", 0, 8, 8);
+      op_vv("vmsbc", 0, 0, 0);
+      op_vv("vmadc", 0, 0, 8);
+      op_vv("vfmadd", 0, 8, 16);
+      op_v("vfsqrt", 16, 8);
+      op_vv("vfdiv", 16, 0, 24);
+      u_issue.frm = FRM_RNE;
+      vsetvli(64, 3, 64);
+      u_issue.issue(enc_vsr(8, 0, X_BASE), va);
+      span_of_model(va, 8 * VLENB, expected);
+      op_vv("vfnmsac", 8, 0, 0);
+      wait_drained();
+      check_span("seed 77 sequence: vs8r.v v0 behind vfnmsac, vmsbc, vmadc and vfmadd of v0", va,
+                 expected);
+    end
+
     for (int round = 0; round < 24; round++) begin
       int sew = sews[round % 4];
       int nreg = sizes[round / 4 % 4];
