@@ -566,8 +566,18 @@ store bytes that the model did not expect while the program and the bus
 models shared one generator. Since the generators were split, seed 77 runs
 another program and passes, and so does its directed form
 ``memwait_whole_store``, so that failure is not reproduced by any test now.
-``memwait_v0_store``, which puts the older mask writes of v0 right in front of
-the store, and the checker ``ev_top_raw_chk`` have not been built or run yet.
+Replayed on the design and testbench from before the split, seed 77 fails
+again in the same way. The older writers of v0 are, at SEW 16, LMUL 8 and vl
+256, ``vfnmsac.vv v0, v8, v8``, ``vmsbc.vv v0, v0, v0``, ``vmadc.vv v0, v0, v8``
+and ``vfmadd.vv v0, v16, v8`` under RTZ, and the store is ``vs8r.v v0`` eight
+bytes into a beat. Only element 0 of v0 is wrong. The ``vmsbc`` clears mask bits
+0 to 255, so the ``vmadc`` must produce zero in bits 0 to 15, which form that
+element. A wrong element 0 alone therefore points at the ``vmadc`` reading row 0
+of its source v0 before the ``vmsbc`` mask was written, or at the mask results
+of the pair, and not at the store, which would have sent all of row 0 stale.
+This has not been traced in the design yet. ``memwait_v0_store`` starts with
+that sequence and then puts other mask writes of v0 right in front of the
+store. It and the checker ``ev_top_raw_chk`` have not been built or run yet.
 The existing tests of unordered indexed stores pass with the check by whole
 elements.
 
