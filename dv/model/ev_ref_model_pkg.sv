@@ -1419,7 +1419,7 @@ package ev_ref_model_pkg;
         end else begin
           string name = op;
           if (factor > 1) name = op.substr(0, 4);
-          result = int_elem(name, a, b, c, mask_bit(i), s, vxrm, sat);
+          result = int_elem(name, a, b, c, carry && mask_bit(i), s, vxrm, sat);
           if (sat && known) vxsat = 1;
           else if (!known && in_list(op, "vsaddu vsadd vssubu vssub vsmul vnclipu vnclip"))
             fflags_unknown = 1;
