@@ -569,15 +569,18 @@ another program and passes, and so does its directed form
 Replayed on the design and testbench from before the split, seed 77 fails
 again in the same way. The older writers of v0 are, at SEW 16, LMUL 8 and vl
 256, ``vfnmsac.vv v0, v8, v8``, ``vmsbc.vv v0, v0, v0``, ``vmadc.vv v0, v0, v8``
-and ``vfmadd.vv v0, v16, v8`` under RTZ, and the store is ``vs8r.v v0`` eight
-bytes into a beat. Only element 0 of v0 is wrong. The ``vmsbc`` clears mask bits
-0 to 255, so the ``vmadc`` must produce zero in bits 0 to 15, which form that
-element. A wrong element 0 alone therefore points at the ``vmadc`` reading row 0
-of its source v0 before the ``vmsbc`` mask was written, or at the mask results
-of the pair, and not at the store, which would have sent all of row 0 stale.
-This has not been traced in the design yet. ``memwait_v0_store`` starts with
-that sequence and then puts other mask writes of v0 right in front of the
-store. It and the checker ``ev_top_raw_chk`` have not been built or run yet.
+and ``vfmadd.vv v0, v16, v8``, and the store is ``vs8r.v v0`` eight bytes into a
+beat. The fault was in the reference model. It gave the unmasked ``vmadc`` and
+``vmsbc`` (vm set, no carry or borrow in) bit i of v0 as carry or borrow in. With
+vs2 equal to vs1, ``vmsbc`` must clear every mask bit, and the model kept the old
+bits of v0 instead. The instruction ``vmsbc.vv v0, v0, v0`` alone at SEW 16 and
+LMUL 8 shows it on a quiet bus, through the trace test, and the register dump at
+the end differs as well, so neither back-pressure nor the store is needed. Random
+data rarely hits it, because the two forms differ only where vs2 equals vs1
+(``vmsbc``) or the sum is all ones (``vmadc``). ``memwait_v0_store`` starts with
+the sequence above and then puts other mask writes of v0 right in front of the
+store. It and the checker ``ev_top_raw_chk`` have not been run with the model
+fix yet.
 The existing tests of unordered indexed stores pass with the check by whole
 elements.
 
