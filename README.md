@@ -231,16 +231,12 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   gather keeps every younger instruction out (design review R26). A gather
   behind a `vdivu` of its index at LMUL 4 was answered 335 cycles after
   acceptance (`rev_idx_window`).
-- A data fault seen once is not reproduced now. While the program and the
-  bus models shared one generator, `random_review_memwait` (seed 77) saw a
-  `vs8r.v` (to a misaligned address, its data leaving about 1,700 cycles after
-  acceptance) write two wrong bytes, the first two bytes of v0, which four
-  older instructions (among them a `vmsbc` and a `vmadc`, whose mask
-  destinations ev_perm writes) wrote just before it. `ev_top_war_chk` did not
-  fire, so no younger instruction wrote those rows first. An ordering fault
-  among the older writers of v0 or a model fault was not ruled out. With its
-  own generator, seed 77 now runs another program and passes, and so does the
-  directed `memwait_whole_store`, so the fault is open and no test shows it.
+- The data fault that `random_review_memwait` (seed 77) saw while the program
+  and the bus models shared one generator was in the reference model, which
+  gave the unmasked `vmadc` and `vmsbc` a carry or borrow in from v0. The model
+  is fixed, and `memwait_v0_store` starts with the instruction sequence of that
+  failure. Neither the fixed model nor that test nor the checker
+  `ev_top_raw_chk` has been run on this version yet.
 - `seg_reset` fails: after a reset in the middle of a segment store burst,
   with 32 AXI writes outstanding, W data leaves the port that no store of the
   model writes. Whether the design or the testbench is wrong has not been
