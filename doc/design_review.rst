@@ -17,8 +17,9 @@ they name the rule that handles it and the test that keeps it. Each row is
 covered by the named top-level test (``make test``, ``dv/tests/top.list``) or
 run. The status of each test is in the README's known issues. The tests named
 by R21 to R29 and ``rev_pending_value`` (R20) pass on the design.
-``random_review_memwait`` fails with store bytes that the model does not
-expect and is listed in ``dv/known_failures.list``.
+``random_review_memwait`` once failed with store bytes that the model did not
+expect. The fault was in the reference model, which gave the unmasked ``vmadc``
+and ``vmsbc`` a carry or borrow in from v0.
 
 .. list-table::
    :header-rows: 1
