@@ -536,6 +536,15 @@ memwait_whole_store     ``vs8r.v``, ``vs4r.v`` and ``vs2r.v`` to misaligned
                         v8-v15 and single-register writes of the first and last
                         source register. The stored bytes are compared with the
                         model after every round
+memwait_v0_store        one to four mask writes of v0 (``vmsbc`` and ``vmadc`` with v0
+                        as carry, an unmasked ``vmadc``, compares masked by v0,
+                        ``vmxor``) at SEW 8 to 64, right in front of a ``vs1r.v`` to
+                        ``vs8r.v`` of v0 to a misaligned address, in memory-wait and
+                        back-to-back mode, with 100 to 300 cycles of AXI latency, AW
+                        and W ready 10% of the cycles and MMU latency up to 30; in
+                        half the rounds an older ``vse64`` at LMUL 8 goes first.
+                        Younger mask writes of v0 follow. The stored bytes are
+                        compared with the model after every round
 mmu_once_per_page       one strided store or load at a time with the micro-TLB
                         flushed: 40 and 48 pages of 4 KiB forward and backward,
                         every other page, and 24 pages of 2 MiB. Every page the
@@ -557,6 +566,21 @@ store bytes that the model did not expect while the program and the bus
 models shared one generator. Since the generators were split, seed 77 runs
 another program and passes, and so does its directed form
 ``memwait_whole_store``, so that failure is not reproduced by any test now.
+Replayed on the design and testbench from before the split, seed 77 fails
+again in the same way. The older writers of v0 are, at SEW 16, LMUL 8 and vl
+256, ``vfnmsac.vv v0, v8, v8``, ``vmsbc.vv v0, v0, v0``, ``vmadc.vv v0, v0, v8``
+and ``vfmadd.vv v0, v16, v8``, and the store is ``vs8r.v v0`` eight bytes into a
+beat. The fault was in the reference model. It gave the unmasked ``vmadc`` and
+``vmsbc`` (vm set, no carry or borrow in) bit i of v0 as carry or borrow in. With
+vs2 equal to vs1, ``vmsbc`` must clear every mask bit, and the model kept the old
+bits of v0 instead. The instruction ``vmsbc.vv v0, v0, v0`` alone at SEW 16 and
+LMUL 8 shows it on a quiet bus, through the trace test, and the register dump at
+the end differs as well, so neither back-pressure nor the store is needed. Random
+data rarely hits it, because the two forms differ only where vs2 equals vs1
+(``vmsbc``) or the sum is all ones (``vmadc``). ``memwait_v0_store`` starts with
+the sequence above and then puts other mask writes of v0 right in front of the
+store. It and the checker ``ev_top_raw_chk`` have not been run with the model
+fix yet.
 The existing tests of unordered indexed stores pass with the check by whole
 elements.
 
