@@ -198,13 +198,33 @@ may go:
   different times.
 
 The picked micro-op competes for the bank read ports with the shared read ports
-of ``ev_lsu``, ``ev_perm`` and ``ev_red`` (``ev_vrf_rd_if``, one row each). A
-requester is granted when all its reads fit into the three ports of their banks.
-The micro-op goes first in one cycle and the shared ports in the next if the
-micro-op was turned away, and the other way round if a shared port was. Among
-themselves the shared ports keep the order LSU, ``ev_perm``, ``ev_red``, so a
-shared port's ready depends only on the ports ahead of it. A shared read is
-answered in the next cycle.
+of ``ev_lsu``, ``ev_perm`` and ``ev_red`` (``ev_vrf_rd_if``, one row each). The
+shared ports hold a registered grant in each lane. While it is set, all three
+are ready, their reads take bank ports first (in the order LSU, ``ev_perm``,
+``ev_red``), and the micro-op is granted when all its reads fit into the ports
+left over. Three one-row reads never need more than the three ports of one bank,
+so a shared read offered under the grant is always taken. A micro-op that was
+turned away clears the grant for the next cycle, in which the shared ports are
+not ready and the micro-op reads alone, which it always can. A conflict
+therefore costs the micro-op one cycle and the shared ports the next, and a
+shared port reads one row per cycle as long as no micro-op is turned away. A
+shared read is answered in the next cycle.
+
+For example, a ``vfmacc.vv`` step whose three reads all fall in bank 0 meets a
+store-data read of bank 0 in cycle ``t``. The store-data read is taken and the
+micro-op is turned away. In ``t + 1`` the micro-op reads alone and the LSU's
+next row waits. In ``t + 2`` the grant is back, the LSU's row is taken, and the
+next micro-op goes beside it if its reads fit into the ports left over.
+
+Because the grant is a flop, a shared port's ready depends on no valid in the
+same cycle, and ``ev_top``'s AND of the four lanes' readies is an AND of flops.
+A request reaches the lanes only through that AND, so no lane's arbitration
+feeds the ready or valid of another port or another lane. We chose the
+registered grant over a skid buffer per lane because the lanes run in lockstep
+and grant identically. With skid buffers each lane could take a row in a cycle
+of its own, and the four words of a row would have to be buffered and joined
+again before the response, which costs a buffer per lane and port and a longer
+response.
 
 The words the micro-op reads (vs1, vs2, vd) go to the operand exchange
 (``xchg_word_o``), which registers them and shows every lane's words to every

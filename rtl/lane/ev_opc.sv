@@ -1,10 +1,10 @@
 // Operand collector of one lane. Micro-ops wait in the operand queue of their unit,
 // so a busy unit holds up only its own queue. Each cycle one queue head is picked
 // in rotating order among those whose write slot is free (and, for the divide, whose
-// input register is free in every lane), and it is granted when the read arbiter
-// finds bank ports for all its reads; the shared read ports compete for the same
-// ports. The words read are registered here and leave on the operand exchange;
-// shared reads are answered one cycle later.
+// input register is free in every lane), and it is granted when its reads fit into
+// the bank ports that the shared read ports leave free. The words read are
+// registered here and leave on the operand exchange; shared reads are answered one
+// cycle later.
 module ev_opc
   import ev_pkg::*;
   import ev_lane_pkg::*;
@@ -110,11 +110,8 @@ module ev_opc
   logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][ROW_IDX_W-1:0] req_row;
   logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0] req_bank;
   logic unit_grant;
-  logic lsu_ready;
-  logic perm_ready;
-  logic red_ready;
+  logic shared_ready;
   logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][RD_PORT_W-1:0] port;
-  logic live_q;
   logic unit_fire;
   logic lsu_fire;
   logic perm_fire;
@@ -145,37 +142,26 @@ module ev_opc
   end
 
   ev_rd_arb u_rd_arb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .unit_valid_i(sel_valid),
-      .lsu_valid_i (lsu_rd.req_valid),
-      .perm_valid_i(perm_rd.req_valid),
-      .red_valid_i (red_rd.req_valid),
-      .req_rd_en_i (req_rd_en),
-      .req_bank_i  (req_bank),
-      .unit_grant_o(unit_grant),
-      .lsu_ready_o (lsu_ready),
-      .perm_ready_o(perm_ready),
-      .red_ready_o (red_ready),
-      .port_o      (port)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .unit_valid_i  (sel_valid),
+      .lsu_fire_i    (lsu_fire),
+      .perm_fire_i   (perm_fire),
+      .red_fire_i    (red_fire),
+      .req_rd_en_i   (req_rd_en),
+      .req_bank_i    (req_bank),
+      .unit_grant_o  (unit_grant),
+      .shared_ready_o(shared_ready),
+      .port_o        (port)
   );
-
-  // The shared ports stay closed in reset and in the first cycle after it
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
 
   // Responses return in order, so the read IDs are not kept
   logic unused_rd_id;
   assign unused_rd_id = ^{lsu_rd.req_id, perm_rd.req_id, red_rd.req_id};
 
-  assign lsu_rd.req_ready = live_q & lsu_ready;
-  assign perm_rd.req_ready = live_q & perm_ready;
-  assign red_rd.req_ready = live_q & red_ready;
+  assign lsu_rd.req_ready = shared_ready;
+  assign perm_rd.req_ready = shared_ready;
+  assign red_rd.req_ready = shared_ready;
   assign lsu_fire = lsu_rd.req_valid & lsu_rd.req_ready;
   assign perm_fire = perm_rd.req_valid & perm_rd.req_ready;
   assign red_fire = red_rd.req_valid & red_rd.req_ready;

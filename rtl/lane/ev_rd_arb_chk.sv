@@ -3,15 +3,21 @@ module ev_rd_arb_chk
   import ev_pkg::*;
   import ev_lane_pkg::*;
 (
-    input logic                                                    clk_i,
-    input logic                                                    rst_ni,
-    input logic [   NUM_RD_REQ-1:0]                                full_valid,
-    input logic [   NUM_RD_REQ-1:0][XCHG_OPNDS-1:0]                req_rd_en_i,
-    input logic [   NUM_RD_REQ-1:0][XCHG_OPNDS-1:0]                req_bank_i,
-    input logic                                                    unit_grant_o,
-    input logic [NUM_SHARED_RD-1:0]                                shared_ready_o,
-    input logic [   NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][RD_PORT_W-1:0] port_o
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input logic [NUM_RD_REQ-1:0]                                full_valid,
+    input logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0]                req_rd_en_i,
+    input logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0]                req_bank_i,
+    input logic                                                 unit_grant_o,
+    input logic                                                 shared_ready_o,
+    input logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][RD_PORT_W-1:0] port_o
 );
+
+  // The registered grant relies on every shared read fitting beside the others,
+  // and on a micro-op alone fitting
+  if (NUM_SHARED_RD > BANK_RD_PORTS || XCHG_OPNDS > BANK_RD_PORTS) begin : g_budget
+    $error("ev_rd_arb: the shared reads or one micro-op exceed the ports of a bank");
+  end
 
   // Ports taken by every granted read this cycle
   logic [NUM_RD_REQ-1:0] granted;
@@ -19,7 +25,7 @@ module ev_rd_arb_chk
   logic clash;
   logic bad_port;
 
-  assign granted = {shared_ready_o, unit_grant_o};
+  assign granted = {{NUM_SHARED_RD{1'b1}}, unit_grant_o};
 
   always_comb begin
     taken = '0;
@@ -39,26 +45,14 @@ module ev_rd_arb_chk
   a_ports_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !clash && !bad_port);
 
-  // A requester turned away while it keeps asking is served within two cycles,
-  // because its side goes first in the next one
-  logic [NUM_RD_REQ-1:0][1:0] wait_q;
+  // A micro-op turned away reads alone in the next cycle, and the grant is never
+  // closed for two cycles in a row
+  a_unit_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      full_valid[RQ_UNIT] && !unit_grant_o |=> !shared_ready_o && unit_grant_o);
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else begin
-      for (int unsigned r = 0; r < NUM_RD_REQ; r++) begin
-        if (full_valid[r] && !granted[r])
-          wait_q[r] <= (wait_q[r] == 2'd3) ? 2'd3 : wait_q[r] + 1'b1;
-        else wait_q[r] <= '0;
-      end
-    end
-  end
-
-  for (genvar r = 0; r < NUM_RD_REQ; r++) begin : g_req
-    a_served :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[r] <= 2'd2);
-  end
+  a_grant_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !shared_ready_o |=> shared_ready_o);
 
 endmodule
 
@@ -69,6 +63,6 @@ bind ev_rd_arb ev_rd_arb_chk u_ev_rd_arb_chk (
     .req_rd_en_i   (req_rd_en_i),
     .req_bank_i    (req_bank_i),
     .unit_grant_o  (unit_grant_o),
-    .shared_ready_o({red_ready_o, perm_ready_o, lsu_ready_o}),
+    .shared_ready_o(shared_ready_o),
     .port_o        (port_o)
 );
