@@ -261,16 +261,18 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   pair of a live ID and an older one (120 pairs). It synthesizes to 89,622
   cells (`make synth-sb`), and its size cannot follow what the units consume
   until that interface changes.
-- The whole design misses 2.5 ns by 969.5 ps (`make synth`). The read ports
-  that ev_lsu, ev_perm and ev_red share across the four lanes take a row only
-  when all four lanes are ready, and each lane's ready depends on its own
-  arbitration between those ports, so the request of one port passes through
-  all four lanes' arbiters into the next port's request before it reaches a
-  bank select. The slice in front of ev_perm's requests, added after the first
-  run (−1,173 ps), removed ev_perm's own logic from those paths but not the
-  chain through the lanes. Breaking it needs a registered grant or a
-  per-lane skid buffer on the shared read ports. Outside those paths the worst
-  slack is +231 ps (the lanes' mask inputs from ev_perm).
+- The whole design missed 2.5 ns by 969.5 ps (`make synth`) before the shared
+  register read ports got their registered grant. The read ports that ev_lsu,
+  ev_perm and ev_red share across the four lanes take a row only when all four
+  lanes are ready, and each lane's ready then depended on its own arbitration
+  between those ports, so the request of one port passed through all four
+  lanes' arbiters into the next port's request before it reached a bank
+  select. The slice in front of ev_perm's requests, added after the first run
+  (−1,173 ps), removed ev_perm's own logic from those paths but not the chain
+  through the lanes. Each lane now makes its shared ports ready from a flop
+  (see "Register file and lanes" in the microarchitecture page), so that chain
+  is gone, but the whole design has not been synthesized again. Outside those
+  paths the worst slack was +231 ps (the lanes' mask inputs from ev_perm).
 - ev_lsu is 148,738 cells (`make synth-lsu`). Its largest blocks are the two
   instruction tables (about 12,300 cells each), the page checker (17,371) and
   the address generators (about 10,000 each). The store row buffer (8 rows,
