@@ -14,6 +14,7 @@ from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = "dv/mutants/mutants.tsv"
 WAIVED = "dv/mutants/waived.txt"
+MOVED = "dv/mutants/moved.txt"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 
 # A failing run is a kill only when the testbench itself said so: a check, an
@@ -57,30 +58,46 @@ def copy_tree(files, dest):
         shutil.copy2(os.path.join(ROOT, name), target)
 
 
-def apply(row, dest):
-    """Put the new text on the row's line. Returns the line used, or None if it is gone."""
+def apply(row, dest, moved):
+    """Put the new text on the row's line. Returns the line used, None if it is gone, or 0
+    if the text stands on several lines and moved.txt names none of them."""
     path = os.path.join(dest, row["file"])
     if not os.path.exists(path):
         return None
     with open(path) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    at = None
-    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
-        at = number
-    else:
-        # a line that only moved is still there; where its text now occurs more than
-        # once, take the occurrence nearest to where it was drawn
-        hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if hits:
-            at = min(hits, key=lambda hit: abs(hit - number))
-    if at is None:
+    hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not hits:
         return None
+    # the drawn line, else the line that moved.txt follows it to, else the only occurrence
+    at = None
+    for number in (int(row["line"]), moved.get(row["id"])):
+        if number in hits:
+            at = number
+            break
+    if at is None:
+        if len(hits) > 1:
+            return 0
+        at = hits[0]
     indent = lines[at - 1][:len(lines[at - 1]) - len(lines[at - 1].lstrip())]
     lines[at - 1] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     return at
+
+
+def read_moved(path):
+    moved = {}
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.match(r"^(M\d+)\s+(\d+)\s*#\s*\S", text)
+            if not match:
+                sys.exit(f"{path}:{number}: not '<id> <line>  # reason': {text}")
+            moved[match.group(1)] = int(match.group(2))
+    return moved
 
 
 # The C++ of a mutant's model is compiled without optimization. The build is most of a
@@ -165,6 +182,8 @@ def main():
     parser.add_argument("--table", default=os.path.join(ROOT, TABLE))
     parser.add_argument("--waived", default=os.path.join(ROOT, WAIVED),
                         help="rows whose survival is waived, one id and its reason per line")
+    parser.add_argument("--moved", default=os.path.join(ROOT, MOVED),
+                        help="rows whose text stands on several lines, with the line to use")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--optimized", action="store_true",
                         help="compile the models with the test's own C++ optimization")
@@ -174,6 +193,7 @@ def main():
     rows = read_table(args.table)
     with open(args.waived) as handle:
         waived = {line.split("#")[0].strip() for line in handle} - {""}
+    moved = read_moved(args.moved)
     units = None
     if args.units:
         units = set(args.units.split(","))
@@ -215,10 +235,13 @@ def main():
             return row, "unit fails unmutated", "", 0.0
         dest = os.path.join(args.out, row["id"])
         copy_tree(files, dest)
-        at = apply(row, dest)
+        at = apply(row, dest, moved)
         if at is None:
             shutil.rmtree(dest)
             return row, "line gone", "", 0.0
+        if at == 0:
+            shutil.rmtree(dest)
+            return row, "ambiguous line", "text on several lines, none in moved.txt", 0.0
         note = "" if at == int(row["line"]) else f"now line {at}"
         log_path = os.path.join(args.out, f"{row['id']}.log")
         result, spent = run_test(row["test"], dest, max(args.timeout, 4 * seconds), log_path,
