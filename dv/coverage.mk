@@ -6,8 +6,10 @@ COVERAGE ?= 0
 COV_DIR := $(abspath $(BUILD))/coverage
 COV_MODE := $(BUILD)/coverage.mode
 
+# The model of a coverage build is compiled at -O1, because -Os took over twice as long on
+# the instrumented code
 ifeq ($(COVERAGE),1)
-COV_VFLAGS := --coverage-line dv/coverage.vlt
+COV_VFLAGS := --coverage-line dv/coverage.vlt -MAKEFLAGS "OPT_FAST=-O1"
 COV_RUN = +verilator+coverage+file+$$(mktemp -u $(COV_DIR)/unit-XXXXXXXX.dat)
 $(shell mkdir -p $(COV_DIR))
 else
