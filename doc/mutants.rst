@@ -62,7 +62,11 @@ Running
 test there with ``BUILD`` pointed into the copy. Each unit is first run once
 unmutated, so a kill is never a failure of the tree itself. When the old text
 is no longer on the recorded line but occurs exactly once in the file, the row
-runs on that line and the report says so. Each run has a wall-clock limit of
+runs on that line and the report says so. Where the text stands on several lines
+and none of them is the recorded one, ``dv/mutants/moved.txt`` names the line
+that the drawn statement moved to, with its reason. A row of that kind that
+``moved.txt`` does not name is reported as ``ambiguous line`` and fails the run,
+so a row never runs on a guessed line. Each run has a wall-clock limit of
 ten minutes or four times the unmutated run, whichever is longer.
 
 By default the models are compiled at ``-O0``, because the C++ build was most
@@ -148,8 +152,7 @@ added to the seq, page checker and LSU unit testbenches, and each mutant was
 run again against them. M025 left the table when the AXI read address moved
 into a queue and its line in ``ev_lsu_rd.sv`` went away, so 29 rows remain. A
 later draw adds rows to bring the count back to 30. ``run.py`` follows a line
-that only moved, taking the occurrence nearest to the drawn line where its
-text occurs more than once.
+that only moved.
 
 The second draw (seed 2) added M031 to M038, two rows each for ev_ialu,
 ev_cvt, ev_fdiv and ev_perm, four of them control. The table was committed
@@ -245,8 +248,25 @@ removed both lines from ``ev_red_fsum.sv``, so M039 and M040 left the table and
 39 rows remain. ev_red has no row until a later draw adds some.
 
 Before the rebuild of ``ev_red``, all 41 rows found their old text, 24 of
-them on another line than the one drawn. M010, M022 and M029 now find their text twice,
-and ``run.py`` takes the occurrence nearest to the drawn line. Every unit with
+them on another line than the one drawn. M010, M022 and M029 now find their
+text on two lines, none of them the drawn one. ``run.py`` used to take the
+occurrence nearest to the drawn line. We followed each drawn line from the commit
+that added its row to the current tree with ``git diff`` (the myers, patience
+and histogram algorithms agree), and ``moved.txt`` now pins the rows to those
+lines:
+
+==== ================== ================ =========================
+row  file               drawn statement  other line with the text
+==== ================== ================ =========================
+M010 ``ev_lsu_chk.sv``  815              785
+M022 ``ev_lsu_wr.sv``   521              539
+M029 ``ev_lsu_ag.sv``   203              120
+==== ================== ================ =========================
+
+For M022 and M029 the nearest occurrence was the drawn statement. For M010 it
+was line 785, so its runs since the text doubled planted the fault on another
+statement than the one drawn. M010, M022 and M029 were not run again on their
+pinned lines here. Every unit with
 rows is in ``ci_units.txt``, so ``mutants-ci`` runs every row, and M042 is the
 one waived row. The whole table was not run on the current tree here.
 
