@@ -270,6 +270,25 @@ pinned lines here. Every unit with
 rows is in ``ci_units.txt``, so ``mutants-ci`` runs every row, and M042 is the
 one waived row. The whole table was not run on the current tree here.
 
+The fourth draw (seed 4) added M045 and M046 for ev_red, one control and one
+data row, with ``python3 dv/mutants/draw.py --seed 4 --units red --count 2``.
+The table was committed before any run, and it holds 41 rows with them.
+
+====== ======= ======= ======================== ============================ ===================================
+row    unit    class   operator                 line                         outcome
+====== ======= ======= ======================== ============================ ===================================
+M045   red     control invert_condition         ``ev_red_fsum.sv:126``       not run (below)
+M046   red     data    force_zero               ``ev_red_ostream.sv:98``     not run (below)
+====== ======= ======= ======================== ============================ ===================================
+
+Both rows were started with ``python3 dv/mutants/run.py --ids M045,M046
+--optimized`` on the shared machine. Neither got an outcome, because the
+unmutated ev_red run never finished. The first attempt was stopped when the
+machine ran out of memory during its build, and in the second the ``-Os``
+build of the four-lane testbench alone outran the unmutated run's limit of
+30 minutes (``timeout`` after 30.8 minutes). So there is no kill and no
+survivor to report for these rows yet, and they still have to be run.
+
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
