@@ -734,40 +734,76 @@ counted file with an ``always`` block has no point in any run, which means no
 testbench compiled it. Code points can be excluded by file and line in
 ``dv/coverage_exclusions.txt``, each with its reason.
 
-The full ``make coverage`` has not been run to its report, so there is no
+``make coverage`` has still not completed a whole run, so there is no
 top-level figure and no cover bin count yet, and the 90% limits are unchecked
-for the whole run. For that reason ``make ci`` does not run it yet. The
-top-level testbench with coverage was built once (36 minutes on a shared
-machine), and the unit testbench of ev_red with coverage compiled for over 35
-minutes. What was run is the unit chain of ``make test``
-with ``COVERAGE=1`` (``dv/tests.list`` without ``build:top``, two jobs), with
-every unit test but ``red_unit`` and ``fp_ref_unit`` finished. Those runs give
-the figures below (``cov_report.py`` over their 56 data files). They count only
-the files that the unit testbenches compile, so ev_red, ``rtl/top`` (apart from
-what the lane testbench uses) and the interfaces are missing, and the report
-fails on the ev_red files for that reason.
+for the whole RTL. ``make ci`` does not run it for that reason.
 
-========== ==================== ====================
-unit       lines hit            branches hit
-========== ==================== ====================
-ev_cmt     84 / 86 (97.7%)      39 / 41 (95.1%)
-common     17 / 17 (100%)       14 / 14 (100%)
-ev_cvt     307 / 307 (100%)     146 / 146 (100%)
-ev_fdiv    636 / 637 (99.8%)    226 / 227 (99.6%)
-ev_fma     283 / 293 (96.6%)    95 / 95 (100%)
-ev_ialu    361 / 375 (96.3%)    163 / 167 (97.6%)
-lane       622 / 663 (93.8%)    218 / 241 (90.5%)
-ev_lsu     1227 / 1229 (99.8%)  557 / 566 (98.4%)
-ev_perm    511 / 516 (99.0%)    251 / 262 (95.8%)
-ev_sb      194 / 194 (100%)     57 / 57 (100%)
-ev_seq     749 / 968 (77.4%)    436 / 628 (69.4%)
-all        5023 / 5317 (94.5%)  2206 / 2448 (90.1%)
-========== ==================== ====================
+Built with coverage, the ev_red unit testbench used to compile for over half an
+hour. Verilator 5.052 gives both arms of every ``?:`` a branch point, and in a
+generate loop every bit gets its own pair. Inlined into each of the four lanes,
+the bit-level shifters, leading-zero counters and multiplier trees that the
+ev_red testbench takes from ev_fma, ev_ialu and ev_cvt carried most of the
+counters. The ev_red model had 67,715 counters for 876 source positions (26,400
+of them on the two arms of one line of ``ev_fma_segshift``), in 259 MB of C++
+against 130 MB without coverage, and its files took 60 to 150 s each to compile
+at ``-Os`` on the shared machine. Two settings of every ``COVERAGE=1`` build
+deal with this:
 
-Most of the lines not hit are in the decoders of ev_seq (``ev_seq_dec_perm``,
-``ev_seq_dec_lane``, ``ev_seq_dec_red``), whose unit test sends only part of the
-instruction set. The top-level tests send the instructions that the ev_seq unit
-test leaves out, but how much of the gap they close was not measured.
+* ``dv/coverage.vlt`` keeps ten bit-level modules (``ev_fma_segshift``,
+  ``ev_fma_lopfix`` and the others listed there) as modules of their own
+  (``no_inline``), so their code is generated once and shared by every
+  instance. The ev_red model then has 14,837 counters in 186 MB of C++, with
+  the same 876 source positions, so the report counts the same points.
+* The model is compiled at ``-O1``. One file of the ev_red model that took
+  151 s at ``-Os`` compiled in 65 s at ``-O1`` and in 36 s at ``-O0``. We do not
+  use ``-O0``, because the ev_red tests simulate too slowly at ``-O0``.
+
+These figures come from verilating the ev_red testbench with and without the
+settings and compiling single files. The whole ev_red build with them was
+started but had not finished when these notes were written, so its build time
+is not known yet, and neither is the top-level build time with them.
+
+``make coverage BUILD=<folder> JOBS=3`` was run once with these settings on the
+shared machine, where other builds kept the load at about three times the core
+count. The top-level testbench build had not started after 34 minutes, so that
+step was stopped, and the unit tests went on. The figures below are of the
+unit tests that had finished about 65 minutes after the start. Their
+figures come from ``cov_report.py`` over their data files. They count only the
+files that these unit testbenches compile, so the top-level RTL, the interfaces
+and the units whose tests had not finished (ev_red, ev_lsu, ev_ialu, ev_cvt,
+ev_fdiv and ev_perm, apart from what the lane testbench compiles) are missing
+or low.
+
+========== ==================== ==================== ===============================
+unit       lines hit            branches hit         from
+========== ==================== ==================== ===============================
+ev_cmt     84 / 86 (97.7%)      39 / 41 (95.1%)      ``cmt_unit``
+common     17 / 17 (100%)       14 / 14 (100%)       several
+ev_cvt     307 / 307 (100%)     146 / 146 (100%)     ``cvt_unit``, ``lane_unit``
+ev_fdiv    533 / 637 (83.7%)    176 / 227 (77.5%)    ``lane_unit`` only
+ev_fma     283 / 283 (100%)     95 / 95 (100%)       ``fma_unit``
+ev_ialu    361 / 375 (96.3%)    163 / 167 (97.6%)    ``ialu_unit``, ``lane_unit``
+lane       622 / 663 (93.8%)    218 / 241 (90.5%)    ``lane_unit``
+ev_lsu     1248 / 1250 (99.8%)  560 / 569 (98.4%)    ``lsu_chk_unit``,
+                                                     ``lsu_planq_unit``
+ev_sb      194 / 194 (100%)     57 / 57 (100%)       ``sb_unit``
+ev_seq     750 / 969 (77.4%)    438 / 630 (69.5%)    ``seq_unit``
+top        32 / 32 (100%)       4 / 4 (100%)         unit testbenches
+all        4431 / 4813 (92.1%)  1910 / 2191 (87.2%)
+========== ==================== ==================== ===============================
+
+ev_perm and ev_red have no figure, because ``perm_unit``, ``red_unit``,
+``fdiv_unit`` and ``lsu_unit`` had not finished, and ``fp_ref_unit`` and the
+top-level tests had not started.
+
+The elaboration-time constant functions of ``ev_fma_mul`` (``rows_after`` and
+``tree_levels``, which only give a ``localparam``) are excluded, with that
+reason, in ``dv/coverage_exclusions.txt``. With them, ev_fma's lines are all
+hit. Most of the lines not hit are in the decoders of ev_seq
+(``ev_seq_dec_perm``, ``ev_seq_dec_lane``, ``ev_seq_dec_red``), whose unit test
+sends only part of the instruction set. The top-level tests send the
+instructions that the ev_seq unit test leaves out, but how much of the gap they
+close was not measured.
 
 CI and longer runs
 ~~~~~~~~~~~~~~~~~~
@@ -843,8 +879,9 @@ different loads. The 2, 4 and 8 job figures of the build add the verilation to
 the measured CPU time of each compile unit, packed onto that many idle cores.
 They were not measured.
 
-With coverage on, the unit tests of ``dv/tests.list`` took the wall times below
-at two jobs, build included, on the same loaded machine. Their simulations are
+With coverage on and the earlier settings (every module inlined, the model at
+``-Os``), the unit tests of ``dv/tests.list`` took the wall times below at two
+jobs, build included, on the same loaded machine. Their simulations are
 short next to their builds. The ev_sb unit test used 15.6 s of CPU for its
 three seeds with coverage and 18.0 s without, so its slowdown is within the
 noise of the machine. ev_seq took 240.6 s with coverage and 239.0 s without,
@@ -862,6 +899,26 @@ unit test            wall time unit test            wall time
 ``seq_unit``         361 s     ``perm_unit``        269 s
 ``cmt_unit``         203 s     ``lsu_planq_unit``   89 s
 ==================== ========= ==================== =========
+
+With the current coverage settings (see Code coverage), ``make coverage
+JOBS=3`` gave the unit test times below, build included, with three jobs and
+the machine loaded to about three times its core count. The top-level build
+and tests were not reached, so the time of a whole ``make coverage`` and of a
+``make ci`` with coverage is still unknown, and ``make ci`` runs without it.
+
+==================== ========= ==================== =========
+unit test            wall time unit test            wall time
+==================== ========= ==================== =========
+``lane_unit``        3,096 s   ``lsu_chk_unit``     2,119 s
+``fma_unit``         349 s     ``cmt_unit``         1,075 s
+``sb_unit``          413 s     ``ialu_unit``        771 s
+``seq_unit``         434 s     ``cvt_unit``         442 s
+``lsu_planq_unit``   105 s
+==================== ========= ==================== =========
+
+These times are of one run on a machine shared with other builds, so they
+vary a lot between units that build alike. ``lsu_unit``, ``fdiv_unit``,
+``perm_unit`` and ``red_unit`` had not finished when the times were taken.
 
 By these figures, and about 2,000 s for the unit tests (an estimate, not
 measured), the whole ``make ci`` needs about 16,000 s of CPU, so it cannot end
