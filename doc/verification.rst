@@ -767,7 +767,7 @@ is not known yet, and neither is the top-level build time with them.
 shared machine, where other builds kept the load at about three times the core
 count. The top-level testbench build had not started after 34 minutes, so that
 step was stopped, and the unit tests went on. The figures below are of the
-unit tests that had finished about 65 minutes after the start. Their
+unit tests that had finished about 70 minutes after the start. Their
 figures come from ``cov_report.py`` over their data files. They count only the
 files that these unit testbenches compile, so the top-level RTL, the interfaces
 and the units whose tests had not finished (ev_red, ev_lsu, ev_ialu, ev_cvt,
@@ -780,21 +780,20 @@ unit       lines hit            branches hit         from
 ev_cmt     84 / 86 (97.7%)      39 / 41 (95.1%)      ``cmt_unit``
 common     17 / 17 (100%)       14 / 14 (100%)       several
 ev_cvt     307 / 307 (100%)     146 / 146 (100%)     ``cvt_unit``, ``lane_unit``
-ev_fdiv    533 / 637 (83.7%)    176 / 227 (77.5%)    ``lane_unit`` only
+ev_fdiv    636 / 637 (99.8%)    226 / 227 (99.6%)    ``fdiv_unit``, ``lane_unit``
 ev_fma     283 / 283 (100%)     95 / 95 (100%)       ``fma_unit``
 ev_ialu    361 / 375 (96.3%)    163 / 167 (97.6%)    ``ialu_unit``, ``lane_unit``
 lane       622 / 663 (93.8%)    218 / 241 (90.5%)    ``lane_unit``
-ev_lsu     1248 / 1250 (99.8%)  560 / 569 (98.4%)    ``lsu_chk_unit``,
+ev_lsu     1248 / 1250 (99.8%)  560 / 569 (98.4%)    ``lsu_unit``, ``lsu_chk_unit``,
                                                      ``lsu_planq_unit``
 ev_sb      194 / 194 (100%)     57 / 57 (100%)       ``sb_unit``
 ev_seq     750 / 969 (77.4%)    438 / 630 (69.5%)    ``seq_unit``
 top        32 / 32 (100%)       4 / 4 (100%)         unit testbenches
-all        4431 / 4813 (92.1%)  1910 / 2191 (87.2%)
+all        4534 / 4813 (94.2%)  1960 / 2191 (89.5%)
 ========== ==================== ==================== ===============================
 
-ev_perm and ev_red have no figure, because ``perm_unit``, ``red_unit``,
-``fdiv_unit`` and ``lsu_unit`` had not finished, and ``fp_ref_unit`` and the
-top-level tests had not started.
+ev_perm and ev_red have no figure, because ``perm_unit`` and ``red_unit`` had
+not finished, and ``fp_ref_unit`` and the top-level tests had not started.
 
 The elaboration-time constant functions of ``ev_fma_mul`` (``rows_after`` and
 ``tree_levels``, which only give a ``localparam``) are excluded, with that
@@ -913,12 +912,13 @@ unit test            wall time unit test            wall time
 ``fma_unit``         349 s     ``cmt_unit``         1,075 s
 ``sb_unit``          413 s     ``ialu_unit``        771 s
 ``seq_unit``         434 s     ``cvt_unit``         442 s
-``lsu_planq_unit``   105 s
+``lsu_planq_unit``   105 s     ``lsu_unit``         1,008 s
+``fdiv_unit``        367 s
 ==================== ========= ==================== =========
 
 These times are of one run on a machine shared with other builds, so they
-vary a lot between units that build alike. ``lsu_unit``, ``fdiv_unit``,
-``perm_unit`` and ``red_unit`` had not finished when the times were taken.
+vary a lot between units that build alike. ``perm_unit`` and ``red_unit`` had
+not finished when the run was stopped.
 
 By these figures, and about 2,000 s for the unit tests (an estimate, not
 measured), the whole ``make ci`` needs about 16,000 s of CPU, so it cannot end
