@@ -782,23 +782,23 @@ common     17 / 17 (100%)       14 / 14 (100%)       several
 ev_cvt     307 / 307 (100%)     146 / 146 (100%)     ``cvt_unit``, ``lane_unit``
 ev_fdiv    636 / 637 (99.8%)    226 / 227 (99.6%)    ``fdiv_unit``, ``lane_unit``
 ev_fma     283 / 283 (100%)     95 / 95 (100%)       ``fma_unit``
-ev_ialu    361 / 375 (96.3%)    163 / 167 (97.6%)    ``ialu_unit``, ``lane_unit``
+ev_ialu    361 / 365 (98.9%)    163 / 167 (97.6%)    ``ialu_unit``, ``lane_unit``
 lane       622 / 663 (93.8%)    218 / 241 (90.5%)    ``lane_unit``
 ev_lsu     1248 / 1250 (99.8%)  560 / 569 (98.4%)    ``lsu_unit``, ``lsu_chk_unit``,
                                                      ``lsu_planq_unit``
 ev_sb      194 / 194 (100%)     57 / 57 (100%)       ``sb_unit``
 ev_seq     750 / 969 (77.4%)    438 / 630 (69.5%)    ``seq_unit``
 top        32 / 32 (100%)       4 / 4 (100%)         unit testbenches
-all        4534 / 4813 (94.2%)  1960 / 2191 (89.5%)
+all        4534 / 4803 (94.4%)  1960 / 2191 (89.5%)
 ========== ==================== ==================== ===============================
 
 ev_perm and ev_red have no figure, because ``perm_unit`` and ``red_unit`` had
 not finished, and ``fp_ref_unit`` and the top-level tests had not started.
 
-The elaboration-time constant functions of ``ev_fma_mul`` (``rows_after`` and
-``tree_levels``, which only give a ``localparam``) are excluded, with that
-reason, in ``dv/coverage_exclusions.txt``. With them, ev_fma's lines are all
-hit. Most of the lines not hit are in the decoders of ev_seq
+The elaboration-time constant functions of ``ev_fma_mul`` and ``ev_ialu_mul``
+(``rows_after``, ``rows_at`` and ``tree_levels``, which only give a
+``localparam``) are excluded, with that reason, in
+``dv/coverage_exclusions.txt``, and the figures above are without them. Most of the lines not hit are in the decoders of ev_seq
 (``ev_seq_dec_perm``, ``ev_seq_dec_lane``, ``ev_seq_dec_red``), whose unit test
 sends only part of the instruction set. The top-level tests send the
 instructions that the ev_seq unit test leaves out, but how much of the gap they
