@@ -1,6 +1,8 @@
 // Unit testbench of ev_seq: directed decode, vset*, CSR, entry and dispatch cases
 // with expected values taken from the RVV 1.0 specification, under random
-// backpressure, with simple models of ev_cmt, the page checker and ev_sb.
+// backpressure, with simple models of ev_cmt, the page checker and ev_sb. With
+// +sweep=N it sends N random encodings instead and checks every answer against
+// the reference model.
 module ev_seq_tb;
   import ev_pkg::*;
 
@@ -145,6 +147,8 @@ module ev_seq_tb;
         alloc_entry_log.push_back(sb.alloc_entry);
       end
       if (uop.valid && uop.ready && uop.uop.last) done[uop.uop.id] <= 1'b1;
+      if (perm.valid && perm.ready) done[perm.instr.id] <= 1'b1;
+      if (red.valid && red.ready) done[red.instr.id] <= 1'b1;
       if (ld.valid && ld.ready) done[ld.instr.id] <= 1'b1;
       if (st.valid && st.ready) done[st.instr.id] <= 1'b1;
       sb.free_valid <= 1'b0;
@@ -527,10 +531,14 @@ module ev_seq_tb;
     return 1;
   endfunction
 
+  `include "ev_seq_sweep.svh"
+  `include "ev_seq_rules.svh"
+
   resp_entry_t e;
   mem_instr_t  m;
   sb_entry_t   sbe;
   lane_uop_t   u;
+  int          sweep_count_arg;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -542,6 +550,15 @@ module ev_seq_tb;
     repeat (4) @(posedge clk);
     if (issue_ready || resp.valid || uop.valid || sb.alloc_valid) fail("outputs active in reset");
     rst_n <= 1'b1;
+
+    // +sweep=N runs N random encodings against the reference model instead of the cases below
+    if ($value$plusargs("sweep=%d", sweep_count_arg)) begin
+      run_sweep(sweep_count_arg);
+      $display("%0d errors", errors);
+      if (errors != 0) $fatal(1, "FAILED");
+      $display("PASSED");
+      $finish;
+    end
 
     // Reset state
     read_csr("vtype at reset", CSR_VTYPE, VILL_VALUE);
@@ -1124,6 +1141,9 @@ module ev_seq_tb;
     ld_log.delete();
     backpressure = 30;
 
+    // One case per legality rule
+    run_rule_cases();
+
     // Reset in mid-traffic, then an instruction in the first cycle after it
     set_vtype(vt(2, 3), 100, 100);
     fork
@@ -1154,8 +1174,9 @@ module ev_seq_tb;
     $finish;
   end
 
+  // Cycle watchdog
   initial begin
-    #2000000;
+    repeat (2000000) @(posedge clk);
     $fatal(1, "timeout");
   end
 
