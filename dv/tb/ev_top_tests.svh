@@ -1090,6 +1090,7 @@
   `include "ev_review_tests.svh"
   `include "ev_busy_tests.svh"
   `include "ev_seg_tests.svh"
+  `include "ev_decode_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
@@ -1139,6 +1140,7 @@
   `EV_TEST("rev_idx_window", test_rev_idx_window())
   `EV_TEST("rev_compare_rate", test_rev_compare_rate())
   `EV_TEST("rev_pending_value", test_rev_pending_value())
+  `EV_TEST("decode_sweep", test_decode_sweep())
 
   initial begin
     int count;
