@@ -129,22 +129,79 @@
     dump_and_check("mmu_once_per_page");
   endtask
 
-  // Indexed accesses that come back to each of 24 pages: element k is on page k mod 24
+  // One indexed access alone with the micro-TLB flushed, counting MMU requests per page. The
+  // specification asks for one request per distinct page, except that an indexed access asks
+  // again for a page the micro-TLB has evicted. With at most 16 distinct pages nothing is
+  // evicted, so every page is asked for exactly once. Above that every page is asked for at
+  // least once and at most once per visit, a visit being a run of consecutive elements on it.
+  task automatic count_indexed_requests(input string where, input logic [31:0] insn,
+                                        input longint unsigned base,
+                                        input longint unsigned offsets[$]);
+    int visits[longint unsigned];
+    longint unsigned previous = '1;
+    int wrong = 0;
+    int requests = 0;
+    foreach (offsets[k]) begin
+      longint unsigned vpn = ((base + offsets[k]) >> 12) & 64'h7FF_FFFF;
+      if (vpn != previous) visits[vpn] = visits.exists(vpn) ? visits[vpn] + 1 : 1;
+      previous = vpn;
+    end
+    wait_drained();
+    u_mmu.flush();
+    u_mmu.page_requests.delete();
+    u_mmu.page_count_on = 1;
+    u_issue.issue(insn, base, 0);
+    wait_drained();
+    u_mmu.page_count_on = 0;
+    foreach (u_mmu.page_requests[key]) begin
+      requests += u_mmu.page_requests[key];
+      if (!visits.exists(key)) begin
+        if (wrong < 4)
+          tb_error($sformatf("%s: page %0d:0x%0h asked for, no element touches it", where,
+                             key >> 40, key & 64'hFF_FFFF_FFFF));
+        wrong++;
+      end
+    end
+    foreach (visits[vpn]) begin
+      int asked = u_mmu.page_requests.exists(vpn) ? u_mmu.page_requests[vpn] : 0;
+      int most = (visits.size() <= 16) ? 1 : visits[vpn];
+      if (asked == 0 || asked > most) begin
+        if (wrong < 4)
+          tb_error($sformatf("%s: page 0x%0h asked for %0d times, %0d visits of %0d pages", where,
+                             vpn, asked, visits[vpn], visits.size()));
+        wrong++;
+      end
+    end
+    if (wrong > 4) tb_error($sformatf("%s: %0d pages asked for wrongly", where, wrong));
+    tb_info($sformatf("%s: %0d requests for %0d distinct pages (%0d touched)", where, requests,
+                      u_mmu.page_requests.size(), visits.size()));
+  endtask
+
+  // Indexed accesses that come back to each page: element k is on page k mod 16, then on page
+  // k mod 24, and last on 12 pages in a scattered order
   task automatic test_mmu_once_indexed();
-    longint unsigned indices[$];
+    int page_counts[3] = '{16, 24, 12};
+    int scatter[12] = '{5, 0, 11, 3, 8, 1, 10, 6, 2, 9, 4, 7};
     init_registers();
     bus_noisy();
     u_issue.mode = MODE_STEP;
-    for (int k = 0; k < 48; k++) indices.push_back(64'((k % 24) * 4096 + 8 * (k / 24) + 16));
-    load_indices(64, 3, INDEX_GROUP - 8, indices);
-    vsetvli(64, 3, 48);
-    count_page_requests("vluxei64 over 24 pages, each twice",
-                        enc_indexed(0, 0, 64, 0, INDEX_GROUP - 8, 1, 1), VA_DATA, 0, 24);
-    count_page_requests("vsoxei64 over 24 pages, each twice",
-                        enc_indexed(1, 1, 64, 8, INDEX_GROUP - 8, 1, 1), VA_DATA, 0, 24);
-    count_page_requests("vsuxei64 over 24 pages, each twice",
-                        enc_indexed(1, 0, 64, 24, INDEX_GROUP - 8, 1, 1), VA_DATA + 64'h100, 0,
-                        24);
+    foreach (page_counts[p]) begin
+      longint unsigned offsets[$];
+      int pages = page_counts[p];
+      for (int k = 0; k < 48; k++) begin
+        int page = (pages == 12) ? scatter[(k * 5) % 12] : k % pages;
+        offsets.push_back(64'(page * 4096 + 8 * (k / pages) + 16));
+      end
+      load_indices(64, 3, INDEX_GROUP - 8, offsets);
+      vsetvli(64, 3, 48);
+      count_indexed_requests($sformatf("vluxei64 over %0d pages", pages),
+                             enc_indexed(0, 0, 64, 0, INDEX_GROUP - 8, 1, 1), VA_DATA, offsets);
+      count_indexed_requests($sformatf("vsoxei64 over %0d pages", pages),
+                             enc_indexed(1, 1, 64, 8, INDEX_GROUP - 8, 1, 1), VA_DATA, offsets);
+      count_indexed_requests($sformatf("vsuxei64 over %0d pages", pages),
+                             enc_indexed(1, 0, 64, 24, INDEX_GROUP - 8, 1, 1), VA_DATA + 64'h100,
+                             offsets);
+    end
     dump_and_check("mmu_once_indexed");
   endtask
 
