@@ -305,11 +305,12 @@ package ev_tb_pkg;
   string first_error = "";
   longint unsigned cycle = 0;
   bit verbose = 0;
+  int error_lines = 20;
 
   function automatic void tb_error(string msg);
     if (error_count == 0) first_error = msg;
     error_count++;
-    if (error_count <= 20) $display("[%0d] ERROR %s", cycle, msg);
+    if (error_count <= error_lines) $display("[%0d] ERROR %s", cycle, msg);
   endfunction
 
   function automatic void tb_info(string msg);

@@ -332,6 +332,7 @@ module ev_tb_top;
     $display("program checksum 0x%016h over %0d instructions and %0d scalar accesses",
              u_issue.program_checksum, u_issue.accepted,
              u_issue.scalar_loads + u_issue.scalar_stores);
+    $display("test ends at cycle %0d", cycle);
     if (error_count == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %s (%0d errors)", test_name, first_error, error_count);
     $fflush();
@@ -343,6 +344,8 @@ module ev_tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2_000_000;
     if ($test$plusargs("VERBOSE")) verbose = 1;
+    // +ERROR_LINES prints more than the first 20 errors, for diagnosis
+    if (!$value$plusargs("ERROR_LINES=%d", error_lines)) error_lines = 20;
     rng_seed(seed);
     // +BUS_SEED reseeds the bus models alone, so the program stays that of +SEED
     if ($value$plusargs("BUS_SEED=%d", bus_seed)) rng_seed_bus(bus_seed);
