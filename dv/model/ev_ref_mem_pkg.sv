@@ -33,6 +33,9 @@ package ev_ref_mem_pkg;
   // Every value a vector store may write to a physical byte, one bit per value
   bit [255:0] expected_writes[longint unsigned];
 
+  // The same for the stores accepted before the last reset, kept only to name them in errors
+  bit [255:0] writes_before_reset[longint unsigned];
+
   // Bytes that an unordered indexed store wrote with more than one value; any of them may stand
   // until a later store writes the byte again
   byte unsigned undecided[longint unsigned][$];
@@ -56,11 +59,27 @@ package ev_ref_mem_pkg;
     model_mem.delete();
     bus_mem.delete();
     expected_writes.delete();
+    writes_before_reset.delete();
     undecided.delete();
     choice_pas.delete();
     choice_values.delete();
     choice_of.delete();
     scalar_guard.delete();
+  endfunction
+
+  // A reset ends every store in flight, so the model takes over what reached the bus and only
+  // stores accepted after it may write
+  function automatic void memory_after_reset();
+    foreach (expected_writes[pa])
+      writes_before_reset[pa] = expected_writes[pa] |
+          (writes_before_reset.exists(pa) ? writes_before_reset[pa] : '0);
+    expected_writes.delete();
+    model_mem.delete();
+    foreach (bus_mem[pa]) model_mem[pa] = bus_mem[pa];
+    undecided.delete();
+    choice_pas.delete();
+    choice_values.delete();
+    choice_of.delete();
   endfunction
 
   // Untouched memory reads as a hash of its address

@@ -248,7 +248,10 @@ module ev_axi_slave_bfm
                                  scalar_guard[pa]));
             if (ev_ref_model_pkg::wild_bytes.exists(pa)) ok = 1;
             else if (expected_writes.exists(pa)) ok = expected_writes[pa][value];
-            if (!ok)
+            if (!ok && writes_before_reset.exists(pa) && writes_before_reset[pa][value])
+              tb_error($sformatf({"AXI W: byte 0x%0h written with 0x%02h, which only a store",
+                                  " accepted before the reset writes"}, pa, value));
+            else if (!ok)
               tb_error($sformatf("AXI W: byte 0x%0h written with 0x%02h, no store writes that",
                                  pa, value));
             bus_mem[pa] = value;

@@ -192,6 +192,20 @@
                          ev_ref_model_pkg::vxsat, u_issue.vxsat_seen));
   endtask
 
+  // The core, the MMU and the memory are reset with the unit. What reached memory before the
+  // reset stands and the model takes it over, so a byte written after it must come from a store
+  // accepted after it.
+  function automatic void models_after_reset();
+    u_issue.reset_state();
+    u_mmu.reset_state();
+    ev_ref_model_pkg::reset_state();
+    ev_ref_model_pkg::wild_bytes.delete();
+    memory_after_reset();
+    u_issue.fflags_seen = 0;
+    u_issue.vxsat_seen = 0;
+    ev_ref_model_pkg::clear_flags();
+  endfunction
+
   // The core clears its fflags after drained
   task automatic clear_flags_after_drained();
     wait_drained();

@@ -1041,15 +1041,7 @@
     rst_n = 0;
     u_issue.issue_valid = 0;
     repeat (4) @(negedge clk);
-    u_issue.reset_state();
-    u_mmu.reset_state();
-    ev_ref_model_pkg::reset_state();
-    // what reached memory before reset stands; the model takes it over
-    model_mem.delete();
-    undecided.delete();
-    foreach (bus_mem[pa]) model_mem[pa] = bus_mem[pa];
-    u_issue.fflags_seen = 0;
-    ev_ref_model_pkg::clear_flags();
+    models_after_reset();
     bus_quiet();
     u_issue.mode = MODE_STEP;
     u_issue.offer_in_reset = 1;
