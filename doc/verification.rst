@@ -44,6 +44,8 @@ file                             contents
 ``dv/tb/cov_report.py``          sums coverage data files and prints the bins hit
 ``dv/tb/run_top.sh``             runs one test and prints ``FAIL`` if the simulator
                                  stops
+``dv/tb/run_two_timings.sh``     runs one test under two bus timings and compares
+                                 the program checksums
 ================================ ====================================================
 
 A test is selected with ``+TEST=<name>`` and ``+SEED=<n>``. The random choices
@@ -57,8 +59,12 @@ separate generators a seed gives the same program whatever the timing.
 ``+AXI_EXTRA_LATENCY=<n>`` adds n cycles to every AXI latency, so one program can
 be run under other timing. Every run prints a checksum of the program as the
 issue port accepted it (instructions with rs1, rs2, frm and vxrm, and the
-scalar accesses) before its last line, and two runs of one seed must print the
-same checksum. Verilator's own random
+scalar accesses) and the cycle it ends at before its last line, and two runs
+of one seed must print the same checksum. ``dv/tb/run_two_timings.sh`` runs a
+test once as it is and once with another ``+BUS_SEED`` and more AXI latency,
+and fails unless both pass, end at different cycles and print one checksum.
+``+ERROR_LINES=<n>`` prints the first n errors instead of 20, for diagnosis.
+Verilator's own random
 initialization (``+verilator+rand+reset+2``) starts the vector register file
 and all uninitialized state at random values, so a test that depends on the
 register contents before it writes them fails. The last line of a run is
@@ -312,7 +318,9 @@ reset                   reset with all 32 reads outstanding (a strided load asks
                         the test fails if any of the three is not reached. An
                         instruction offered in the first cycle after reset must be
                         taken in that cycle, and the model takes over the memory
-                        image the bus holds at reset
+                        image the bus holds at reset. From then on only stores
+                        accepted after the reset may write, and a byte that only
+                        an older store writes is reported as such
 page_sizes              loads and stores on 2 MiB and 1 GiB pages
 fixed_point             every fixed-point instruction on all pairs of edge operands
                         (zero, one, minimum, maximum and their neighbours) at every
@@ -540,8 +548,19 @@ mmu_once_per_page       one strided store or load at a time with the micro-TLB
                         flushed: 40 and 48 pages of 4 KiB forward and backward,
                         every other page, and 24 pages of 2 MiB. Every page the
                         instruction touches must be asked for exactly once
-mmu_once_indexed        the same for ``vluxei64``, ``vsoxei64`` and ``vsuxei64``
-                        whose 48 elements visit each of 24 pages twice, in turn
+mmu_once_indexed        ``vluxei64``, ``vsoxei64`` and ``vsuxei64`` alone with the
+                        micro-TLB flushed, 48 elements visiting 16 pages three times
+                        in turn, 12 pages four times in a scattered order, and 24
+                        pages twice in turn. No page that no element touches may
+                        be asked for. With at most 16 distinct pages every page
+                        must be asked for exactly once. Over 24 pages every page
+                        must be asked for at least once and at most once per
+                        visit (a run of consecutive elements on the page),
+                        because the specification lets an indexed access ask
+                        again only for a page that the micro-TLB has evicted
+two_timings             ``random_review_memwait`` (seed 77) under two bus timings
+                        through ``run_two_timings.sh``; the program checksums must
+                        be equal
 scalar_mem_busy         vector stores (unit-stride, whole-register, strided, at EEW
                         64 and 8) on a slow bus, each followed by a scalar load and
                         a scalar store on its bytes, a younger vector store over
