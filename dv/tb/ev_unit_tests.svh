@@ -773,6 +773,10 @@
   // Random streams of these instructions with FMA, memory, vset and vstart
   task automatic random_units(input int count, input issue_mode_e mode, input bit noisy,
                               input int red_pct = 0);
+    // +STEP_DUMPS runs the same program in step mode with a dump after every instruction, to
+    // find the first wrong register write of a failing seed
+    bit step_dumps = $test$plusargs("STEP_DUMPS");
+    if (step_dumps) mode = MODE_STEP;
     if (noisy) bus_noisy();
     init_registers();
     u_issue.mode = mode;
