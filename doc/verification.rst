@@ -583,17 +583,27 @@ The existing tests of unordered indexed stores pass with the check by whole
 elements.
 
 ``memwait_whole_store``, ``mmu_once_per_page`` and ``scalar_mem_busy`` pass.
-``mmu_once_indexed`` fails, because the specification lets an indexed access
-ask again for a page that the micro-TLB has evicted, and the test expects one
-request per page. The check that one seed gives the same program checksum under
-two bus timings has not been run.
+``mmu_once_indexed`` expected one request per page also where the specification
+lets an indexed access ask again, and failed. It now checks exactly the rule of
+the specification, and has not been run in that form.
+
+One seed gave the same program checksum under the default bus timing and under
+``+BUS_SEED=7 +AXI_EXTRA_LATENCY=25`` for ``random_b2b`` (seed 12),
+``random_memwait`` (13) and ``random_red_b2b`` (58), and under four timings
+(bus seeds 7, 8 and 9, the last with 300 cycles more AXI latency) for
+``random_units_memwait`` (401). These runs compared the checksums by hand.
+``two_timings`` and the printed end cycle have not been run yet.
 
 Of the ``seg_*`` tests, all pass on the design as it is except two.
 ``seg_rate`` fails, because the design still moves a segment access one field
-per single-beat transfer. ``seg_reset`` fails with W data that no store of the
-model writes after a reset with 32 writes outstanding, and whether the design
-or the testbench is wrong has not been decided. Both are listed in
-``dv/known_failures.list``.
+per single-beat transfer. ``seg_reset`` passes its first round (reset with
+32 writes outstanding) and fails in the second, where two segment loads have
+31 reads in flight at the reset. The failing W data is that of the final dump
+of v24, long after the reset, and holds bytes that the second segment load
+after the reset (``vlseg3e8.v v24``) wrote. Those bytes are neither the values
+the model expects nor any value that the memory bytes the load reads have held. The AXI, MMU and issue models drop their transfers at the reset
+and the model takes over the memory image, so the fault is taken to be in the
+design. Both are listed in ``dv/known_failures.list``.
 
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are
