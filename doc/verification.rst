@@ -589,7 +589,8 @@ the specification, and has not been run in that form.
 
 One seed gave the same program checksum under the default bus timing and under
 ``+BUS_SEED=7 +AXI_EXTRA_LATENCY=25`` for ``random_b2b`` (seed 12),
-``random_memwait`` (13) and ``random_red_b2b`` (58), and under four timings
+``random_memwait`` (13), ``random_red_b2b`` (58) and ``random_review_memwait``
+(77, the setting of ``two_timings``), and under four timings
 (bus seeds 7, 8 and 9, the last with 300 cycles more AXI latency) for
 ``random_units_memwait`` (401). These runs compared the checksums by hand.
 ``two_timings`` and the printed end cycle have not been run yet.
@@ -938,6 +939,13 @@ further seeds of tests that CI runs with one seed (``random_b2b``,
 ``fma_widen``, ``random_units_*``, ``fixed_point``, ``perm`` and
 ``random_review_*``), among them seeds 401 to 420 of every random stream of
 the CI list.
+
+Of those 280 seeds, 25 have been run on this design: seeds 401 to 408 of
+``random_memwait``, seed 401 of the other 13 streams, and seed 402 of
+``random_review_memwait``, ``random_units_memwait``, ``random_review_b2b`` and
+``random_segidx_memwait``. All pass except ``random_units_memwait_401`` and
+``random_units_b2b_401``, which run one program and fail on the same bytes, so
+both are listed in ``dv/known_failures.list``. The other 255 have not been run.
 
 The traces ``int_fixed``, ``fp_cvt_div``, ``perm_mask`` and ``reductions`` hold
 the integer and fixed-point, the conversion and divide, the permutation and
