@@ -940,13 +940,13 @@ further seeds of tests that CI runs with one seed (``random_b2b``,
 ``random_review_*``), among them seeds 401 to 420 of every random stream of
 the CI list.
 
-Of those 280 seeds, 42 have been run on this design: seeds 401 to 408 of
+Of those 280 seeds, 38 have been run on this design: seeds 401 to 408 of
 ``random_memwait``, seeds 401 and 402 of the other 13 streams, and seed 403 of
 ``random_review_memwait``, ``random_units_memwait``, ``random_review_b2b`` and
 ``random_segidx_memwait``. All pass except ``random_units_memwait_401`` with
 ``random_units_b2b_401`` and ``random_review_memwait_403`` with
 ``random_review_b2b_403``. Each pair runs one program and fails on the same
-bytes, and all four are listed in ``dv/known_failures.list``. The other 238
+bytes, and all four are listed in ``dv/known_failures.list``. The other 242
 have not been run.
 
 The traces ``int_fixed``, ``fp_cvt_div``, ``perm_mask`` and ``reductions`` hold
