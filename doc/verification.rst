@@ -44,6 +44,8 @@ file                             contents
 ``dv/tb/cov_report.py``          sums coverage data files and prints the bins hit
 ``dv/tb/run_top.sh``             runs one test and prints ``FAIL`` if the simulator
                                  stops
+``dv/tb/run_two_timings.sh``     runs one test under two bus timings and compares
+                                 the program checksums
 ================================ ====================================================
 
 A test is selected with ``+TEST=<name>`` and ``+SEED=<n>``. The random choices
@@ -57,8 +59,15 @@ separate generators a seed gives the same program whatever the timing.
 ``+AXI_EXTRA_LATENCY=<n>`` adds n cycles to every AXI latency, so one program can
 be run under other timing. Every run prints a checksum of the program as the
 issue port accepted it (instructions with rs1, rs2, frm and vxrm, and the
-scalar accesses) before its last line, and two runs of one seed must print the
-same checksum. Verilator's own random
+scalar accesses) and the cycle it ends at before its last line, and two runs
+of one seed must print the same checksum. ``dv/tb/run_two_timings.sh`` runs a
+test once as it is and once with another ``+BUS_SEED`` and more AXI latency,
+and fails unless both pass, end at different cycles and print one checksum.
+``+ERROR_LINES=<n>`` prints the first n errors instead of 20, and
+``+STEP_DUMPS`` runs a ``random_units`` or ``random_red`` program in step mode
+with a dump after every instruction, so the first wrong register write of a
+failing seed can be found. Both are for diagnosis only.
+Verilator's own random
 initialization (``+verilator+rand+reset+2``) starts the vector register file
 and all uninitialized state at random values, so a test that depends on the
 register contents before it writes them fails. The last line of a run is
@@ -312,7 +321,9 @@ reset                   reset with all 32 reads outstanding (a strided load asks
                         the test fails if any of the three is not reached. An
                         instruction offered in the first cycle after reset must be
                         taken in that cycle, and the model takes over the memory
-                        image the bus holds at reset
+                        image the bus holds at reset. From then on only stores
+                        accepted after the reset may write, and a byte that only
+                        an older store writes is reported as such
 page_sizes              loads and stores on 2 MiB and 1 GiB pages
 fixed_point             every fixed-point instruction on all pairs of edge operands
                         (zero, one, minimum, maximum and their neighbours) at every
@@ -549,8 +560,19 @@ mmu_once_per_page       one strided store or load at a time with the micro-TLB
                         flushed: 40 and 48 pages of 4 KiB forward and backward,
                         every other page, and 24 pages of 2 MiB. Every page the
                         instruction touches must be asked for exactly once
-mmu_once_indexed        the same for ``vluxei64``, ``vsoxei64`` and ``vsuxei64``
-                        whose 48 elements visit each of 24 pages twice, in turn
+mmu_once_indexed        ``vluxei64``, ``vsoxei64`` and ``vsuxei64`` alone with the
+                        micro-TLB flushed, 48 elements visiting 16 pages three times
+                        in turn, 12 pages four times in a scattered order, and 24
+                        pages twice in turn. No page that no element touches may
+                        be asked for. With at most 16 distinct pages every page
+                        must be asked for exactly once. Over 24 pages every page
+                        must be asked for at least once and at most once per
+                        visit (a run of consecutive elements on the page),
+                        because the specification lets an indexed access ask
+                        again only for a page that the micro-TLB has evicted
+two_timings             ``random_review_memwait`` (seed 77) under two bus timings
+                        through ``run_two_timings.sh``; the program checksums must
+                        be equal
 scalar_mem_busy         vector stores (unit-stride, whole-register, strided, at EEW
                         64 and 8) on a slow bus, each followed by a scalar load and
                         a scalar store on its bytes, a younger vector store over
@@ -585,17 +607,29 @@ The existing tests of unordered indexed stores pass with the check by whole
 elements.
 
 ``memwait_whole_store``, ``mmu_once_per_page`` and ``scalar_mem_busy`` pass.
-``mmu_once_indexed`` fails, because the specification lets an indexed access
-ask again for a page that the micro-TLB has evicted, and the test expects one
-request per page. The check that one seed gives the same program checksum under
-two bus timings has not been run.
+``mmu_once_indexed`` expected one request per page also where the specification
+lets an indexed access ask again, and failed. It now checks exactly the rule of
+the specification, and has not been run in that form.
+
+One seed gave the same program checksum under the default bus timing and under
+``+BUS_SEED=7 +AXI_EXTRA_LATENCY=25`` for ``random_b2b`` (seed 12),
+``random_memwait`` (13), ``random_red_b2b`` (58) and ``random_review_memwait``
+(77, the setting of ``two_timings``), and under four timings
+(bus seeds 7, 8 and 9, the last with 300 cycles more AXI latency) for
+``random_units_memwait`` (401). These runs compared the checksums by hand.
+``two_timings`` and the printed end cycle have not been run yet.
 
 Of the ``seg_*`` tests, all passed on the design before the burst path for
-segment loads except two, and they have not been run on the design with it.
-``seg_rate`` fails on its store cases, because segment stores still move one
-field per single-beat transfer. ``seg_reset`` fails with W data that no store of the
-model writes after a reset with 32 writes outstanding, and whether the design
-or the testbench is wrong has not been decided. Both are listed in
+segment loads except two. ``seg_rate`` fails on its store cases, because
+segment stores still move one field per single-beat transfer. ``seg_reset``
+passes its first round (reset with 32 writes outstanding) and fails in the
+second, where two segment loads have 31 reads in flight at the reset. The
+failing W data is that of the final dump of v24, long after the reset, and
+holds bytes that the second segment load after the reset (``vlseg3e8.v v24``)
+wrote. Those bytes are neither the values the model expects nor any value that
+the memory bytes the load reads have held. The AXI, MMU and issue models drop
+their transfers at the reset and the model takes over the memory image, so the
+fault is taken to be in the design. Both are listed in
 ``dv/known_failures.list``.
 
 Some checks run in every test: the response order and contents, the trap
@@ -988,6 +1022,15 @@ further seeds of tests that CI runs with one seed (``random_b2b``,
 ``fma_widen``, ``random_units_*``, ``fixed_point``, ``perm`` and
 ``random_review_*``), among them seeds 401 to 420 of every random stream of
 the CI list.
+
+Of those 280 seeds, 38 have been run on this design: seeds 401 to 408 of
+``random_memwait``, seeds 401 and 402 of the other 13 streams, and seed 403 of
+``random_review_memwait``, ``random_units_memwait``, ``random_review_b2b`` and
+``random_segidx_memwait``. All pass except ``random_units_memwait_401`` with
+``random_units_b2b_401`` and ``random_review_memwait_403`` with
+``random_review_b2b_403``. Each pair runs one program and fails on the same
+bytes, and all four are listed in ``dv/known_failures.list``. The other 242
+have not been run.
 
 The traces ``int_fixed``, ``fp_cvt_div``, ``perm_mask`` and ``reductions`` hold
 the integer and fixed-point, the conversion and divide, the permutation and
