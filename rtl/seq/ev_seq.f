@@ -4,6 +4,7 @@ rtl/seq/ev_seq_dec_perm.sv
 rtl/seq/ev_seq_dec_red.sv
 rtl/seq/ev_seq_dec.sv
 rtl/seq/ev_seq_entry.sv
+rtl/seq/ev_seq_iq.sv
 rtl/seq/ev_seq_disp.sv
 rtl/seq/ev_seq_lu.sv
 rtl/seq/ev_seq_uop_arb.sv

@@ -1,2 +1,3 @@
 rtl/seq/ev_seq_chk.sv
 rtl/seq/ev_seq_lu_chk.sv
+rtl/seq/ev_seq_iq_chk.sv

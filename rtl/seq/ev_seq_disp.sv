@@ -38,13 +38,12 @@ module ev_seq_disp
   seq_instr_t iq_head;
   logic [IQ_CNT_W-1:0] iq_count;
 
-  ev_fifo #(
+  ev_seq_iq #(
       .DEPTH (IQ_DEPTH),
       .data_t(seq_instr_t)
   ) u_iq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
       .push_valid_i(iq_valid_i),
       .push_ready_o(iq_ready_o),
       .push_data_i (iq_instr_i),
