@@ -166,7 +166,7 @@ M034   cvt     data    swap_add_sub             ``ev_cvt_conv.sv:170``       kil
 M035   fdiv    control swap_logical_and_or      ``ev_fdiv.sv:62``            killed, result mismatch
 M036   fdiv    data    swap_logical_and_or      ``ev_fdiv_fp.sv:207``        survived, then killed (below)
 M037   perm    control constant_off_by_one      ``ev_perm_mwr.sv:167``       killed, scalar value check
-M038   perm    data    force_zero               ``ev_perm_rows.sv:292``      killed, register data check
+M038   perm    data    force_zero               ``ev_perm_rows_pass.sv:130`` killed, register data check
 ====== ======= ======= ======================== ============================ ===================================
 
 M036 drops the early out of a divide word with a NaN operand. The result is
@@ -180,6 +180,11 @@ ready forced high) survived in the full CI run, because the lane unit test no
 longer filled an operand queue. The unit test now sends eight divide micro-ops
 back to back, which fills the FDIV queue, and the row run again against
 it was killed by the ``ev_opq_chk`` assertion.
+
+M038's line moved to ``ev_perm_rows_pass.sv`` when the row pipeline was split
+into its plan and pass stages. The row follows it, and its old text uses the
+pass stage's name for the planned active flags (``plan_act_i``), so the fault is
+the same.
 
 The third draw (seed 3) added M039 to M044, two rows each for ev_red, the LSU
 pipes and the LSU page checker, three of them control, after the reduction unit
