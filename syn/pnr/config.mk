@@ -28,11 +28,13 @@ TOP_lane = ev_lane
 MACROS_lane = u_fma:fma u_ialu:ialu u_cvt:cvt u_fdiv:fdiv u_red:lane_red \
   u_vrf.g_bank[0].u_bank:vrf_bank u_vrf.g_bank[1].u_bank:vrf_bank
 TOP_lane_red = ev_lane_red
-TOP_perm_rows = ev_perm_rows
+TOP_perm_plan = ev_perm_rows_plan
+TOP_perm_pass = ev_perm_rows_pass
 TOP_perm_cmp = ev_perm_cmp
 TOP_perm_mwr = ev_perm_mwr
 TOP_perm = ev_perm
-MACROS_perm = u_eng.u_rows:perm_rows u_eng.u_cmp:perm_cmp u_mwr:perm_mwr
+MACROS_perm = u_eng.u_rows.u_plan:perm_plan u_eng.u_rows.u_pass:perm_pass u_eng.u_cmp:perm_cmp \
+  u_mwr:perm_mwr
 TOP_red_fsum = ev_red_fsum
 TOP_red_int = ev_red_int
 TOP_red = ev_red
@@ -43,8 +45,11 @@ TOP_lsu_wr = ev_lsu_wr
 TOP_lsu = ev_lsu
 MACROS_lsu = u_chk:lsu_chk u_rd:lsu_rd u_wr:lsu_wr
 TOP_v0_bcast = ev_v0_bcast
+UTIL_v0_bcast = 12
 TOP_lane_join = ev_lane_join
+UTIL_lane_join = 5
 TOP_mask_join = ev_lane_mask_join
+UTIL_mask_join = 8
 
 export DESIGN_NAME = $(TOP_$(BLOCK))
 export VERILOG_TOP_PARAMS = $(PARAMS_$(BLOCK))

@@ -1,7 +1,13 @@
 # Block constraints at 400 MHz, shared by every layout block (times in ps)
 # The flow reads the synthesis target of ABC from the clk_period line
 set clk_period 2500
-create_clock -name clk -period $clk_period [get_ports clk_i]
+# The joins of lane outputs have no clock port, so their ports are timed
+# against a virtual clock of the same period
+if {[llength [get_ports -quiet clk_i]] > 0} {
+  create_clock -name clk -period $clk_period [get_ports clk_i]
+} else {
+  create_clock -name clk -period $clk_period
+}
 
 # A neighbouring unit launches and captures on the same clock. The maximum
 # delays give it a fifth of the period, as the synthesis runs do. The minimum
