@@ -148,14 +148,18 @@ and wires.
 ## Place and route
 
 `make pnr` lays the design out with the stock OpenROAD flow on ASAP7, block by
-block, outside CI. The whole design (about 1.5 million cells) is far too large
-for one layout, so every block holds at most 50,000 cells after synthesis. All
-blocks share one flow configuration, `syn/pnr/config.mk`, which picks the block
-with `BLOCK=<name>`, and one constraint file, `syn/pnr/constraint.sdc`. The
-clock is 2.5 ns. Inputs have a maximum delay of 500 ps and a minimum of 60 ps,
-and outputs a maximum of 500 ps and a minimum of 30 ps. There is no timing
-exception. Synthesis and repair use the slow corner (WC), and the routed block
-is timed at WC and BC. `make -j2 pnr` runs two blocks at once.
+block, outside CI, and `make pnr-<block>` lays out one block. The whole design
+(about 1.5 million cells) is far too large for one layout, so every block
+holds at most 50,000 cells after synthesis. All blocks share one flow
+configuration, `syn/pnr/config.mk`, which picks the block with `BLOCK=<name>`,
+and one constraint file, `syn/pnr/constraint.sdc`. The flow runs in the
+layout folder, `$(BUILD)/pnr`. The clock is 2.5 ns. Inputs have a maximum
+delay of 500 ps and a minimum of 60 ps, and outputs a maximum of 500 ps and a
+minimum of 30 ps. There is no timing exception. The lane joins
+(`ev_lane_join`, `ev_lane_mask_join`) have no clock port, so their ports are
+timed against a virtual clock of the same period. Synthesis and repair use
+the slow corner (WC), and the routed block is timed at WC and BC.
+`make -j2 pnr` runs two blocks at once.
 
 A block passes when it has at most 50,000 cells, every signal net is routed,
 the detailed router reports no DRC violation, and the worst setup and hold
@@ -171,20 +175,56 @@ collector, and places the four arithmetic units, `ev_lane_red` and the two
 register banks as macros. The arithmetic units go through wrappers in
 `syn/pnr/` that give them the lane's tag type, so their pins match the lane.
 ev_sb is laid out as its core at 8 IDs (29,121 cells), because the core at 16
-IDs is 89,622 cells.
+IDs is 89,622 cells. The row pipeline of ev_perm (67,136 cells) is laid out as
+its two stages, `ev_perm_rows_plan` (39,335 cells) and `ev_perm_rows_pass`
+(36,311 cells), which `ev_perm_rows` only connects. The sum engine of the
+reduction unit, `ev_red_fsum`, is 35,178 cells since its rebuild (94,019
+before), so it stays one block. These three counts come from the synthesis
+step of `make pnr-perm_plan`, `make pnr-perm_pass` and `make pnr-red_fsum`.
+The v0 broadcast and the two lane joins have far more pins than cells, so
+their core utilization is set low (12%, 5% and 8%) to give the pins room
+around the die.
 
-No block has been laid out to the end yet. The one trial, `ev_cmt` (6,738
-cells), ran through global routing with +898.8 ps setup slack at WC and
-+1,209.9 ps at BC and +7.8 ps and +17.2 ps hold slack, and was stopped in
-detailed routing because the machine ran short of memory. Its routed nets, DRC
-count and final slack are therefore not known. Three blocks cannot meet the
-plan yet. The flow refuses `ev_seq`, because its dispatcher's instruction queue
-is a 16 x 294-bit `ev_fifo` (4,704 bits), over the 4,096-bit limit for
-flip-flop arrays and not behind the RAM wrapper. `ev_perm_rows` (67,136 cells)
-has no submodule or size parameter that would bring it under 50,000 cells. The
-sum engine of the reduction unit counted 94,019 cells before its rebuild, and
-has not been counted since. The top level's own logic (the AND of the lanes'
-ready signals and the divide issue and write agreement) is in no block.
+Blocks laid out to the end, each with `make pnr-<block>` (figures from
+`syn/pnr/report.py`), on a machine shared with other builds:
+
+| block | top | cells after synthesis | cells after layout | area (µm²) | utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC violations | run time | result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `lane_join` | `ev_lane_join` | 12 | 68 | 3.7 | 19.3% | +1,369.4 / +102.2 | +1,441.5 / +95.9 | 0 | 3.5 min | pass |
+| `mask_join` | `ev_lane_mask_join` | 77 | 454 | 31.9 | 35.1% | +1,365.1 / +102.2 | +1,439.0 / +95.9 | 0 | 4.2 min | pass |
+
+Every signal net of both is routed. The other blocks have not passed:
+
+- `cmt` (7,113 cells) and `red_int` (5,634 cells) were still in detailed
+  routing when their runs were stopped for lack of time. After global routing
+  their worst setup slack was +884.6 ps and +664.1 ps and their worst hold
+  slack +9.3 ps and +5.1 ps.
+  `cmt` had 2,059 router violations after the first pass of detailed routing
+  and 382 after the second.
+- `v0_bcast` (692 cells) stopped in clock tree synthesis. Each of its data,
+  byte-enable and row flip-flops takes an input port through one gate, and the
+  clock tree delays their clock by 72 to 159 ps at WC, so against the 60 ps
+  minimum input delay 294 endpoints missed hold by up to 71 ps (18 ps at BC).
+  The repair inserted 321 hold buffers and then stopped at the repair's cap
+  on inserted buffers (RSZ-0060), which `syn/pnr/config.mk` cannot set. The
+  minimum input delay does not count the clock tree in front of the
+  neighbour's flip-flop, so these paths need either a budget that does or a
+  layout of the broadcast with its neighbours.
+- The flow now takes `ev_seq` past its memory check (the largest array is one
+  bank of the instruction queue, 8 x 294 bits), but its synthesis was ended
+  by the out-of-memory killer at 11.7 GB, 15 minutes into the first
+  optimization after the memories were mapped to flip-flops, on a shared
+  machine. `make synth` peaked at 7.3 GB for the whole design.
+- `perm_plan`, `perm_pass` and `red_fsum` were synthesized only, and `sb`,
+  `fma`, `ialu`, `cvt`, `fdiv`, `lane_red`, `vrf_bank`, `perm_cmp`,
+  `perm_mwr`, `lsu_chk`, `lsu_rd`, `lsu_wr`, `vrf`, `lane`, `perm`, `red` and
+  `lsu` were not started.
+- The split of the row pipeline passed the ev_perm unit test (`make test`,
+  `perm_unit`), but `make synth-perm` on the split tree did not finish in the
+  time available, so the ev_perm figure in Results is from before the split.
+
+The top level's own logic (the AND of the lanes' ready signals and the divide
+issue and write agreement) is in no block.
 
 ## Known issues
 
@@ -275,7 +315,9 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   instruction tables (about 12,300 cells each), the page checker (17,371) and
   the address generators (about 10,000 each). The store row buffer (8 rows,
   2,472 bits) is under the 4,096-bit limit and stays in flip-flops.
-- `make pnr` has laid out no block to the end yet (see Place and route).
+- `make pnr` has laid out two blocks to the end, the lane joins. Most blocks
+  have not been laid out, and `ev_v0_bcast` misses hold at its inputs (see
+  Place and route).
 - CI is over both of its budgets. Lint, elaboration and tests need about 15
   minutes on eight idle cores (an estimate from single runs on a shared
   machine), bounded by the single-threaded verilation of the top-level
