@@ -136,7 +136,7 @@ and wires.
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,543,223 cells (196,000 µm², 21 fakeregfile macros), −969.5 ps worst slack and 18,779 failing endpoints (missed). Every failing path starts at the LSU write pipe's register-read request and runs through the AND of the four lanes' ready signals on the LSU, ev_perm and ev_red read ports and each lane's read arbitration and bank select into a read response register. Run on the tree before this version's reduction, entry and page-checker changes, in 2 h 51 min on a shared machine, at most 7.3 GB | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
-| ev_perm alone, same conditions | positive slack | 190,101 cells (18,291 flip-flops), +554 ps worst slack, from `dst_lim` through the mask writer's choice to the read request | `make synth-perm` |
+| ev_perm alone, same conditions, with the row pipeline split into its plan and pass stages | positive slack | 187,113 cells (18,317 flip-flops), +680.6 ps worst slack, from the engine's body flag to the value register | `make synth-perm` |
 | ev_lsu alone, same conditions | positive slack | 148,738 cells (19,604 flip-flops, 21 fakeregfile macros), +742.7 ps worst slack, from the read address generator through the order check back into its walk | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the previous per-slot ev_fdiv | positive slack | 214,204 cells, +477.7 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` |
@@ -219,9 +219,6 @@ Every signal net of both is routed. The other blocks have not passed:
   `fma`, `ialu`, `cvt`, `fdiv`, `lane_red`, `vrf_bank`, `perm_cmp`,
   `perm_mwr`, `lsu_chk`, `lsu_rd`, `lsu_wr`, `vrf`, `lane`, `perm`, `red` and
   `lsu` were not started.
-- The split of the row pipeline passed the ev_perm unit test (`make test`,
-  `perm_unit`), but `make synth-perm` on the split tree did not finish in the
-  time available, so the ev_perm figure in Results is from before the split.
 
 The top level's own logic (the AND of the lanes' ready signals and the divide
 issue and write agreement) is in no block.
