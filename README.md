@@ -190,17 +190,17 @@ Blocks laid out to the end, each with `make pnr-<block>` (figures from
 
 | block | top | cells after synthesis | cells after layout | area (µm²) | utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC violations | run time | result |
 |---|---|---|---|---|---|---|---|---|---|---|
+| `cmt` | `ev_cmt` | 7,113 | 8,096 | 1,023.6 | 43.7% | +916.9 / +16.7 | +1,238.4 / +26.0 | 0 | 122.1 min | pass |
 | `lane_join` | `ev_lane_join` | 12 | 68 | 3.7 | 19.3% | +1,369.4 / +102.2 | +1,441.5 / +95.9 | 0 | 3.5 min | pass |
 | `mask_join` | `ev_lane_mask_join` | 77 | 454 | 31.9 | 35.1% | +1,365.1 / +102.2 | +1,439.0 / +95.9 | 0 | 4.2 min | pass |
 
-Every signal net of both is routed. The other blocks have not passed:
+Every signal net of the three is routed. The other blocks have not passed:
 
-- `cmt` (7,113 cells) and `red_int` (5,634 cells) were still in detailed
-  routing when their runs were stopped for lack of time. After global routing
-  their worst setup slack was +884.6 ps and +664.1 ps and their worst hold
-  slack +9.3 ps and +5.1 ps.
-  `cmt` had 2,059 router violations after the first pass of detailed routing
-  and 382 after the second.
+- `red_int` (5,634 cells) was in detailed routing, with 2,206 router
+  violations after its first pass, when its run was stopped for lack of time.
+  After global routing its worst setup slack was +664.1 ps and its worst hold
+  slack +5.1 ps. The router needed four passes on `cmt` (2,059, 382, 268
+  and 0 violations).
 - `v0_bcast` (692 cells) stopped in clock tree synthesis. Each of its data,
   byte-enable and row flip-flops takes an input port through one gate, and the
   clock tree delays their clock by 72 to 159 ps at WC, so against the 60 ps
@@ -312,8 +312,8 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   instruction tables (about 12,300 cells each), the page checker (17,371) and
   the address generators (about 10,000 each). The store row buffer (8 rows,
   2,472 bits) is under the 4,096-bit limit and stays in flip-flops.
-- `make pnr` has laid out two blocks to the end, the lane joins. Most blocks
-  have not been laid out, and `ev_v0_bcast` misses hold at its inputs (see
+- `make pnr` has laid out three blocks to the end, ev_cmt and the lane
+  joins. Most blocks have not been laid out, and `ev_v0_bcast` misses hold at its inputs (see
   Place and route).
 - CI is over both of its budgets. Lint, elaboration and tests need about 15
   minutes on eight idle cores (an estimate from single runs on a shared
