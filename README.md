@@ -313,8 +313,8 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   the address generators (about 10,000 each). The store row buffer (8 rows,
   2,472 bits) is under the 4,096-bit limit and stays in flip-flops.
 - `make pnr` has laid out three blocks to the end, ev_cmt and the lane
-  joins. Most blocks have not been laid out, and `ev_v0_bcast` misses hold at its inputs (see
-  Place and route).
+  joins. Most blocks have not been laid out, and `ev_v0_bcast` misses hold
+  at its inputs (see Place and route).
 - CI is over both of its budgets. Lint, elaboration and tests need about 15
   minutes on eight idle cores (an estimate from single runs on a shared
   machine), bounded by the single-threaded verilation of the top-level
