@@ -137,10 +137,10 @@ and wires.
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,543,223 cells (196,000 µm², 21 fakeregfile macros), −969.5 ps worst slack and 18,779 failing endpoints (missed). Every failing path starts at the LSU write pipe's register-read request and runs through the AND of the four lanes' ready signals on the LSU, ev_perm and ev_red read ports and each lane's read arbitration and bank select into a read response register. Run on the tree before this version's reduction, entry and page-checker changes, in 2 h 51 min on a shared machine, at most 7.3 GB | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
-| ev_perm alone, same conditions | positive slack | 190,101 cells (18,291 flip-flops), +554 ps worst slack, from `dst_lim` through the mask writer's choice to the read request | `make synth-perm` |
+| ev_perm alone, same conditions, with the row pipeline split into its plan and pass stages | positive slack | 187,113 cells (18,317 flip-flops), +680.6 ps worst slack, from the engine's body flag to the value register | `make synth-perm` |
 | ev_lsu alone, same conditions | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
-| One lane (lane 0) with its units and its reduction engine, same conditions, with the previous per-slot ev_fdiv | positive slack | 214,204 cells, +477.7 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses | `make synth-lane` |
+| One lane (lane 0) with its units and its reduction engine, same conditions, before the registered grant of the shared read ports (not yet run after it) | positive slack | 223,512 cells, +502.1 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses of ev_red and ev_perm | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
 | lint, elaboration and tests in CI, 8 cores | about 10 minutes | 50 minutes for the whole `make ci` with the mutants beside the tests, 3,018 s to the last top-level test (missed), in a clean run on this machine, which other test runs shared for about 20 of those minutes. The mutant stage failed in that run, because the reduction unit's testbench at -O0 outran its limit. The CI mutants are now built with each test's own flags. This version was not run through a whole `.ci/run`. Its lint, elaboration, proofs, docs, mutants (39 rows) and every unit test but ev_red's passed in a run with coverage on, ev_red's passed in a run of its own, and its top-level tests were run on the coverage run's testbench | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
@@ -149,14 +149,18 @@ and wires.
 ## Place and route
 
 `make pnr` lays the design out with the stock OpenROAD flow on ASAP7, block by
-block, outside CI. The whole design (about 1.5 million cells) is far too large
-for one layout, so every block holds at most 50,000 cells after synthesis. All
-blocks share one flow configuration, `syn/pnr/config.mk`, which picks the block
-with `BLOCK=<name>`, and one constraint file, `syn/pnr/constraint.sdc`. The
-clock is 2.5 ns. Inputs have a maximum delay of 500 ps and a minimum of 60 ps,
-and outputs a maximum of 500 ps and a minimum of 30 ps. There is no timing
-exception. Synthesis and repair use the slow corner (WC), and the routed block
-is timed at WC and BC. `make -j2 pnr` runs two blocks at once.
+block, outside CI, and `make pnr-<block>` lays out one block. The whole design
+(about 1.5 million cells) is far too large for one layout, so every block
+holds at most 50,000 cells after synthesis. All blocks share one flow
+configuration, `syn/pnr/config.mk`, which picks the block with `BLOCK=<name>`,
+and one constraint file, `syn/pnr/constraint.sdc`. The flow runs in the
+layout folder, `$(BUILD)/pnr`. The clock is 2.5 ns. Inputs have a maximum
+delay of 500 ps and a minimum of 60 ps, and outputs a maximum of 500 ps and a
+minimum of 30 ps. There is no timing exception. The lane joins
+(`ev_lane_join`, `ev_lane_mask_join`) have no clock port, so their ports are
+timed against a virtual clock of the same period. Synthesis and repair use
+the slow corner (WC), and the routed block is timed at WC and BC.
+`make -j2 pnr` runs two blocks at once.
 
 A block passes when it has at most 50,000 cells, every signal net is routed,
 the detailed router reports no DRC violation, and the worst setup and hold
@@ -172,20 +176,53 @@ collector, and places the four arithmetic units, `ev_lane_red` and the two
 register banks as macros. The arithmetic units go through wrappers in
 `syn/pnr/` that give them the lane's tag type, so their pins match the lane.
 ev_sb is laid out as its core at 8 IDs (29,121 cells), because the core at 16
-IDs is 89,622 cells.
+IDs is 89,622 cells. The row pipeline of ev_perm (67,136 cells) is laid out as
+its two stages, `ev_perm_rows_plan` (39,335 cells) and `ev_perm_rows_pass`
+(36,311 cells), which `ev_perm_rows` only connects. The sum engine of the
+reduction unit, `ev_red_fsum`, is 35,178 cells since its rebuild (94,019
+before), so it stays one block. These three counts come from the synthesis
+step of `make pnr-perm_plan`, `make pnr-perm_pass` and `make pnr-red_fsum`.
+The v0 broadcast and the two lane joins have far more pins than cells, so
+their core utilization is set low (12%, 5% and 8%) to give the pins room
+around the die.
 
-No block has been laid out to the end yet. The one trial, `ev_cmt` (6,738
-cells), ran through global routing with +898.8 ps setup slack at WC and
-+1,209.9 ps at BC and +7.8 ps and +17.2 ps hold slack, and was stopped in
-detailed routing because the machine ran short of memory. Its routed nets, DRC
-count and final slack are therefore not known. Three blocks cannot meet the
-plan yet. The flow refuses `ev_seq`, because its dispatcher's instruction queue
-is a 16 x 294-bit `ev_fifo` (4,704 bits), over the 4,096-bit limit for
-flip-flop arrays and not behind the RAM wrapper. `ev_perm_rows` (67,136 cells)
-has no submodule or size parameter that would bring it under 50,000 cells. The
-sum engine of the reduction unit counted 94,019 cells before its rebuild, and
-has not been counted since. The top level's own logic (the AND of the lanes'
-ready signals and the divide issue and write agreement) is in no block.
+Blocks laid out to the end, each with `make pnr-<block>` (figures from
+`syn/pnr/report.py`), on a machine shared with other builds:
+
+| block | top | cells after synthesis | cells after layout | area (µm²) | utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC violations | run time | result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `cmt` | `ev_cmt` | 7,113 | 8,096 | 1,023.6 | 43.7% | +916.9 / +16.7 | +1,238.4 / +26.0 | 0 | 122.1 min | pass |
+| `lane_join` | `ev_lane_join` | 12 | 68 | 3.7 | 19.3% | +1,369.4 / +102.2 | +1,441.5 / +95.9 | 0 | 3.5 min | pass |
+| `mask_join` | `ev_lane_mask_join` | 77 | 454 | 31.9 | 35.1% | +1,365.1 / +102.2 | +1,439.0 / +95.9 | 0 | 4.2 min | pass |
+
+Every signal net of the three is routed. The other blocks have not passed:
+
+- `red_int` (5,634 cells) was in detailed routing, with 2,206 router
+  violations after its first pass, when its run was stopped for lack of time.
+  After global routing its worst setup slack was +664.1 ps and its worst hold
+  slack +5.1 ps. The router needed four passes on `cmt` (2,059, 382, 268
+  and 0 violations).
+- `v0_bcast` (692 cells) stopped in clock tree synthesis. Each of its data,
+  byte-enable and row flip-flops takes an input port through one gate, and the
+  clock tree delays their clock by 72 to 159 ps at WC, so against the 60 ps
+  minimum input delay 294 endpoints missed hold by up to 71 ps (18 ps at BC).
+  The repair inserted 321 hold buffers and then stopped at the repair's cap
+  on inserted buffers (RSZ-0060), which `syn/pnr/config.mk` cannot set. The
+  minimum input delay does not count the clock tree in front of the
+  neighbour's flip-flop, so these paths need either a budget that does or a
+  layout of the broadcast with its neighbours.
+- The flow now takes `ev_seq` past its memory check (the largest array is one
+  bank of the instruction queue, 8 x 294 bits), but its synthesis was ended
+  by the out-of-memory killer at 11.7 GB, 15 minutes into the first
+  optimization after the memories were mapped to flip-flops, on a shared
+  machine. `make synth` peaked at 7.3 GB for the whole design.
+- `perm_plan`, `perm_pass` and `red_fsum` were synthesized only, and `sb`,
+  `fma`, `ialu`, `cvt`, `fdiv`, `lane_red`, `vrf_bank`, `perm_cmp`,
+  `perm_mwr`, `lsu_chk`, `lsu_rd`, `lsu_wr`, `vrf`, `lane`, `perm`, `red` and
+  `lsu` were not started.
+
+The top level's own logic (the AND of the lanes' ready signals and the divide
+issue and write agreement) is in no block.
 
 ## Known issues
 
@@ -276,7 +313,9 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   instruction tables (about 12,300 cells each), the page checker (17,371) and
   the address generators (about 10,000 each). The store row buffer (8 rows,
   2,472 bits) is under the 4,096-bit limit and stays in flip-flops.
-- `make pnr` has laid out no block to the end yet (see Place and route).
+- `make pnr` has laid out three blocks to the end, ev_cmt and the lane
+  joins. Most blocks have not been laid out, and `ev_v0_bcast` misses hold
+  at its inputs (see Place and route).
 - CI is over both of its budgets. Lint, elaboration and tests need about 15
   minutes on eight idle cores (an estimate from single runs on a shared
   machine), bounded by the single-threaded verilation of the top-level
