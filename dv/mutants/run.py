@@ -251,8 +251,8 @@ def main():
             outcome = "survived, waived"
         if result == "fail":
             outcome, note = classify_failure(dest, log_path)
-            moved = "" if at == int(row["line"]) else f"now line {at}:"
-            note = " ".join(filter(None, [moved, note]))
+            where = "" if at == int(row["line"]) else f"now line {at}:"
+            note = " ".join(filter(None, [where, note]))
         if not args.keep:
             shutil.rmtree(dest)
         return row, outcome, note, spent

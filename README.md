@@ -277,21 +277,36 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   is fixed, and `memwait_v0_store` starts with the instruction sequence of that
   failure. Neither the fixed model nor that test nor the checker
   `ev_top_raw_chk` has been run on this version yet.
-- `seg_reset` fails: after a reset in the middle of a segment store burst,
-  with 32 AXI writes outstanding, W data leaves the port that no store of the
-  model writes. Whether the design or the testbench is wrong has not been
-  decided.
-- `mmu_once_indexed` fails: an indexed access whose elements come back to a
-  page after more than 16 other pages asks the MMU again for it. The
-  specification allows that, and the test expects one request per page.
+- `seg_reset` fails in its second round. Two segment loads have 31 reads in
+  flight at the reset, and the second segment load after it
+  (`vlseg3e8.v v24`) writes v24 bytes that no memory byte it reads has ever
+  held, which the final dump of v24 shows. The first round (a reset with 32
+  writes outstanding) passes. The AXI, MMU and issue models drop their
+  transfers at the reset and the reference model takes over the memory image,
+  so the fault is taken to be in the design. It has not been found.
+- `mmu_once_indexed` used to expect one MMU request per page also where the
+  specification lets an indexed access ask again. Its check now follows the
+  specification: no request for a page that no element touches, exactly one
+  per page while the access touches at most 16 pages, and above that at least
+  one and at most one per visit to a page.
 - The ev_ialu multiplier is a plain AND array without Booth recoding, which
   costs area. vzext and vsext by 4 and 8 register their source at whole-group
   rate, so a younger writer of that source waits until they retire.
 - The random top-level tests now draw the program, the AXI model, the MMU
   model and the core side of the issue port from four generators, so a seed
   gives the same program whatever the design's timing (each run prints a
-  program checksum). The split gave every seed a new program. The 280 new seeds of
-  `make test-top-long` (401 to 420 of every random test) have not been run.
+  program checksum). The split gave every seed a new program. One seed gave
+  the same checksum under two bus timings (`+BUS_SEED`, `+AXI_EXTRA_LATENCY`)
+  for one seed each of seven random tests, and `two_timings` checks it for
+  `random_review_memwait` seed 77. Of the 280 seeds of `make test-top-long`
+  (401 to 420 of every random test), 38 have been run, on the design before
+  this version's changes, and the rest have not. Four failed, two programs
+  each in two bus modes, and are listed in `dv/known_failures.list`.
+  `random_units_memwait` and `random_units_b2b` seed 401 store bytes of v28
+  through a `vse32.v v24` at LMUL 8 that the model does not expect.
+  `random_review_memwait` and `random_review_b2b` seed 403 write W bytes that
+  no store of the model writes. Neither has been reduced to its cause, and
+  both were seen before the fix of the model's `vmadc` and `vmsbc`.
 - ev_sb computes the limits of all 16 IDs every cycle, because its interface
   hands every unit the limits of every ID. Its minimum trees hold one leaf per
   pair of a live ID and an older one (120 pairs). It synthesizes to 89,622
@@ -309,10 +324,12 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   (see "Register file and lanes" in the microarchitecture page), so that chain
   is gone, but the whole design has not been synthesized again. Outside those
   paths the worst slack was +231 ps (the lanes' mask inputs from ev_perm).
-- ev_lsu is 148,738 cells (`make synth-lsu`). Its largest blocks are the two
-  instruction tables (about 12,300 cells each), the page checker (17,371) and
-  the address generators (about 10,000 each). The store row buffer (8 rows,
-  2,472 bits) is under the 4,096-bit limit and stays in flip-flops.
+- ev_lsu is 206,216 cells (`make synth-lsu`), 55,082 more than before the
+  segment buffer. Most of that is the buffer's read-out network, which picks
+  every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
+  which the segment rate allows, would roughly halve it. The store row buffer
+  (8 rows, 2,472 bits) and the segment buffer (2 banks of 8 rows, 4,096 bits)
+  are at or under the 4,096-bit limit and stay in flip-flops.
 - `make pnr` has laid out three blocks to the end, ev_cmt and the lane
   joins. Most blocks have not been laid out, and `ev_v0_bcast` misses hold
   at its inputs (see Place and route).
