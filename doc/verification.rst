@@ -857,11 +857,20 @@ not finished, and ``fp_ref_unit`` and the top-level tests had not started.
 The elaboration-time constant functions of ``ev_fma_mul`` and ``ev_ialu_mul``
 (``rows_after``, ``rows_at`` and ``tree_levels``, which only give a
 ``localparam``) are excluded, with that reason, in
-``dv/coverage_exclusions.txt``, and the figures above are without them. Most of the lines not hit are in the decoders of ev_seq
+``dv/coverage_exclusions.txt``, and the figures above are without them. Most of the lines not hit were in the decoders of ev_seq
 (``ev_seq_dec_perm``, ``ev_seq_dec_lane``, ``ev_seq_dec_red``), whose unit test
-sends only part of the instruction set. The top-level tests send the
-instructions that the ev_seq unit test leaves out, but how much of the gap they
-close was not measured.
+then sent only part of the instruction set. Its unit test now adds 163 legality
+cases, with their answers from the RVV specification and the interface
+specification, and a random sweep of encodings over every opcode group, SEW,
+LMUL, mask and tail policy, vstart, frm and the CSR and vset forms, each
+answer checked against the reference model. Run alone with coverage
+(``make -f dv/unit/seq/seq.mk test-seq COVERAGE=1``, nine runs), it hits
+968 of 969 lines (99.9%) and 628 of 630 branches (99.7%) of ev_seq. The line
+not hit is the ``default`` arm of a case over all eight values of the unit
+type in ``ev_seq_disp``, and one branch not counted is an ``if`` arm whose
+body is a ``return`` inside a function, which Verilator 5.052 runs but does
+not count. The top-level ``decode_sweep`` sends legal and illegal encodings
+through the issue port and checks every answer against the reference model.
 
 CI and longer runs
 ~~~~~~~~~~~~~~~~~~

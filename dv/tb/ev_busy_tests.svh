@@ -111,17 +111,17 @@
       longint unsigned va = VA_DATA + 64'(60 * 4096) + 64'h788;
       vsetvli(16, 3, 256);
       u_issue.frm = FRM_RTZ;
-      op_vv("vfnmsac", 0, 8, 8);
+      u_issue.issue(enc_fma_vv(OP_FNMSAC, 0, 8, 8, 1));
       op_vv("vmsbc", 0, 0, 0);
       op_vv("vmadc", 0, 0, 8);
-      op_vv("vfmadd", 0, 8, 16);
+      u_issue.issue(enc_fma_vv(OP_FMADD, 0, 16, 8, 1));
       op_v("vfsqrt", 16, 8);
       op_vv("vfdiv", 16, 0, 24);
       u_issue.frm = FRM_RNE;
       vsetvli(64, 3, 64);
       u_issue.issue(enc_vsr(8, 0, X_BASE), va);
       span_of_model(va, 8 * VLENB, expected);
-      op_vv("vfnmsac", 8, 0, 0);
+      u_issue.issue(enc_fma_vv(OP_FNMSAC, 8, 0, 0, 1));
       wait_drained();
       check_span("seed 77 sequence: vs8r.v v0 behind vfnmsac, vmsbc, vmadc and vfmadd of v0", va,
                  expected);

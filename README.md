@@ -300,13 +300,15 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   for one seed each of seven random tests, and `two_timings` checks it for
   `random_review_memwait` seed 77. Of the 280 seeds of `make test-top-long`
   (401 to 420 of every random test), 38 have been run, on the design before
-  this version's changes, and the rest have not. Four failed, two programs
-  each in two bus modes, and are listed in `dv/known_failures.list`.
-  `random_units_memwait` and `random_units_b2b` seed 401 store bytes of v28
-  through a `vse32.v v24` at LMUL 8 that the model does not expect.
-  `random_review_memwait` and `random_review_b2b` seed 403 write W bytes that
-  no store of the model writes. Neither has been reduced to its cause, and
-  both were seen before the fix of the model's `vmadc` and `vmsbc`.
+  this version's changes, and the other 242 have not. Four of them failed
+  there, two programs each in two bus modes. `random_units_memwait` and
+  `random_units_b2b` seed 401 stored bytes of v28 that the model did not
+  expect, which masked instructions had left unwritten in the register file,
+  and `random_review_memwait` and `random_review_b2b` seed 403 wrote W bytes
+  that no store of the model wrote. All four pass on this version, which
+  fixes the model's `vmadc` and `vmsbc` (a v0 mask that an unmasked `vmadc`
+  writes feeds the masked load of seed 401) but changes the design as well,
+  so that model fault is the likely cause and was not confirmed step by step.
 - ev_sb computes the limits of all 16 IDs every cycle, because its interface
   hands every unit the limits of every ID. Its minimum trees hold one leaf per
   pair of a live ID and an older one (120 pairs). It synthesizes to 89,622
@@ -350,11 +352,18 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
 - `make coverage` builds every testbench with line coverage and fails below
   90% of the RTL's lines or branches or on a test-plan cover bin that is
   neither hit nor listed in `dv/coverage_exclusions.txt`. It has not completed
-  a run, so CI does not run it yet and no whole figure exists. Over the unit
-  tests alone (without ev_red's), 94.5% of the lines and 90.1% of the branches
-  of the files they compile were hit, with ev_seq lowest at 77.4% and 69.4%
-  (its decoders, see `doc/verification.rst`). Built with coverage, the ev_red
-  unit testbench compiles for over half an hour.
+  a run, so CI does not run it yet and no whole figure exists. The coverage
+  builds keep ten bit-level modules of the FMA, IALU and CVT apart
+  (`no_inline`) and compile the model at -O1, because Verilator gives every
+  bit of a generate loop its own branch counter, which made the ev_red unit
+  testbench 67,715 counters for 876 source positions. Over the unit tests
+  other than ev_red's and ev_perm's, 94.4% of the lines and 89.5% of the
+  branches of the files they compile were hit, on the design before this
+  version's changes. ev_seq's own unit test, which now has 163 legality cases
+  and a random encoding sweep checked against the reference model, hits 99.9%
+  of its lines and 99.7% of its branches (`make -f dv/unit/seq/seq.mk
+  test-seq COVERAGE=1`, 77.4% and 69.5% before). The figures per unit are in
+  `doc/verification.rst`.
 - Mutant row M042 survives and is waived as equivalent. eqy cannot prove it,
   because it matches registers by name and the mutated reset value makes the
   walk state differ. A miter of the two address generators from reset was
