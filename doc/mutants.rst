@@ -263,14 +263,15 @@ lines:
 ==== ================== ================ =========================
 row  file               drawn statement  other line with the text
 ==== ================== ================ =========================
-M010 ``ev_lsu_chk.sv``  815              785
+M010 ``ev_lsu_chk.sv``  846              816
 M022 ``ev_lsu_wr.sv``   521              539
 M029 ``ev_lsu_ag.sv``   203              120
 ==== ================== ================ =========================
 
-For M022 and M029 the nearest occurrence was the drawn statement. For M010 it
-was line 785, so its runs since the text doubled planted the fault on another
-statement than the one drawn. M010, M022 and M029 were not run again on their
+The page checker's step for unit-stride segment accesses moved M010's lines
+by 31 (815 and 785 before it). For M022 and M029 the nearest occurrence was
+the drawn statement. For M010 it was the other line, so its runs since the
+text doubled planted the fault on another statement than the one drawn. M010, M022 and M029 were not run again on their
 pinned lines here. Every unit with
 rows is in ``ci_units.txt``, so ``mutants-ci`` runs every row, and M042 is the
 one waived row. The whole table was not run on the current tree here.

@@ -601,15 +601,16 @@ the end differs as well, so neither back-pressure nor the store is needed. Rando
 data rarely hits it, because the two forms differ only where vs2 equals vs1
 (``vmsbc``) or the sum is all ones (``vmadc``). ``memwait_v0_store`` starts with
 the sequence above and then puts other mask writes of v0 right in front of the
-store. It and the checker ``ev_top_raw_chk`` have not been run with the model
-fix yet.
+store. With the model fixed, ``random_review_memwait`` seed 77 and
+``memwait_v0_store`` pass, and the checker ``ev_top_raw_chk`` has not fired in
+any test of ``make test``.
 The existing tests of unordered indexed stores pass with the check by whole
 elements.
 
 ``memwait_whole_store``, ``mmu_once_per_page`` and ``scalar_mem_busy`` pass.
 ``mmu_once_indexed`` expected one request per page also where the specification
 lets an indexed access ask again, and failed. It now checks exactly the rule of
-the specification, and has not been run in that form.
+the specification, and passes.
 
 One seed gave the same program checksum under the default bus timing and under
 ``+BUS_SEED=7 +AXI_EXTRA_LATENCY=25`` for ``random_b2b`` (seed 12),
@@ -617,11 +618,14 @@ One seed gave the same program checksum under the default bus timing and under
 (77, the setting of ``two_timings``), and under four timings
 (bus seeds 7, 8 and 9, the last with 300 cycles more AXI latency) for
 ``random_units_memwait`` (401). These runs compared the checksums by hand.
-``two_timings`` and the printed end cycle have not been run yet.
+``two_timings`` runs seed 77 of ``random_review_memwait`` under two timings and
+passes.
 
-Of the ``seg_*`` tests, all passed on the design before the burst path for
-segment loads except two. ``seg_rate`` fails on its store cases, because
-segment stores still move one field per single-beat transfer. ``seg_reset``
+Of the ``seg_*`` tests, all pass on the design with the burst path for
+segment loads except two. ``seg_rate`` measures 32.00 bytes per cycle for the
+segment loads of every shape and fails on its store cases (0.71 bytes per
+cycle), because segment stores still move one field per single-beat
+transfer. ``seg_reset``
 passes its first round (reset with 32 writes outstanding) and fails in the
 second, where two segment loads have 31 reads in flight at the reset. The
 failing W data is that of the final dump of v24, long after the reset, and

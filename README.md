@@ -130,7 +130,9 @@ and wires.
 | FMA-loop throughput, 64-byte aligned arrays | 3.6 FMAs per cycle | 4.00 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.58 over the whole run | `make test` (`fma_loop_64`) |
 | FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 3.76 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.39 over the whole run | `make test` (`fma_loop_16`) |
 | Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
-| Unit-stride segment loads, 24 back to back per shape, nf 2 to 8 at EEW 8 and 64, 40-cycle memory, in the LSU unit testbench (the top-level `seg_rate` not run on this design) | 16 bytes per cycle | 32.0 at every shape, from the first R beat to the last, with 32 bytes per R beat | `make -f dv/unit/lsu/lsu.mk lsu-perf` |
+| Unit-stride segment loads, nf 2 to 8 at EEW 8 and 64, 40-cycle memory, no back-pressure, at the top level | 16 bytes per cycle | 32.00 in steady state at every shape, every byte of the range once at the port, in unit-stride bursts | `make test` (`seg_rate`) |
+| Unit-stride segment stores, same shapes and memory | 16 bytes per cycle | 0.71 at every shape (missed, one field per transfer) | `make test` (`seg_rate`, a known failure) |
+| Unit-stride segment loads, 24 back to back per shape, nf 2 to 8 at EEW 8 and 64, 40-cycle memory, in the LSU unit testbench | 16 bytes per cycle | 32.0 at every shape, from the first R beat to the last, with 32 bytes per R beat | `make -f dv/unit/lsu/lsu.mk lsu-perf` |
 | Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | 0.780 elements written to the lanes per cycle | `make test` (`gather`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
@@ -227,7 +229,7 @@ issue and write agreement) is in no block.
 ## Known issues
 
 Tests listed in `dv/known_failures.list` fail on this design and do not fail
-CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
+CI. It holds `seg_rate` and `seg_reset` at present.
 
 - The reduction unit still reads the source rows through its one VRF port,
   one row per cycle, and hands each lane its word of every row, so a lane's
@@ -244,8 +246,8 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
 - Unit-stride segment loads move their range in 64-byte bursts and a segment
   buffer turns the stream into field rows. In the LSU unit testbench they
   stream at 32.0 bytes per cycle at every nf from 2 to 8 at EEW 8 and 64, the
-  rate of the R channel (`make -f dv/unit/lsu/lsu.mk lsu-perf`). The
-  top-level `seg_rate` has not been run on this design yet. Segment stores
+  rate of the R channel (`make -f dv/unit/lsu/lsu.mk lsu-perf`), and at the
+  top level at 32.00 bytes per cycle (`seg_rate`). Segment stores
   still move one field per transfer, about one field per cycle, against the
   requirement that the LSU coalesce accesses into 64-byte bursts, so
   `seg_rate` (in `dv/known_failures.list`) still fails on its store cases.
@@ -277,8 +279,9 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   is fixed, and `memwait_v0_store` starts with the instruction sequence of that
   failure. Neither the fixed model nor that test nor the checker
   `ev_top_raw_chk` has been run on this version yet.
-- `seg_reset` fails in its second round. Two segment loads have 31 reads in
-  flight at the reset, and the second segment load after it
+- `seg_reset` fails in its second round. Two segment loads have reads in
+  flight at the reset (31 before the burst path for segment loads, 11 with
+  it), and the second segment load after it
   (`vlseg3e8.v v24`) writes v24 bytes that no memory byte it reads has ever
   held, which the final dump of v24 shows. The first round (a reset with 32
   writes outstanding) passes. The AXI, MMU and issue models drop their
@@ -288,7 +291,7 @@ CI. It holds `seg_rate`, `seg_reset` and `mmu_once_indexed` at present.
   specification lets an indexed access ask again. Its check now follows the
   specification: no request for a page that no element touches, exactly one
   per page while the access touches at most 16 pages, and above that at least
-  one and at most one per visit to a page.
+  one and at most one per visit to a page. It passes (`make test`).
 - The ev_ialu multiplier is a plain AND array without Booth recoding, which
   costs area. vzext and vsext by 4 and 8 register their source at whole-group
   rate, so a younger writer of that source waits until they retire.
