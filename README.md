@@ -144,7 +144,7 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, before the registered grant of the shared read ports (not yet run after it) | positive slack | 223,512 cells, +502.1 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses of ev_red and ev_perm | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 50 minutes for the whole `make ci` with the mutants beside the tests, 3,018 s to the last top-level test (missed), in a clean run on this machine, which other test runs shared for about 20 of those minutes. The mutant stage failed in that run, because the reduction unit's testbench at -O0 outran its limit. The CI mutants are now built with each test's own flags. This version was not run through a whole `.ci/run`. Its lint, elaboration, proofs, docs, mutants (39 rows) and every unit test but ev_red's passed in a run with coverage on, ev_red's passed in a run of its own, and its top-level tests were run on the coverage run's testbench | `.ci/run` |
+| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 40 minutes for a `.ci/run` of this version before its last fixes, on a machine that other runs shared for its first 25 minutes (missed). In that run two checks failed and were then fixed: the mutant runner stopped on a name clash in its own code, and `memwait_v0_store` could not encode its FMAs. The fixed runner then killed every row it ran (M045 and M046 see Known issues), and `memwait_v0_store` passed on the fixed testbench. The fixed version was not run through a whole `.ci/run` | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 
@@ -277,8 +277,10 @@ CI. It holds `seg_rate` and `seg_reset` at present.
   and the bus models shared one generator was in the reference model, which
   gave the unmasked `vmadc` and `vmsbc` a carry or borrow in from v0. The model
   is fixed, and `memwait_v0_store` starts with the instruction sequence of that
-  failure. Neither the fixed model nor that test nor the checker
-  `ev_top_raw_chk` has been run on this version yet.
+  failure. With the fixed model, `random_review_memwait` seed 77 and
+  `memwait_v0_store` pass, and the new checker `ev_top_raw_chk` (no register
+  row is written after a younger instruction's LSU read of it) has not fired
+  in any test of `make test`.
 - `seg_reset` fails in its second round. Two segment loads have reads in
   flight at the reset (31 before the burst path for segment loads, 11 with
   it), and the second segment load after it
