@@ -93,7 +93,8 @@ listed above it.
 
 ``make -f dv/mutants/mutants.mk mutants`` runs every row. ``mutants-ci`` runs
 the rows of the units listed in ``dv/mutants/ci_units.txt``, which names the
-units whose own tests pass. Every unit with rows is listed now.
+units whose own tests pass. Every unit with rows is listed except ev_red,
+whose rows M045 and M046 are left out for now (see below).
 
 Results
 -------
@@ -271,14 +272,23 @@ M029 ``ev_lsu_ag.sv``   203              120
 The page checker's step for unit-stride segment accesses moved M010's lines
 by 31 (815 and 785 before it). For M022 and M029 the nearest occurrence was
 the drawn statement. For M010 it was the other line, so its runs since the
-text doubled planted the fault on another statement than the one drawn. M010, M022 and M029 were not run again on their
-pinned lines here. Every unit with
-rows is in ``ci_units.txt``, so ``mutants-ci`` runs every row, and M042 is the
-one waived row. The whole table was not run on the current tree here.
+text doubled planted the fault on another statement than the one drawn. M010
+was run alone on its pinned line and was killed
+by an assertion of the page checker's bound checker. M022 and M029 were killed
+in the run of ``mutants-ci`` described below.
 
 The fourth draw (seed 4) added M045 and M046 for ev_red, one control and one
 data row, with ``python3 dv/mutants/draw.py --seed 4 --units red --count 2``.
 The table was committed before any run, and it holds 41 rows with them.
+In a run of ``make mutants-ci`` on this version, every other row was killed
+except M010, which still had its old pin there and was refused as ambiguous
+(it was then killed alone, as above), and M042, which survived as waived. M045 and M046 had no outcome after more than 20
+minutes each. Their ev_red unit testbench printed nothing and kept a core
+busy, and its cycle watchdog only covers the wait for an instruction's done,
+so a mutant that stalls the unit elsewhere runs on until the wall-clock limit,
+which is no kill. ev_red is therefore left out of ``ci_units.txt`` until its
+testbench has a cycle watchdog over the whole run, and the two rows stay in
+the table without an outcome.
 
 ====== ======= ======= ======================== ============================ ===================================
 row    unit    class   operator                 line                         outcome
