@@ -144,7 +144,7 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, before the registered grant of the shared read ports (not yet run after it) | positive slack | 223,512 cells, +502.1 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses of ev_red and ev_perm | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 40 minutes for a `.ci/run` of this version before its last fixes, on a machine that other runs shared for its first 25 minutes (missed). In that run two checks failed and were then fixed: the mutant runner stopped on a name clash in its own code, and `memwait_v0_store` could not encode its FMAs. The fixed runner then killed every row it ran but M042 (waived) and M045 and M046 (no outcome, see Known issues), and `memwait_v0_store` passed on the fixed testbench. The fixed version was not run through a whole `.ci/run` | `.ci/run` |
+| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 40 minutes for a `.ci/run` of this version before its last fixes, on a machine that other runs shared for its first 25 minutes (missed). In that run two checks failed and were then fixed: the mutant runner stopped on a name clash in its own code, and `memwait_v0_store` could not encode its FMAs. The fixed runner then killed every row it ran but M010 (refused under its old pin, then killed alone on its new one), M042 (waived) and M045 and M046 (no outcome, see Known issues), and `memwait_v0_store` passed on the fixed testbench. The fixed version was not run through a whole `.ci/run` | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 
