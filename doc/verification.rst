@@ -1036,14 +1036,16 @@ further seeds of tests that CI runs with one seed (``random_b2b``,
 ``random_review_*``), among them seeds 401 to 420 of every random stream of
 the CI list.
 
-Of those 280 seeds, 38 have been run on this design: seeds 401 to 408 of
-``random_memwait``, seeds 401 and 402 of the other 13 streams, and seed 403 of
-``random_review_memwait``, ``random_units_memwait``, ``random_review_b2b`` and
-``random_segidx_memwait``. All pass except ``random_units_memwait_401`` with
+All 327 runs of ``make test-top-long`` passed on the testbench of this
+version's ``.ci/run`` (the RTL of this version, with the reference model's
+``vmadc`` and ``vmsbc`` fixed). Before that, 38 of the 280 new seeds had been
+run on the previous design and model, and ``random_units_memwait_401`` with
 ``random_units_b2b_401`` and ``random_review_memwait_403`` with
-``random_review_b2b_403``. Each pair runs one program and fails on the same
-bytes, and all four are listed in ``dv/known_failures.list``. The other 242
-have not been run.
+``random_review_b2b_403`` failed there, each pair one program with the same
+wrong bytes. They pass now. The model's ``vmadc`` and ``vmsbc`` fault is the
+likely cause, because an unmasked ``vmadc`` writes the v0 mask of a masked load
+whose destination held the wrong bytes in seed 401, but the design changed as
+well and the cause was not confirmed step by step.
 
 The traces ``int_fixed``, ``fp_cvt_div``, ``perm_mask`` and ``reductions`` hold
 the integer and fixed-point, the conversion and divide, the permutation and

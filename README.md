@@ -303,17 +303,18 @@ CI. It holds `seg_rate` and `seg_reset` at present.
   program checksum). The split gave every seed a new program. One seed gave
   the same checksum under two bus timings (`+BUS_SEED`, `+AXI_EXTRA_LATENCY`)
   for one seed each of seven random tests, and `two_timings` checks it for
-  `random_review_memwait` seed 77. Of the 280 seeds of `make test-top-long`
-  (401 to 420 of every random test), 38 have been run, on the design before
-  this version's changes, and the other 242 have not. Four of them failed
-  there, two programs each in two bus modes. `random_units_memwait` and
-  `random_units_b2b` seed 401 stored bytes of v28 that the model did not
-  expect, which masked instructions had left unwritten in the register file,
-  and `random_review_memwait` and `random_review_b2b` seed 403 wrote W bytes
-  that no store of the model wrote. All four pass on this version, which
-  fixes the model's `vmadc` and `vmsbc` (a v0 mask that an unmasked `vmadc`
-  writes feeds the masked load of seed 401) but changes the design as well,
-  so that model fault is the likely cause and was not confirmed step by step.
+  `random_review_memwait` seed 77. All 327 runs of `make test-top-long`
+  (seeds 401 to 420 of every random test among them) passed on the testbench
+  of this version's `.ci/run`, whose RTL is that of this version. Before that,
+  38 of the new seeds had been run on the design and model of the previous
+  version, and four of them failed, two programs each in two bus modes:
+  `random_units_memwait` and `random_units_b2b` seed 401 stored bytes of v28
+  that the model did not expect, which masked instructions had left unwritten
+  in the register file, and `random_review_memwait` and `random_review_b2b`
+  seed 403 wrote W bytes that no store of the model wrote. A v0 mask that an
+  unmasked `vmadc` writes feeds the masked load of seed 401, so the model's
+  fault in `vmadc` and `vmsbc` is the likely cause, but the design changed
+  too and the cause was not confirmed step by step.
 - ev_sb computes the limits of all 16 IDs every cycle, because its interface
   hands every unit the limits of every ID. Its minimum trees hold one leaf per
   pair of a live ID and an older one (120 pairs). It synthesizes to 89,622
