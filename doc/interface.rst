@@ -177,9 +177,10 @@ Responses come back in request order, any number of cycles later, and the VPU
 may have several requests outstanding. A response with a fault bit set is the
 answer for the access type of its request. The read and write bits are the
 page's permissions as the micro-TLB may cache them. The VPU asks the MMU once
-per distinct page per instruction. An indexed access is the exception: its
-elements may come back to a page after more than 16 others, and it then asks
-again for a page that the micro-TLB has evicted.
+per distinct page per instruction. An indexed access is the exception. The
+16-entry micro-TLB replaces its entries in turn, so a page leaves it once 16
+other pages have been filled after it. An indexed access whose elements come
+back to a page after 16 or more other pages can therefore ask again for it.
 
 A flush request is acknowledged once no memory instruction lies between its
 page check and its completion and the micro-TLB is empty. No memory instruction
