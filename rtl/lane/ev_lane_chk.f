@@ -1,4 +1,5 @@
 rtl/lane/ev_opq_chk.sv
+rtl/lane/ev_opc_chk.sv
 rtl/lane/ev_rd_arb_chk.sv
 rtl/lane/ev_wr_arb_chk.sv
 rtl/lane/ev_lane_chk.sv

@@ -79,6 +79,8 @@ module ev_opc
   logic [LANE_UNIT_W-1:0] sel;
   logic sel_valid;
   opq_entry_t sel_entry;
+  logic retry_q;
+  logic [LANE_UNIT_W-1:0] retry_unit_q;
 
   always_comb begin
     logic [ROW_IDX_W-1:0] row;
@@ -92,6 +94,7 @@ module ev_opc
         eligible[u] = q_head_valid[u] &
             (~q_head[u].writes | (~busy_i[row[0]][slot] & ~(is_v0_row(row) & v0_busy_i[slot])));
       end
+      if (retry_q && retry_unit_q != LANE_UNIT_W'(u)) eligible[u] = 1'b0;
     end
 
     sel = first_q;
@@ -182,6 +185,21 @@ module ev_opc
       first_q <= '0;
     end else if (unit_fire) begin
       first_q <= sel + 1'b1;
+    end
+  end
+
+  // A micro-op that was turned away is the only head picked until it is granted.
+  // Otherwise another head could take its cycle alone, and it could be turned away
+  // again for as long as other queues are fed. Its write slot can still be taken in
+  // the cycle after, by a micro-op granted two cycles before it with a longer
+  // latency, but it is free in every cycle from the second on.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      retry_q <= 1'b0;
+      retry_unit_q <= '0;
+    end else begin
+      retry_q <= (retry_q & ~unit_fire) | (sel_valid & ~unit_grant);
+      if (sel_valid && !unit_grant) retry_unit_q <= sel;
     end
   end
 
