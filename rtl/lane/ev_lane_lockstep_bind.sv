@@ -8,6 +8,22 @@ bind ev_top ev_lane_lockstep_chk u_ev_lane_lockstep_chk (
     .rd_resp_valid({
       lane_rd[3].resp_valid, lane_rd[2].resp_valid, lane_rd[1].resp_valid, lane_rd[0].resp_valid
     }),
+    .perm_wr_ready(perm_wr_ready),
+    .perm_rd_ready(perm_rd_ready),
+    .perm_rd_resp_valid({
+      lane_perm_rd[3].resp_valid,
+      lane_perm_rd[2].resp_valid,
+      lane_perm_rd[1].resp_valid,
+      lane_perm_rd[0].resp_valid
+    }),
+    .red_wr_ready(red_wr_ready),
+    .red_rd_ready(red_rd_ready),
+    .red_rd_resp_valid({
+      lane_red_rd[3].resp_valid,
+      lane_red_rd[2].resp_valid,
+      lane_red_rd[1].resp_valid,
+      lane_red_rd[0].resp_valid
+    }),
     .prog_rd_valid({
       {fdiv_prog[3].rd_valid, fdiv_prog[2].rd_valid, fdiv_prog[1].rd_valid, fdiv_prog[0].rd_valid},
       {cvt_prog[3].rd_valid, cvt_prog[2].rd_valid, cvt_prog[1].rd_valid, cvt_prog[0].rd_valid},

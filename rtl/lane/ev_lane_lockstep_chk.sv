@@ -9,6 +9,12 @@ module ev_lane_lockstep_chk
     input logic [     NUM_LANES-1:0]                                wr_ready,
     input logic [     NUM_LANES-1:0]                                rd_ready,
     input logic [     NUM_LANES-1:0]                                rd_resp_valid,
+    input logic [     NUM_LANES-1:0]                                perm_wr_ready,
+    input logic [     NUM_LANES-1:0]                                perm_rd_ready,
+    input logic [     NUM_LANES-1:0]                                perm_rd_resp_valid,
+    input logic [     NUM_LANES-1:0]                                red_wr_ready,
+    input logic [     NUM_LANES-1:0]                                red_rd_ready,
+    input logic [     NUM_LANES-1:0]                                red_rd_resp_valid,
     input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0]                 prog_rd_valid,
     input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0][      ID_W-1:0] prog_rd_id,
     input logic [NUM_LANE_UNITS-1:0][NUM_LANES-1:0][STEP_CNT_W-1:0] prog_rd_count,
@@ -57,6 +63,22 @@ module ev_lane_lockstep_chk
       wr_ready
   ) && all_same(
       rd_ready
+  ));
+
+  // ev_top joins the words of the shared ports under lane 0's valid
+  a_shared_lockstep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) all_same(
+      perm_wr_ready
+  ) && all_same(
+      perm_rd_ready
+  ) && all_same(
+      red_wr_ready
+  ) && all_same(
+      red_rd_ready
+  ) && all_same(
+      perm_rd_resp_valid
+  ) && all_same(
+      red_rd_resp_valid
   ));
 
   a_valid_lockstep :
