@@ -1,5 +1,6 @@
 // Four lanes wired as in ev_top (fan-out, exchange, v0 broadcast, divide lockstep) with
-// flat ports; the FMA's progress and completion leave on the flat ports
+// flat ports; the FMA's progress and completion leave on the flat ports, and the
+// shared writes of ev_perm and ev_red are tied off
 module ev_lane_quad
   import ev_pkg::*;
 (
@@ -20,6 +21,16 @@ module ev_lane_quad
     input  logic      [ROW_IDX_W-1:0]                 rd_req_row_i,
     output logic                                      rd_resp_valid_o,
     output logic      [    ROW_W-1:0]                 rd_resp_data_o,
+    input  logic                                      perm_rd_req_valid_i,
+    output logic                                      perm_rd_req_ready_o,
+    input  logic      [ROW_IDX_W-1:0]                 perm_rd_req_row_i,
+    output logic                                      perm_rd_resp_valid_o,
+    output logic      [    ROW_W-1:0]                 perm_rd_resp_data_o,
+    input  logic                                      red_rd_req_valid_i,
+    output logic                                      red_rd_req_ready_o,
+    input  logic      [ROW_IDX_W-1:0]                 red_rd_req_row_i,
+    output logic                                      red_rd_resp_valid_o,
+    output logic      [    ROW_W-1:0]                 red_rd_resp_data_o,
     output logic                                      v0_valid_o,
     output logic      [ROW_IDX_W-1:0]                 v0_row_o,
     output logic      [    ROW_W-1:0]                 v0_data_o,
@@ -86,13 +97,23 @@ module ev_lane_quad
   logic [NUM_LANES-1:0] uop_ready;
   logic [NUM_LANES-1:0] wr_ready;
   logic [NUM_LANES-1:0] rd_ready;
+  logic [NUM_LANES-1:0] perm_wr_ready;
+  logic [NUM_LANES-1:0] perm_rd_ready;
+  logic [NUM_LANES-1:0] red_wr_ready;
+  logic [NUM_LANES-1:0] red_rd_ready;
   logic [NUM_LANES-1:0][LANE_W-1:0] rd_word;
+  logic [NUM_LANES-1:0][LANE_W-1:0] perm_rd_word;
+  logic [NUM_LANES-1:0][LANE_W-1:0] red_rd_word;
   logic [NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_fan
     assign uop_ready[l] = lane_uop[l].ready;
     assign wr_ready[l] = lane_wr[l].ready;
     assign rd_ready[l] = lane_rd[l].req_ready;
+    assign perm_wr_ready[l] = lane_perm_wr[l].ready;
+    assign perm_rd_ready[l] = lane_perm_rd[l].req_ready;
+    assign red_wr_ready[l] = lane_red_wr[l].ready;
+    assign red_rd_ready[l] = lane_red_rd[l].req_ready;
 
     assign lane_uop[l].valid = uop_valid_i & (&uop_ready);
     assign lane_uop[l].uop = uop_i;
@@ -108,17 +129,19 @@ module ev_lane_quad
     assign lane_perm_wr[l].row = '0;
     assign lane_perm_wr[l].data = '0;
     assign lane_perm_wr[l].be = '0;
-    assign lane_perm_rd[l].req_valid = 1'b0;
+    assign lane_perm_rd[l].req_valid = perm_rd_req_valid_i & (&perm_rd_ready);
     assign lane_perm_rd[l].req_id = '0;
-    assign lane_perm_rd[l].req_row = '0;
+    assign lane_perm_rd[l].req_row = perm_rd_req_row_i;
+    assign perm_rd_word[l] = lane_perm_rd[l].resp_data[l*LANE_W+:LANE_W];
     assign lane_red_wr[l].valid = 1'b0;
     assign lane_red_wr[l].id = '0;
     assign lane_red_wr[l].row = '0;
     assign lane_red_wr[l].data = '0;
     assign lane_red_wr[l].be = '0;
-    assign lane_red_rd[l].req_valid = 1'b0;
+    assign lane_red_rd[l].req_valid = red_rd_req_valid_i & (&red_rd_ready);
     assign lane_red_rd[l].req_id = '0;
-    assign lane_red_rd[l].req_row = '0;
+    assign lane_red_rd[l].req_row = red_rd_req_row_i;
+    assign red_rd_word[l] = lane_red_rd[l].resp_data[l*LANE_W+:LANE_W];
 
     assign lane_rd[l].req_valid = rd_req_valid_i & (&rd_ready);
     assign lane_rd[l].req_id = rd_req_id_i;
@@ -191,6 +214,12 @@ module ev_lane_quad
   assign rd_req_ready_o = &rd_ready;
   assign rd_resp_valid_o = lane_rd[0].resp_valid;
   assign rd_resp_data_o = rd_word;
+  assign perm_rd_req_ready_o = &perm_rd_ready;
+  assign perm_rd_resp_valid_o = lane_perm_rd[0].resp_valid;
+  assign perm_rd_resp_data_o = perm_rd_word;
+  assign red_rd_req_ready_o = &red_rd_ready;
+  assign red_rd_resp_valid_o = lane_red_rd[0].resp_valid;
+  assign red_rd_resp_data_o = red_rd_word;
   assign uop_lane_ready_o = uop_ready;
   assign wr_lane_ready_o = wr_ready;
   assign rd_lane_ready_o = rd_ready;

@@ -13,6 +13,7 @@ rtl/fma/ev_lzc.sv
 -f rtl/fdiv/ev_fdiv.f
 -f rtl/lane/ev_lane.f
 rtl/lane/ev_opq_chk.sv
+rtl/lane/ev_opc_chk.sv
 rtl/lane/ev_rd_arb_chk.sv
 rtl/lane/ev_wr_arb_chk.sv
 rtl/lane/ev_lane_chk.sv

@@ -1,7 +1,8 @@
 // Self-checking testbench of four lanes with the operand exchange and the v0
 // broadcast. It plays sequencer and LSU: random FMA instructions as micro-ops,
-// shared-port writes and reads, and checks register contents against a byte
-// model, flags and progress per micro-op, throughput and reset.
+// shared-port writes and reads (the LSU's, and the reads of ev_perm and ev_red),
+// and checks register contents against a byte model, flags and progress per
+// micro-op, throughput and reset.
 module tb_ev_lane;
   import ev_pkg::*;
   import ev_lane_tb_pkg::*;
@@ -28,6 +29,16 @@ module tb_ev_lane;
   logic [ROW_IDX_W-1:0] rd_row;
   logic rd_resp_valid;
   logic [ROW_W-1:0] rd_resp_data;
+  logic perm_rd_valid = 1'b0;
+  logic perm_rd_ready;
+  logic [ROW_IDX_W-1:0] perm_rd_row;
+  logic perm_rd_resp_valid;
+  logic [ROW_W-1:0] perm_rd_resp_data;
+  logic red_rd_valid = 1'b0;
+  logic red_rd_ready;
+  logic [ROW_IDX_W-1:0] red_rd_row;
+  logic red_rd_resp_valid;
+  logic [ROW_W-1:0] red_rd_resp_data;
   logic v0_valid;
   logic [ROW_IDX_W-1:0] v0_row;
   logic [ROW_W-1:0] v0_data;
@@ -65,56 +76,66 @@ module tb_ev_lane;
   logic [NUM_LANES-1:0][FFLAGS_W-1:0] red_res_fflags;
 
   ev_lane_quad dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .uop_valid_i       (uop_valid),
-      .uop_ready_o       (uop_ready),
-      .uop_i             (uop_data),
-      .wr_valid_i        (wr_valid),
-      .wr_ready_o        (wr_ready),
-      .wr_id_i           (wr_id),
-      .wr_row_i          (wr_row),
-      .wr_data_i         (wr_data),
-      .wr_be_i           (wr_be),
-      .rd_req_valid_i    (rd_valid),
-      .rd_req_ready_o    (rd_ready),
-      .rd_req_id_i       ('0),
-      .rd_req_row_i      (rd_row),
-      .rd_resp_valid_o   (rd_resp_valid),
-      .rd_resp_data_o    (rd_resp_data),
-      .v0_valid_o        (v0_valid),
-      .v0_row_o          (v0_row),
-      .v0_data_o         (v0_data),
-      .v0_be_o           (v0_be),
-      .prog_rd_valid_o   (prog_rd_valid),
-      .prog_rd_id_o      (prog_rd_id),
-      .prog_rd_count_o   (prog_rd_count),
-      .prog_wr_valid_o   (prog_wr_valid),
-      .prog_wr_id_o      (prog_wr_id),
-      .prog_wr_count_o   (prog_wr_count),
-      .done_valid_o      (done_valid),
-      .done_id_o         (done_id),
-      .done_last_o       (done_last),
-      .done_fflags_o     (done_fflags),
-      .done_vxsat_o      (done_vxsat),
-      .uop_lane_ready_o  (uop_lane_ready),
-      .wr_lane_ready_o   (wr_lane_ready),
-      .rd_lane_ready_o   (rd_lane_ready),
-      .ialu_mask_valid_o (ialu_mask_valid),
-      .ialu_mask_bits_o  (ialu_mask_bits),
-      .ialu_mask_active_o(ialu_mask_active),
-      .red_op_i          (red_op),
-      .red_sew_i         (red_sew),
-      .red_widen_i       (red_widen),
-      .red_rows_log_i    (red_rows_log),
-      .red_row_valid_i   (red_row_valid),
-      .red_row_word_i    (red_row_word),
-      .red_row_active_i  (red_row_active),
-      .red_row_taken_o   (red_row_taken),
-      .red_res_valid_o   (red_res_valid),
-      .red_res_word_o    (red_res_word),
-      .red_res_present_o (red_res_present),
-      .red_res_fflags_o  (red_res_fflags)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .uop_valid_i         (uop_valid),
+      .uop_ready_o         (uop_ready),
+      .uop_i               (uop_data),
+      .wr_valid_i          (wr_valid),
+      .wr_ready_o          (wr_ready),
+      .wr_id_i             (wr_id),
+      .wr_row_i            (wr_row),
+      .wr_data_i           (wr_data),
+      .wr_be_i             (wr_be),
+      .rd_req_valid_i      (rd_valid),
+      .rd_req_ready_o      (rd_ready),
+      .rd_req_id_i         ('0),
+      .rd_req_row_i        (rd_row),
+      .rd_resp_valid_o     (rd_resp_valid),
+      .rd_resp_data_o      (rd_resp_data),
+      .perm_rd_req_valid_i (perm_rd_valid),
+      .perm_rd_req_ready_o (perm_rd_ready),
+      .perm_rd_req_row_i   (perm_rd_row),
+      .perm_rd_resp_valid_o(perm_rd_resp_valid),
+      .perm_rd_resp_data_o (perm_rd_resp_data),
+      .red_rd_req_valid_i  (red_rd_valid),
+      .red_rd_req_ready_o  (red_rd_ready),
+      .red_rd_req_row_i    (red_rd_row),
+      .red_rd_resp_valid_o (red_rd_resp_valid),
+      .red_rd_resp_data_o  (red_rd_resp_data),
+      .v0_valid_o          (v0_valid),
+      .v0_row_o            (v0_row),
+      .v0_data_o           (v0_data),
+      .v0_be_o             (v0_be),
+      .prog_rd_valid_o     (prog_rd_valid),
+      .prog_rd_id_o        (prog_rd_id),
+      .prog_rd_count_o     (prog_rd_count),
+      .prog_wr_valid_o     (prog_wr_valid),
+      .prog_wr_id_o        (prog_wr_id),
+      .prog_wr_count_o     (prog_wr_count),
+      .done_valid_o        (done_valid),
+      .done_id_o           (done_id),
+      .done_last_o         (done_last),
+      .done_fflags_o       (done_fflags),
+      .done_vxsat_o        (done_vxsat),
+      .uop_lane_ready_o    (uop_lane_ready),
+      .wr_lane_ready_o     (wr_lane_ready),
+      .rd_lane_ready_o     (rd_lane_ready),
+      .ialu_mask_valid_o   (ialu_mask_valid),
+      .ialu_mask_bits_o    (ialu_mask_bits),
+      .ialu_mask_active_o  (ialu_mask_active),
+      .red_op_i            (red_op),
+      .red_sew_i           (red_sew),
+      .red_widen_i         (red_widen),
+      .red_rows_log_i      (red_rows_log),
+      .red_row_valid_i     (red_row_valid),
+      .red_row_word_i      (red_row_word),
+      .red_row_active_i    (red_row_active),
+      .red_row_taken_o     (red_row_taken),
+      .red_res_valid_o     (red_res_valid),
+      .red_res_word_o      (red_res_word),
+      .red_res_present_o   (red_res_present),
+      .red_res_fflags_o    (red_res_fflags)
   );
 
   // Register model, one byte array per register
@@ -164,6 +185,16 @@ module tb_ev_lane;
     logic [ROW_W-1:0] data;
   } rd_exp_t;
   rd_exp_t rd_exp_q[$];
+
+  // Reads of the ev_perm and ev_red ports
+  int unsigned perm_rd_q[$];
+  int unsigned red_rd_q[$];
+  rd_exp_t perm_rd_exp_q[$];
+  rd_exp_t red_rd_exp_q[$];
+  int unsigned perm_rds_sent = 0;
+  int unsigned red_rds_sent = 0;
+  bit perm_rd_taken = 1'b0;
+  bit red_rd_taken = 1'b0;
   uop_exp_t rd_prog_q[$];
   uop_exp_t done_q[$];
 
@@ -204,6 +235,18 @@ module tb_ev_lane;
         void'(rd_q.pop_front());
         rds_sent++;
       end
+      perm_rd_taken = perm_rd_valid && perm_rd_ready;
+      red_rd_taken  = red_rd_valid && red_rd_ready;
+      if (perm_rd_taken) begin
+        perm_rd_exp_q.push_back('{row: perm_rd_q[0], data: model_row(perm_rd_q[0])});
+        void'(perm_rd_q.pop_front());
+        perm_rds_sent++;
+      end
+      if (red_rd_taken) begin
+        red_rd_exp_q.push_back('{row: red_rd_q[0], data: model_row(red_rd_q[0])});
+        void'(red_rd_q.pop_front());
+        red_rds_sent++;
+      end
     end
   end
 
@@ -211,9 +254,19 @@ module tb_ev_lane;
   always @(negedge clk) begin
     if (!rst_n) begin
       uop_valid <= 1'b0;
-      wr_valid  <= 1'b0;
-      rd_valid  <= 1'b0;
+      wr_valid <= 1'b0;
+      rd_valid <= 1'b0;
+      perm_rd_valid <= 1'b0;
+      red_rd_valid <= 1'b0;
     end else begin
+      if (!perm_rd_valid || perm_rd_taken) begin
+        perm_rd_valid <= (perm_rd_q.size() != 0) && (($urandom % 100) < rd_rate);
+        if (perm_rd_q.size() != 0) perm_rd_row <= ROW_IDX_W'(perm_rd_q[0]);
+      end
+      if (!red_rd_valid || red_rd_taken) begin
+        red_rd_valid <= (red_rd_q.size() != 0) && (($urandom % 100) < rd_rate);
+        if (red_rd_q.size() != 0) red_rd_row <= ROW_IDX_W'(red_rd_q[0]);
+      end
       if (!uop_valid || uop_taken) begin
         uop_valid <= (uop_q.size() != 0) && (($urandom % 100) < uop_rate);
         if (uop_q.size() != 0) uop_data <= uop_q[0];
@@ -233,8 +286,10 @@ module tb_ev_lane;
       end
     end
     uop_taken = 1'b0;
-    wr_taken  = 1'b0;
-    rd_taken  = 1'b0;
+    wr_taken = 1'b0;
+    rd_taken = 1'b0;
+    perm_rd_taken = 1'b0;
+    red_rd_taken = 1'b0;
   end
 
   // v0 as the broadcast shows it
@@ -249,6 +304,26 @@ module tb_ev_lane;
   end
 
   // Monitors
+  task automatic check_shared_resp(string port, ref rd_exp_t exp_q[$],
+                                   input logic [ROW_W-1:0] data);
+    if (exp_q.size() == 0) begin
+      fail($sformatf("%s read response without request", port));
+    end else begin
+      if (check_reads && data !== exp_q[0].data) begin
+        fail($sformatf(
+             "%s read data row %0d\n  got %h\n  exp %h", port, exp_q[0].row, data, exp_q[0].data));
+      end
+      void'(exp_q.pop_front());
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && !in_reset) begin
+      if (perm_rd_resp_valid) check_shared_resp("ev_perm", perm_rd_exp_q, perm_rd_resp_data);
+      if (red_rd_resp_valid) check_shared_resp("ev_red", red_rd_exp_q, red_rd_resp_data);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && !in_reset) begin
       if (rd_resp_valid) begin
@@ -325,7 +400,8 @@ module tb_ev_lane;
     if (!rst_n && !rst_n_q && cycle > 1) begin
       if (uop_ready || wr_ready || rd_ready || rd_resp_valid || v0_valid || (|prog_rd_valid) ||
           (|prog_wr_valid) || (|done_valid) || (|uop_lane_ready) || (|wr_lane_ready) ||
-          (|rd_lane_ready)) begin
+          (|rd_lane_ready) || perm_rd_ready || red_rd_ready || perm_rd_resp_valid ||
+          red_rd_resp_valid) begin
         fail($sformatf(
              "valid or ready output high in reset: %b",
              {
@@ -339,7 +415,11 @@ module tb_ev_lane;
                done_valid,
                uop_lane_ready,
                wr_lane_ready,
-               rd_lane_ready
+               rd_lane_ready,
+               perm_rd_ready,
+               red_rd_ready,
+               perm_rd_resp_valid,
+               red_rd_resp_valid
              }
              ));
       end
@@ -578,7 +658,8 @@ module tb_ev_lane;
   task automatic wait_idle();
     int unsigned start = cycle;
     while (uop_q.size() != 0 || wr_q.size() != 0 || rd_q.size() != 0 || rd_exp_q.size() != 0 ||
-           done_q.size() != 0 || rd_prog_q.size() != 0) begin
+           done_q.size() != 0 || rd_prog_q.size() != 0 || perm_rd_q.size() != 0 ||
+           red_rd_q.size() != 0 || perm_rd_exp_q.size() != 0 || red_rd_exp_q.size() != 0) begin
       @(posedge clk);
       if (cycle - start > 20000) begin
         $fatal(
@@ -797,6 +878,78 @@ module tb_ev_lane;
     check_all_rows();
   endtask
 
+  // The three shared read ports at full rate, all in bank 0, beside a vfmacc.vv
+  // whose even steps read three rows of bank 0. Each such step is turned away
+  // while the three ports take bank 0, reads alone in the next cycle, and the
+  // shared ports wait for that one cycle only. A second round reads random rows
+  // of both banks on all three ports, so nearly every step meets a shared read
+  // in its bank and is turned away once.
+  task automatic shared_read_test();
+    instr_t ins;
+    int unsigned start;
+    int unsigned sent_before[3];
+    int unsigned taken[3];
+    int unsigned limit;
+    string where;
+    $display("shared read test at cycle %0d", cycle);
+    uop_rate = 100;
+    rd_rate = 100;
+    ins = '{
+        id: '0,
+        op: FMA_MACC,
+        sew: 4,
+        widen: 0,
+        vs2_wide: 0,
+        use_scalar: 0,
+        scalar: '0,
+        vd: 8,
+        vs1: 24,
+        vs2: 16,
+        lmul: 8,
+        vm: 1,
+        vl: 128,
+        vstart: 0,
+        frm: RM_RNE
+    };
+    for (int round = 0; round < 2; round++) begin
+      fill_group(8, 8, 4);
+      fill_group(16, 8, 4);
+      fill_group(24, 8, 4);
+      wait_idle();
+      for (int i = 0; i < 64; i++) begin
+        if (round == 0) begin
+          rd_q.push_back(32 + 2 * ($urandom % 16));
+          perm_rd_q.push_back(32 + 2 * ($urandom % 16));
+          red_rd_q.push_back(32 + 2 * ($urandom % 16));
+        end else begin
+          rd_q.push_back(32 + $urandom % 32);
+          perm_rd_q.push_back(32 + $urandom % 32);
+          red_rd_q.push_back(32 + $urandom % 32);
+        end
+      end
+      @(negedge clk);
+      start = cycle;
+      sent_before = '{rds_sent, perm_rds_sent, red_rds_sent};
+      issue_instr(ins);
+      while (done_q.size() != 0) @(posedge clk);
+      taken = '{
+          rds_sent - sent_before[0],
+          perm_rds_sent - sent_before[1],
+          red_rds_sent - sent_before[2]
+      };
+      where = (round == 0) ? "in bank 0" : "in both banks";
+      limit = (round == 0) ? 24 + 12 : 32 + 12;
+      $display("shared reads %s: 16 micro-ops done in %0d cycles, %0d, %0d and %0d reads taken",
+               where, last_done_cycle - start, taken[0], taken[1], taken[2]);
+      if (last_done_cycle - start > limit) fail("micro-ops starved by three shared reads");
+      for (int p = 0; p < 3; p++) begin
+        if (taken[p] < 16) fail($sformatf("shared read port %0d starved beside vfmacc.vv", p));
+      end
+      wait_idle();
+      check_all_rows();
+    end
+  endtask
+
   // A masked instruction right behind a v0 write. The testbench sends it one
   // cycle earlier than the scoreboard would allow, once behind a shared write
   // of v0 and once behind an FMA write of v0.
@@ -878,7 +1031,11 @@ module tb_ev_lane;
     void'(random_instr(ins));
     issue_instr(ins);
     for (int i = 0; i < 8; i++) random_row_write(1 + $urandom % 31);
-    for (int i = 0; i < 8; i++) rd_q.push_back($urandom % NUM_ROWS);
+    for (int i = 0; i < 8; i++) begin
+      rd_q.push_back($urandom % NUM_ROWS);
+      perm_rd_q.push_back($urandom % NUM_ROWS);
+      red_rd_q.push_back($urandom % NUM_ROWS);
+    end
     repeat (3 + $urandom % 6) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
@@ -889,6 +1046,10 @@ module tb_ev_lane;
     rd_exp_q.delete();
     rd_prog_q.delete();
     done_q.delete();
+    perm_rd_q.delete();
+    red_rd_q.delete();
+    perm_rd_exp_q.delete();
+    red_rd_exp_q.delete();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;
@@ -1224,6 +1385,7 @@ module tb_ev_lane;
     unit_test();
     red_test();
     conflict_test();
+    shared_read_test();
     v0_chain_test();
     for (int unsigned b = 0; b < batches; b++) begin
       run_batch(b % 5 == 3);
