@@ -9,6 +9,9 @@ the indexed accesses and the credits of the compare mask rows, worked from the
 specification alone, added R21 to R29. A review of the planned unit-stride segment
 accesses in 64-byte bursts through a segment buffer, worked from the
 specification alone, added R30 to R37, of which R30 and R33 changed that plan.
+A review of the registered grant of the shared register read ports, worked
+from the specification and the RTL, added R38 to R44. R38 and R41 changed the
+design or its checkers, and R44 is left open.
 The burst path is built for segment loads. Segment stores still move one field
 per transfer, so the store cases of R33 and R34 and of their tests are ahead of
 the design. Rows R1 to R20 changed the plan or the
@@ -359,3 +362,89 @@ and ``vmsbc`` a carry or borrow in from v0.
        bursts, rotate and page pops are those of a misaligned unit-stride
        access.
      - ``seg_misaligned``, ``seg_rate`` (byte counts at the port)
+   * - R38
+     - A ``vfcvt`` step turned away in cycle ``t`` by three shared reads of its
+       bank, behind an FMA step granted in ``t - 1`` into the same bank. In
+       ``t + 1`` the shared ports are closed for it, but its write slot is now
+       reserved, so another queue head reads alone instead. In ``t + 2`` the
+       grant is back, and the CVT step could be turned away again. Any head
+       ahead of it in the rotation that became eligible in ``t + 1`` did the
+       same. The step waited as long as other queues and shared reads were
+       fed, bounded only by the instruction window, and not one cycle.
+     - major
+     - The turned-away head is the only head picked until it is granted. Its
+       slot is free from the second cycle on, so it is granted within three
+       cycles, and the shared ports are still never closed twice in a row.
+     - ``a_retry_pick``, ``a_retry_bound`` (``ev_opc_chk``, in ``lane_unit``
+       and every top-level test), ``lane_unit`` (shared read test)
+   * - R39
+     - A lane micro-op wants the ports of one bank in every cycle
+       (``vfmacc.vv`` with vd, vs1 and vs2 in that bank) while the LSU,
+       ``ev_perm`` and ``ev_red`` read rows of the same bank at full rate.
+       Can a shared port starve?
+     - major
+     - none. Shared reads take bank ports before the micro-op, and the grant
+       is closed only in the cycle after a micro-op was turned away, never in
+       two cycles in a row.
+     - ``a_grant_back`` (``ev_rd_arb_chk``), ``lane_unit`` (shared read test,
+       three ports in one bank)
+   * - R40
+     - The LSU, ``ev_perm`` and ``ev_red`` read rows of one bank in the same
+       cycle as a micro-op that fits beside them. Can a response carry the
+       word of another port's row, or of the next cycle, or be taken by two
+       ports?
+     - major
+     - none. Each port gets its own bank port in the order LSU, ``ev_perm``,
+       ``ev_red``, its word is registered in the cycle of its own fire, and
+       its response valid is that fire one cycle later. No response is
+       answered while the grant is closed.
+     - ``a_ports_distinct``, ``a_shared_closed``, ``a_shared_resp``,
+       ``lane_unit`` (data of all three ports against the register model)
+   * - R41
+     - ``ev_top`` answers each shared port with lane 0's response valid and
+       the words of all four lanes, and makes it ready with the AND of the
+       four lanes' readies. The lockstep checker compared only the LSU's
+       ports, so lanes that disagreed on an ``ev_perm`` or ``ev_red`` port
+       would have joined words of different rows unnoticed.
+     - minor
+     - The lockstep checker also compares the readies of the ``ev_perm`` and
+       ``ev_red`` read and write ports and the response valids of their reads.
+     - ``a_shared_lockstep`` (``lane_unit`` and every top-level test)
+   * - R42
+     - Reset while the three shared ports have reads in flight and a
+       micro-op has been turned away.
+     - major
+     - none. The grant is closed in reset and in the first cycle after it,
+       and the response registers and the retry state are reset, so no
+       response of a read from before the reset appears after it. Nothing
+       else discards a shared read, because no instruction is ever
+       discarded (R2).
+     - ``lane_unit`` (reset test, now with reads on all three ports)
+   * - R43
+     - The lane testbench tied the read ports of ``ev_perm`` and ``ev_red``
+       off, so the order in which the shared reads take bank ports and the
+       case of three shared reads in one bank never ran in a unit test.
+     - minor
+     - The testbench drives all three read ports and checks their data.
+     - ``lane_unit`` (shared read test)
+   * - R44
+     - The shared write ports have no registered grant. In each lane
+       ``ev_wr_arb`` makes ``ev_perm``'s write ready from the LSU's fire in
+       that lane, ``ev_red``'s from the LSU's and ``ev_perm``'s, and the
+       divide buffer's from all three. Each fire is the unit's valid ANDed in
+       ``ev_top`` with the four lanes' readies. The path runs from
+       ``ev_lsu_rd``'s write valid (its limit check) through ``ev_top``'s AND
+       of the four ``lsu_wr`` readies, ``ev_wr_arb`` in every lane, the AND of
+       the four ``perm_wr`` readies, ``ev_wr_arb`` again, the AND of the four
+       ``red_wr`` readies, ``ev_wr_arb`` a third time and the AND in
+       ``fdiv_wr_go`` into the bank write ports, the v0 broadcast register
+       and ``ev_fdiv``'s output register, and from the second and third AND
+       into the write registers of ``ev_perm``'s engine and mask writer and
+       ``ev_red``'s state. It has the shape of the read chain that missed
+       timing in the last whole-design run, and it has not been measured.
+     - major
+     - Open. A registered grant per bank (an owner for each bank, chosen a
+       cycle ahead from the calendar's next slot) would remove it. Until then,
+       the whole-design timing has to be read for this path.
+     - ``make synth`` (not run after the registered read grant)
+

@@ -205,10 +205,16 @@ are ready, their reads take bank ports first (in the order LSU, ``ev_perm``,
 left over. Three one-row reads never need more than the three ports of one bank,
 so a shared read offered under the grant is always taken. A micro-op that was
 turned away clears the grant for the next cycle, in which the shared ports are
-not ready and the micro-op reads alone, which it always can. A conflict
-therefore costs the micro-op one cycle and the shared ports the next, and a
-shared port reads one row per cycle as long as no micro-op is turned away. A
-shared read is answered in the next cycle.
+not ready and the micro-op reads alone, which it always can. Until it is
+granted it is the only queue head the collector picks, so no other head can
+take that cycle from it. Its write slot can still have been reserved by a
+micro-op of a longer pipeline granted two cycles before it (an FMA step ahead
+of a CVT step), and then nobody reads in that cycle. From the second cycle on
+its slot is free, so it is turned away at most once more and is granted within
+three cycles. Usually a conflict costs the micro-op one cycle and the shared
+ports the next. The grant is never closed for two cycles in a row, and a
+shared port reads one row per cycle as long as no micro-op is turned away.
+A shared read is answered in the next cycle.
 
 For example, a ``vfmacc.vv`` step whose three reads all fall in bank 0 meets a
 store-data read of bank 0 in cycle ``t``. The store-data read is taken and the
@@ -219,7 +225,8 @@ next micro-op goes beside it if its reads fit into the ports left over.
 Because the grant is a flop, a shared port's ready depends on no valid in the
 same cycle, and ``ev_top``'s AND of the four lanes' readies is an AND of flops.
 A request reaches the lanes only through that AND, so no lane's arbitration
-feeds the ready or valid of another port or another lane. We chose the
+feeds the ready or valid of another read port or another lane. The shared
+write ports are not built this way yet (see below). We chose the
 registered grant over a skid buffer per lane because the lanes run in lockstep
 and grant identically. With skid buffers each lane could take a row in a cycle
 of its own, and the four words of a row would have to be buffered and joined
@@ -265,6 +272,14 @@ until it is taken, so it acts as the result buffer and comes last. A lane shows
 its row is free), and ``ev_top`` writes the result in all four lanes with
 ``fdiv_wr_go_i`` once every lane shows both. A divide result therefore never
 stalls a pipelined unit, and the lanes stay in lockstep.
+
+The readies of the shared write ports are not registered. The ready of
+``ev_perm``'s port in a lane depends on whether the LSU's row is written there
+in the same cycle, and that is the LSU's valid ANDed in ``ev_top`` with the
+readies of all four lanes. So the LSU's valid passes through the ready logic
+of the four lanes and two ANDs of four readies before it reaches ``ev_red``'s
+ready, and a third before it reaches the divide buffer's ready, which
+``ev_top`` ANDs once more into ``fdiv_wr_go_i``.
 
 Every write to rows 0 and 1 also leaves the lane on ``v0_wr``, and
 ``ev_v0_bcast`` broadcasts it, registered, to the v0 copy of every lane and of

@@ -330,8 +330,11 @@ CI. It holds `seg_rate` and `seg_reset` at present.
   (−1,173 ps), removed ev_perm's own logic from those paths but not the chain
   through the lanes. Each lane now makes its shared ports ready from a flop
   (see "Register file and lanes" in the microarchitecture page), so that chain
-  is gone, but the whole design has not been synthesized again. Outside those
-  paths the worst slack was +231 ps (the lanes' mask inputs from ev_perm).
+  is gone, but the whole design has not been synthesized again. The shared
+  write ports still make each lane's ready from the other ports' fires, which
+  pass through the same AND of four lanes, so a chain of the same shape remains
+  on the write side (design review, R44). Outside those paths the worst slack
+  was +231 ps (the lanes' mask inputs from ev_perm).
 - ev_lsu is 206,216 cells (`make synth-lsu`), 55,082 more than before the
   segment buffer. Most of that is the buffer's read-out network, which picks
   every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
