@@ -10,8 +10,8 @@ specification alone, added R21 to R29. A review of the planned unit-stride segme
 accesses in 64-byte bursts through a segment buffer, worked from the
 specification alone, added R30 to R37, of which R30 and R33 changed that plan.
 A review of the registered grant of the shared register read ports, worked
-from the specification and the RTL, added R38 to R44. R38 and R41 changed the
-design or its checkers, and R44 is left open.
+from the specification and the RTL, added R38 to R45. R38 and R41 changed the
+design or its checkers, and R44 and R45 are left open.
 The burst path is built for segment loads. Segment stores still move one field
 per transfer, so the store cases of R33 and R34 and of their tests are ahead of
 the design. Rows R1 to R20 changed the plan or the
@@ -447,4 +447,19 @@ and ``vmsbc`` a carry or borrow in from v0.
        cycle ahead from the calendar's next slot) would remove it. Until then,
        the whole-design timing has to be read for this path.
      - ``make synth`` (not run after the registered read grant)
+   * - R45
+     - The registered grant takes the micro-op's arbitration out of the
+       shared readies, but not out of the shared responses. Each bank port's
+       address is a shared port's row if that port fired on it and the
+       micro-op's row otherwise, so the micro-op's pick reaches every read
+       word. One lane's worst path runs from ``fdiv_issue_ok_i`` (the AND of
+       the four lanes' divide input registers in ``ev_top``) through the pick,
+       the micro-op's rows and the bank port addresses into the response
+       registers of ``ev_red`` and ``ev_perm``. It is a path through the four
+       lanes into a response register, of the kind the grant was to remove.
+     - minor
+     - Open. It meets 2.5 ns in one lane with +626.4 ps. Taking the divide's
+       permission from a register, or the shared ports' addresses from their
+       own bank ports, would cut it.
+     - ``make synth-lane``
 

@@ -142,7 +142,7 @@ and wires.
 | ev_perm alone, same conditions, with the row pipeline split into its plan and pass stages | positive slack | 187,113 cells (18,317 flip-flops), +680.6 ps worst slack, from the engine's body flag to the value register | `make synth-perm` |
 | ev_lsu alone, same conditions | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
-| One lane (lane 0) with its units and its reduction engine, same conditions, before the registered grant of the shared read ports (not yet run after it) | positive slack | 223,512 cells, +502.1 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses of ev_red and ev_perm | `make synth-lane` |
+| One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and before the pick change of design review R38 | positive slack | 222,132 cells, +626.4 ps worst slack, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_red and ev_perm (223,512 cells and +502.1 ps before the registered grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
 | lint, elaboration and tests in CI, 8 cores | about 10 minutes | 40 minutes for a `.ci/run` of this version before its last fixes, on a machine that other runs shared for its first 25 minutes (missed). In that run two checks failed and were then fixed: the mutant runner stopped on a name clash in its own code, and `memwait_v0_store` could not encode its FMAs. The fixed runner then killed every row it ran but M010 (refused under its old pin, then killed alone on its new one), M042 (waived) and M045 and M046 (no outcome, see Known issues), and `memwait_v0_store` passed on the fixed testbench. The fixed version was not run through a whole `.ci/run` | `.ci/run` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
