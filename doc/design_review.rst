@@ -452,8 +452,8 @@ and ``vmsbc`` a carry or borrow in from v0.
        shared readies, but not out of the shared responses. Each bank port's
        address is a shared port's row if that port fired on it and the
        micro-op's row otherwise, so the micro-op's pick reaches every read
-       word. One lane's worst path runs from ``fdiv_issue_ok_i`` (the AND of
-       the four lanes' divide input registers in ``ev_top``) through the pick,
+       word. One lane's worst path runs from ``fdiv_issue_ok_i`` (the AND over
+       the four lanes of a free divide input, in ``ev_top``) through the pick,
        the micro-op's rows and the bank port addresses into the response
        registers of ``ev_red`` and ``ev_perm``. It is a path through the four
        lanes into a response register, of the kind the grant was to remove.
