@@ -63,10 +63,12 @@ test there with ``BUILD`` pointed into the copy. Each unit is first run once
 unmutated, so a kill is never a failure of the tree itself. When the old text
 is no longer on the recorded line but occurs exactly once in the file, the row
 runs on that line and the report says so. Where the text stands on several lines
-and none of them is the recorded one, ``dv/mutants/moved.txt`` names the line
-that the drawn statement moved to, with its reason. A row of that kind that
-``moved.txt`` does not name is reported as ``ambiguous line`` and fails the run,
-so a row never runs on a guessed line. Each run has a wall-clock limit of
+and none of them is the recorded one, ``dv/mutants/moved.txt`` pins the row to
+the occurrence whose nearest nonblank line above has a given text, with its
+reason. A pinned row runs only on that occurrence. A row of that kind that
+``moved.txt`` does not name, or whose pin is followed by no occurrence or by
+more than one, is reported as ``ambiguous line`` and fails the run, so a row
+never runs on a guessed line. Each run has a wall-clock limit of
 ten minutes or four times the unmutated run, whichever is longer.
 
 By default the models are compiled at ``-O0``, because the C++ build was most
@@ -258,7 +260,7 @@ them on another line than the one drawn. M010, M022 and M029 now find their
 text on two lines, none of them the drawn one. ``run.py`` used to take the
 occurrence nearest to the drawn line. We followed each drawn line from the commit
 that added its row to the current tree with ``git diff`` (the myers, patience
-and histogram algorithms agree), and ``moved.txt`` now pins the rows to those
+and histogram algorithms agree), and ``moved.txt`` pinned the rows to those
 lines:
 
 ==== ================== ================ =========================
@@ -268,6 +270,24 @@ M010 ``ev_lsu_chk.sv``  846              816
 M022 ``ev_lsu_wr.sv``   521              539
 M029 ``ev_lsu_ag.sv``   203              120
 ==== ================== ================ =========================
+
+A pin on a line number breaks as soon as a line above it is added or removed,
+so the pins now name the text of the nonblank line above the drawn statement
+instead. Each pin is followed by exactly one occurrence of its row's text:
+
+==== ====================================== ===============================
+row  line above the drawn statement         line above the other occurrence
+==== ====================================== ===============================
+M010 ``always_ff @(posedge clk_i) begin``   ``end else begin``
+M022 ``beat_idx_q <= 1'b0;``                ``if (close) begin``
+M029 ``state_q <= AG_MARK;``                ``piece_last = 1'b1;``
+==== ====================================== ===============================
+
+With the new pins ``run.py`` plants the three rows on the same lines as
+before (846, 521 and 203). With seven lines added at the top of each file it
+plants them seven lines lower, on the same statements, and it refuses each row
+as ambiguous when its pinned text is gone or when a second copy of the pinned
+pair is added.
 
 The page checker's step for unit-stride segment accesses moved M010's lines
 by 31 (815 and 785 before it). For M022 and M029 the nearest occurrence was

@@ -21,9 +21,11 @@ def prepare(row, work):
         shutil.rmtree(work)
     os.makedirs(os.path.join(work, os.path.dirname(row["file"])))
     shutil.copy2(os.path.join(run.ROOT, row["file"]), os.path.join(work, row["file"]))
-    at = run.apply(row, work)
+    at, why = run.apply(row, work, run.read_moved(os.path.join(run.ROOT, run.MOVED)))
     if at is None:
         sys.exit(f"{row['id']}: line gone")
+    if at == 0:
+        sys.exit(f"{row['id']}: ambiguous line, {why}")
     with open(os.path.join(work, row["file"])) as handle:
         text = handle.read()
     text, count = re.subn(rf"^module {module}\b", f"module {module}_mutant", text, flags=re.M)

@@ -59,31 +59,44 @@ def copy_tree(files, dest):
 
 
 def apply(row, dest, moved):
-    """Put the new text on the row's line. Returns the line used, None if it is gone, or 0
-    if the text stands on several lines and moved.txt names none of them."""
+    """Put the new text on the row's line. Returns (line, note): line is None if the text is
+    gone, 0 if the row's line can't be told apart, else the line used."""
     path = os.path.join(dest, row["file"])
     if not os.path.exists(path):
-        return None
+        return None, ""
     with open(path) as handle:
         lines = handle.read().split("\n")
     hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not hits:
-        return None
-    # the drawn line, else the line that moved.txt follows it to, else the only occurrence
-    at = None
-    for number in (int(row["line"]), moved.get(row["id"])):
-        if number in hits:
-            at = number
-            break
-    if at is None:
-        if len(hits) > 1:
-            return 0
+        return None, ""
+
+    # a pinned row takes the occurrence under its anchor and nothing else
+    if row["id"] in moved:
+        anchor = moved[row["id"]]
+        pinned = [n for n in hits if line_above(lines, n) == anchor]
+        if len(pinned) != 1:
+            return 0, f"{len(pinned)} of {len(hits)} occurrences follow the pinned line"
+        at = pinned[0]
+    elif int(row["line"]) in hits:
+        at = int(row["line"])
+    elif len(hits) == 1:
         at = hits[0]
+    else:
+        return 0, "text on several lines, none in moved.txt"
+
     indent = lines[at - 1][:len(lines[at - 1]) - len(lines[at - 1].lstrip())]
     lines[at - 1] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return at
+    return at, ""
+
+
+def line_above(lines, number):
+    """Text of the nearest nonblank line above line number, stripped."""
+    for text in reversed(lines[:number - 1]):
+        if text.strip():
+            return text.strip()
+    return ""
 
 
 def read_moved(path):
@@ -93,10 +106,12 @@ def read_moved(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r"^(M\d+)\s+(\d+)\s*#\s*\S", text)
+            match = re.match(r'^(M\d+)\s+after\s+"(.+?)"\s+#\s*\S', text)
             if not match:
-                sys.exit(f"{path}:{number}: not '<id> <line>  # reason': {text}")
-            moved[match.group(1)] = int(match.group(2))
+                sys.exit(f'{path}:{number}: not \'<id> after "<line above>"  # reason\': {text}')
+            if match.group(1) in moved:
+                sys.exit(f"{path}:{number}: {match.group(1)} pinned twice")
+            moved[match.group(1)] = match.group(2).strip()
     return moved
 
 
@@ -183,7 +198,7 @@ def main():
     parser.add_argument("--waived", default=os.path.join(ROOT, WAIVED),
                         help="rows whose survival is waived, one id and its reason per line")
     parser.add_argument("--moved", default=os.path.join(ROOT, MOVED),
-                        help="rows whose text stands on several lines, with the line to use")
+                        help="rows whose text stands on several lines, with the line above it")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--optimized", action="store_true",
                         help="compile the models with the test's own C++ optimization")
@@ -235,13 +250,13 @@ def main():
             return row, "unit fails unmutated", "", 0.0
         dest = os.path.join(args.out, row["id"])
         copy_tree(files, dest)
-        at = apply(row, dest, moved)
+        at, why = apply(row, dest, moved)
         if at is None:
             shutil.rmtree(dest)
             return row, "line gone", "", 0.0
         if at == 0:
             shutil.rmtree(dest)
-            return row, "ambiguous line", "text on several lines, none in moved.txt", 0.0
+            return row, "ambiguous line", why, 0.0
         note = "" if at == int(row["line"]) else f"now line {at}"
         log_path = os.path.join(args.out, f"{row['id']}.log")
         result, spent = run_test(row["test"], dest, max(args.timeout, 4 * seconds), log_path,
