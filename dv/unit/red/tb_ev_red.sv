@@ -6,6 +6,7 @@ module tb_ev_red;
   localparam int unsigned NUM_CASE_ROWS = 16;
   localparam int unsigned HEAD_FIELDS = 14;
   localparam int unsigned WATCHDOG = 4000;
+  localparam int unsigned RUN_CYCLES_MAX = 400000;
   localparam int unsigned ORDER_SLACK = 16;
 
   logic clk = 1'b0;
@@ -148,6 +149,19 @@ module tb_ev_red;
     end
   end
 
+  // Whole-run watchdog
+  // It bounds every wait of the case driver, also the wait for the queue to take a case,
+  // so a unit that stalls ends the run with a failure instead of running on.
+  int run_cycles_max = RUN_CYCLES_MAX;
+
+  always @(posedge clk) begin
+    if (cycle >= run_cycles_max) begin
+      $display("ERROR watchdog: run not finished after %0d cycles (%s)", cycle, case_text);
+      $display("FAIL");
+      $finish;
+    end
+  end
+
   // Handshakes of the instruction queue, counted at the clock edge
   int n_takes = 0;
 
@@ -185,6 +199,7 @@ module tb_ev_red;
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("lane_busy=%d", lane_busy_pct));
     void'($value$plusargs("reset_case=%d", reset_case));
+    void'($value$plusargs("max_cycles=%d", run_cycles_max));
     void'($urandom(seed));
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -322,7 +337,7 @@ module tb_ev_red;
       errors++;
     end
     $display("ordered sums: at most 5 cycles per active element plus %0d", order_overhead);
-    $display("%0d cases, %0d errors", cases, errors);
+    $display("%0d cases, %0d errors in %0d cycles", cases, errors, cycle);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
