@@ -95,8 +95,7 @@ listed above it.
 
 ``make -f dv/mutants/mutants.mk mutants`` runs every row. ``mutants-ci`` runs
 the rows of the units listed in ``dv/mutants/ci_units.txt``, which names the
-units whose own tests pass. Every unit with rows is listed except ev_red,
-whose rows M045 and M046 are left out for now (see below).
+units whose own tests pass. Every unit with rows is listed.
 
 Results
 -------
@@ -313,8 +312,8 @@ the table without an outcome.
 ====== ======= ======= ======================== ============================ ===================================
 row    unit    class   operator                 line                         outcome
 ====== ======= ======= ======================== ============================ ===================================
-M045   red     control invert_condition         ``ev_red_fsum.sv:126``       not run (below)
-M046   red     data    force_zero               ``ev_red_ostream.sv:98``     not run (below)
+M045   red     control invert_condition         ``ev_red_fsum.sv:126``       killed, testbench watchdog
+M046   red     data    force_zero               ``ev_red_ostream.sv:98``     killed, testbench watchdog
 ====== ======= ======= ======================== ============================ ===================================
 
 Both rows were started with ``python3 dv/mutants/run.py --ids M045,M046
@@ -324,6 +323,23 @@ machine ran out of memory during its build, and in the second the ``-Os``
 build of the four-lane testbench alone outran the unmutated run's limit of
 30 minutes (``timeout`` after 30.8 minutes). So there is no kill and no
 survivor to report for these rows yet, and they still have to be run.
+
+The ev_red testbench now has a second watchdog, over the whole run of a seed.
+It fails the run when the cycle count reaches 400,000, whatever the case
+driver is waiting for (reset, the queue taking a case, or the case's done).
+The passing runs of ``make -f dv/unit/red/red.mk test-red`` take 159,791,
+159,938 and 160,471 cycles for seeds 1 to 3, so the limit is 2.5 times the
+longest. ev_red is back in ``ci_units.txt``.
+
+Both rows were then run as ``mutants-ci`` runs them (``run.py --units red
+--optimized``, two at a time, the models built through ccache), and both were
+killed in every seed. The unmutated run passed in 17.6 minutes, and the rows
+took 25.2 and 25.3 minutes with their builds, 43 minutes from start to end
+(68.1 minutes summed over runs) on the shared machine. In each seed the
+per-instruction watchdog fired first (M045 on a ``vfredusum`` case at SEW 16
+with vl 30, M046 on the first ``vfredosum`` case, whose vl is 0). The next case was then never taken
+from the queue, and the run ended at the whole-run limit. That wait for the
+queue had no bound before, which is why both rows ran on without an outcome.
 
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -376,14 +376,14 @@ CI. It holds `seg_rate` and `seg_reset` at present.
   proved by ABC's `dprove` and by a bounded run to depth 8
   (`dv/mutants/equiv.py`, see `doc/mutants.rst`). M039 and M040 were killed
   on the reduction unit before its rebuild and left the table with their
-  lines. A later draw added M045 and M046 for ev_red. Neither has an outcome,
-  because both ran for over 20 minutes without one, and the ev_red unit
-  testbench has a cycle watchdog only on its wait for an instruction's done,
-  so ev_red is left out of the mutants that `make ci` runs
-  (`dv/mutants/ci_units.txt`) until the testbench watches the whole run.
-  M010, M022 and M029, whose text stands on two lines, are pinned to their
-  drawn lines in `dv/mutants/moved.txt`. M010 had been planted on the other
-  line since its text doubled, and it is killed on the pinned one.
+  lines. A later draw added M045 and M046 for ev_red. Both are killed by the
+  ev_red unit testbench, whose cycle watchdog now covers the whole run (it
+  covered only the wait for an instruction's done, so both rows used to run on
+  without an outcome), and ev_red is back in `dv/mutants/ci_units.txt`.
+  M010, M022 and M029, whose text stands on two lines, are pinned in
+  `dv/mutants/moved.txt` to the text of the line above their drawn
+  statement, so the pins hold when lines move. M010 had been planted on the
+  other line since its text doubled, and it is killed on the pinned one.
 - The rows of the first mutant draw were committed after their first run had
   started. The table those runs used is byte for byte the committed one. The
   rows of the later draws were committed before they ran.
