@@ -209,6 +209,9 @@ def main():
     with open(args.waived) as handle:
         waived = {line.split("#")[0].strip() for line in handle} - {""}
     moved = read_moved(args.moved)
+    unknown = sorted(set(moved) - {r["id"] for r in rows})
+    if unknown:
+        sys.exit(f"{args.moved}: no table row {', '.join(unknown)}")
     units = None
     if args.units:
         units = set(args.units.split(","))
