@@ -289,8 +289,8 @@ as ambiguous when its pinned text is gone or when a second copy of the pinned
 pair is added.
 The three rows were run again on the new pins (``run.py --ids
 M010,M022,M029 --optimized``) and were killed, M010 by an assertion of the
-page checker's bound checker and M022 and M029 by the LSU testbench's
-time-outs, in 5.4 minutes from start to end.
+page checker's bound checker and M022 and M029 by the cycle watchdogs of the
+LSU testbench, in 5.4 minutes from start to end.
 
 The page checker's step for unit-stride segment accesses moved M010's lines
 by 31 (815 and 785 before it). For M022 and M029 the nearest occurrence was
