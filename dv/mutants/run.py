@@ -180,7 +180,8 @@ def stop(signum, _frame):
             os.killpg(pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
-    sys.exit(128 + signum)
+    # leave at once: a normal exit waits for the pool, which would start the queued rows
+    os._exit(128 + signum)
 
 
 def main():
