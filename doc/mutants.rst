@@ -63,10 +63,12 @@ test there with ``BUILD`` pointed into the copy. Each unit is first run once
 unmutated, so a kill is never a failure of the tree itself. When the old text
 is no longer on the recorded line but occurs exactly once in the file, the row
 runs on that line and the report says so. Where the text stands on several lines
-and none of them is the recorded one, ``dv/mutants/moved.txt`` names the line
-that the drawn statement moved to, with its reason. A row of that kind that
-``moved.txt`` does not name is reported as ``ambiguous line`` and fails the run,
-so a row never runs on a guessed line. Each run has a wall-clock limit of
+and none of them is the recorded one, ``dv/mutants/moved.txt`` pins the row to
+the occurrence whose nearest nonblank line above has a given text, with its
+reason. A pinned row runs only on that occurrence. A row of that kind that
+``moved.txt`` does not name, or whose pin is followed by no occurrence or by
+more than one, is reported as ``ambiguous line`` and fails the run, so a row
+never runs on a guessed line. Each run has a wall-clock limit of
 ten minutes or four times the unmutated run, whichever is longer.
 
 By default the models are compiled at ``-O0``, because the C++ build was most
@@ -93,8 +95,7 @@ listed above it.
 
 ``make -f dv/mutants/mutants.mk mutants`` runs every row. ``mutants-ci`` runs
 the rows of the units listed in ``dv/mutants/ci_units.txt``, which names the
-units whose own tests pass. Every unit with rows is listed except ev_red,
-whose rows M045 and M046 are left out for now (see below).
+units whose own tests pass. Every unit with rows is listed.
 
 Results
 -------
@@ -258,7 +259,7 @@ them on another line than the one drawn. M010, M022 and M029 now find their
 text on two lines, none of them the drawn one. ``run.py`` used to take the
 occurrence nearest to the drawn line. We followed each drawn line from the commit
 that added its row to the current tree with ``git diff`` (the myers, patience
-and histogram algorithms agree), and ``moved.txt`` now pins the rows to those
+and histogram algorithms agree), and ``moved.txt`` pinned the rows to those
 lines:
 
 ==== ================== ================ =========================
@@ -268,6 +269,28 @@ M010 ``ev_lsu_chk.sv``  846              816
 M022 ``ev_lsu_wr.sv``   521              539
 M029 ``ev_lsu_ag.sv``   203              120
 ==== ================== ================ =========================
+
+A pin on a line number breaks as soon as a line above it is added or removed,
+so the pins now name the text of the nonblank line above the drawn statement
+instead. Each pin is followed by exactly one occurrence of its row's text:
+
+==== ====================================== ===============================
+row  line above the drawn statement         line above the other occurrence
+==== ====================================== ===============================
+M010 ``always_ff @(posedge clk_i) begin``   ``end else begin``
+M022 ``beat_idx_q <= 1'b0;``                ``if (close) begin``
+M029 ``state_q <= AG_MARK;``                ``piece_last = 1'b1;``
+==== ====================================== ===============================
+
+With the new pins ``run.py`` plants the three rows on the same lines as
+before (846, 521 and 203). With seven lines added at the top of each file it
+plants them seven lines lower, on the same statements, and it refuses each row
+as ambiguous when its pinned text is gone or when a second copy of the pinned
+pair is added.
+The three rows were run again on the new pins (``run.py --ids
+M010,M022,M029 --optimized``) and were killed, M010 by an assertion of the
+page checker's bound checker and M022 and M029 by the cycle watchdogs of the
+LSU testbench, in 5.4 minutes from start to end.
 
 The page checker's step for unit-stride segment accesses moved M010's lines
 by 31 (815 and 785 before it). For M022 and M029 the nearest occurrence was
@@ -293,8 +316,8 @@ the table without an outcome.
 ====== ======= ======= ======================== ============================ ===================================
 row    unit    class   operator                 line                         outcome
 ====== ======= ======= ======================== ============================ ===================================
-M045   red     control invert_condition         ``ev_red_fsum.sv:126``       not run (below)
-M046   red     data    force_zero               ``ev_red_ostream.sv:98``     not run (below)
+M045   red     control invert_condition         ``ev_red_fsum.sv:126``       killed, testbench watchdog
+M046   red     data    force_zero               ``ev_red_ostream.sv:98``     killed, testbench watchdog
 ====== ======= ======= ======================== ============================ ===================================
 
 Both rows were started with ``python3 dv/mutants/run.py --ids M045,M046
@@ -304,6 +327,23 @@ machine ran out of memory during its build, and in the second the ``-Os``
 build of the four-lane testbench alone outran the unmutated run's limit of
 30 minutes (``timeout`` after 30.8 minutes). So there is no kill and no
 survivor to report for these rows yet, and they still have to be run.
+
+The ev_red testbench now has a second watchdog, over the whole run of a seed.
+It fails the run when the cycle count reaches 400,000, whatever the case
+driver is waiting for (reset, the queue taking a case, or the case's done).
+The passing runs of ``make -f dv/unit/red/red.mk test-red`` take 159,791,
+159,938 and 160,471 cycles for seeds 1 to 3, so the limit is 2.5 times the
+longest. ev_red is back in ``ci_units.txt``.
+
+Both rows were then run as ``mutants-ci`` runs them (``run.py --units red
+--optimized``, two at a time, the models built through ccache), and both were
+killed in every seed. The unmutated run passed in 17.6 minutes, and the rows
+took 25.2 and 25.3 minutes with their builds, 43 minutes from start to end
+(68.1 minutes summed over runs) on the shared machine. In each seed the
+per-instruction watchdog fired first (M045 on a ``vfredusum`` case at SEW 16
+with vl 30, M046 on the first ``vfredosum`` case, whose vl is 0). The next case was then never taken
+from the queue, and the run ended at the whole-run limit. That wait for the
+queue had no bound before, which is why both rows ran on without an outcome.
 
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~
