@@ -797,10 +797,6 @@ counted file with an ``always`` block has no point in any run, which means no
 testbench compiled it. Code points can be excluded by file and line in
 ``dv/coverage_exclusions.txt``, each with its reason.
 
-``make coverage`` has still not completed a whole run, so there is no
-top-level figure and no cover bin count yet, and the 90% limits are unchecked
-for the whole RTL. ``make ci`` does not run it for that reason.
-
 Built with coverage, the ev_red unit testbench used to compile for over half an
 hour. Verilator 5.052 gives both arms of every ``?:`` a branch point, and in a
 generate loop every bit gets its own pair. Inlined into each of the four lanes,
@@ -822,58 +818,93 @@ deal with this:
   use ``-O0``, because the ev_red tests simulate too slowly at ``-O0``.
 
 These figures come from verilating the ev_red testbench with and without the
-settings and compiling single files. The whole ev_red build with them was
-started but had not finished when these notes were written, so its build time
-is not known yet, and neither is the top-level build time with them.
+settings and compiling single files. With them the top-level testbench built in
+2,457 s (``DVTOP_JOBS=4``, at a load of 15 to 19). The ev_red unit build was
+stopped by the memory guard of the shared machine after 57 minutes at that
+load, while one file of its model compiled at about a quarter of a core and
+3 GB, so its build time is still not known.
 
-``make coverage BUILD=<folder> JOBS=3`` was run once with these settings on the
-shared machine, where other builds kept the load at about three times the core
-count. The top-level testbench build had not started after 34 minutes, so that
-step was stopped, and the unit tests went on. The figures below are of the
-unit tests that had finished about 70 minutes after the start. Their
-figures come from ``cov_report.py`` over their data files. They count only the
-files that these unit testbenches compile, so the top-level RTL, the interfaces
-and the units whose tests had not finished (ev_red, ev_lsu, ev_ialu, ev_cvt,
-ev_fdiv and ev_perm, apart from what the lane testbench compiles) are missing
-or low.
+``make coverage`` has been run in its parts on the shared machine, at a load of
+15 to 19 on the eight cores (a whole-design synthesis, other testbench builds
+and mutant runs beside it). The instrumented top-level testbench was built
+first (``make dvtop-build COVERAGE=1 DVTOP_JOBS=4``, through the two-slot limit
+on top-level builds), then the unit tests of ``dv/tests.list`` ran with
+``COVERAGE=1`` at two jobs and the top-level tests of ``dv/tests/top.list`` at
+four jobs, and ``cov_report.py`` read every data file, which is the step that
+``dv/coverage.list`` adds. The data are of 12 of the 14 unit tests and 69 of
+the 99 top-level tests. The build of ``red_unit`` was stopped (see above), so
+``red_unit`` and ``fp_ref_unit`` (which tests the reference model only) did not
+run, and ev_red is counted from the top-level tests alone. The other 30
+top-level tests, most of them near the end of ``dv/tests/top.list``, had not
+finished when the report was taken. Every finished test passed but
+``seg_reset``, a listed known failure. A whole ``make coverage`` in one run has
+not been done. The figures below are of that run (``make coverage``).
 
-========== ==================== ==================== ===============================
-unit       lines hit            branches hit         from
-========== ==================== ==================== ===============================
-ev_cmt     84 / 86 (97.7%)      39 / 41 (95.1%)      ``cmt_unit``
-common     17 / 17 (100%)       14 / 14 (100%)       several
-ev_cvt     307 / 307 (100%)     146 / 146 (100%)     ``cvt_unit``, ``lane_unit``
-ev_fdiv    636 / 637 (99.8%)    226 / 227 (99.6%)    ``fdiv_unit``, ``lane_unit``
-ev_fma     283 / 283 (100%)     95 / 95 (100%)       ``fma_unit``
-ev_ialu    361 / 365 (98.9%)    163 / 167 (97.6%)    ``ialu_unit``, ``lane_unit``
-lane       622 / 663 (93.8%)    218 / 241 (90.5%)    ``lane_unit``
-ev_lsu     1248 / 1250 (99.8%)  560 / 569 (98.4%)    ``lsu_unit``, ``lsu_chk_unit``,
-                                                     ``lsu_planq_unit``
-ev_sb      194 / 194 (100%)     57 / 57 (100%)       ``sb_unit``
-ev_seq     750 / 969 (77.4%)    438 / 630 (69.5%)    ``seq_unit``
-top        32 / 32 (100%)       4 / 4 (100%)         unit testbenches
-all        4534 / 4803 (94.4%)  1960 / 2191 (89.5%)
-========== ==================== ==================== ===============================
+========== ====================== ======================
+unit       lines hit              branches hit
+========== ====================== ======================
+ev_cmt     84 / 86 (97.7%)        40 / 41 (97.6%)
+common     17 / 17 (100%)         14 / 14 (100%)
+ev_cvt     307 / 307 (100%)       146 / 146 (100%)
+ev_fdiv    637 / 637 (100%)       227 / 227 (100%)
+ev_fma     283 / 283 (100%)       95 / 95 (100%)
+ev_ialu    361 / 365 (98.9%)      163 / 167 (97.6%)
+lane       641 / 644 (99.5%)      233 / 236 (98.7%)
+ev_lsu     1,360 / 1,360 (100%)   619 / 623 (99.4%)
+ev_perm    515 / 519 (99.2%)      253 / 263 (96.2%)
+ev_red     309 / 310 (99.7%)      170 / 174 (97.7%)
+ev_sb      194 / 194 (100%)       57 / 57 (100%)
+ev_seq     975 / 975 (100%)       634 / 635 (99.8%)
+top        42 / 42 (100%)         4 / 4 (100%)
+all RTL    5,725 / 5,739 (99.8%)  2,655 / 2,682 (99.0%)
+========== ====================== ======================
 
-ev_perm and ev_red have no figure, because ``perm_unit`` and ``red_unit`` had
-not finished, and ``fp_ref_unit`` and the top-level tests had not started.
+The line and branch limits of 90% are met for the whole RTL and for every
+unit. Of the 14 lines and 27 branches not hit, there are three kinds:
 
-The elaboration-time constant functions of ``ev_fma_mul`` and ``ev_ialu_mul``
-(``rows_after``, ``rows_at`` and ``tree_levels``, which only give a
-``localparam``) are excluded, with that reason, in
-``dv/coverage_exclusions.txt``, and the figures above are without them. Most of the lines not hit were in the decoders of ev_seq
-(``ev_seq_dec_perm``, ``ev_seq_dec_lane``, ``ev_seq_dec_red``), whose unit test
-then sent only part of the instruction set. Its unit test now adds 163 legality
-cases, with their answers from the RVV specification and the interface
-specification, and a random sweep of encodings over every opcode group, SEW,
-LMUL, mask and tail policy, vstart, frm and the CSR and vset forms, each
-answer checked against the reference model. Run alone with coverage
-(``make -f dv/unit/seq/seq.mk test-seq COVERAGE=1``, nine runs), it hits
-968 of 969 lines (99.9%) and 628 of 630 branches (99.7%) of ev_seq. The line
-not hit is the ``default`` arm of a case over all eight values of the unit
-type in ``ev_seq_disp``, and one branch not counted is an ``if`` arm whose
-body is a ``return`` inside a function, which Verilator 5.052 runs but does
-not count. The top-level ``decode_sweep`` sends legal and illegal encodings
+* Arms whose body is a ``return`` inside a function (11 lines and 14
+  branches in ``ev_ialu_alu``, ``ev_opc``, ``ev_perm_rows_plan``,
+  ``ev_seq_dec``, ``ev_lsu_chk`` and ``ev_perm_eng``). Verilator 5.052 runs
+  them but never counts them. A small module with one function written with
+  ``return`` in each ``case`` arm and one written with an assignment in each
+  arm, run over every input, counted 0 for every ``return`` arm and the true
+  count for every assignment arm. These arms are reachable, so they stay in
+  the figures as not hit and are not excluded. Rewriting the functions with a
+  result variable would count them.
+* Wait arms of state machines that the tests never hold, for example the
+  implied ``else`` of the drain and done states of ``ev_perm_eng``, which
+  only a held ``report_grant_i`` or a pending write takes.
+* Single arms in ``ev_cmt`` (an answer that arrives with no record pending
+  and belongs to the record entering), ``ev_lsu_chk``, ``ev_lsu_segbuf``
+  and ev_red (``vredor`` in ``ev_red_alu`` and three more arms), listed with
+  their lines in ``build/coverage/missing.txt``. ``red_unit``, which did not
+  run, may hit the ev_red arms. No test has been written for any of them
+  yet.
+
+Besides the constant functions, three ``default`` arms are excluded, each with
+its reason, because no value reaches them in a two-state simulation: the unit
+ready select of ``ev_seq_disp``, whose case lists all eight values of
+``unit_e``, the walk state of ``ev_lsu_ag``, whose case lists all four states
+of its 2-bit type, and the state of ``ev_perm_eng``, which is reset and only
+loaded with its twelve named states.
+
+The cover bins fail the report. 128 bins were neither hit nor listed as
+unreachable: 119 of the ``cg_insn`` cross of class, SEW and LMUL (most of them
+indexed, segment, widening FP and scalar-move classes at single SEW and LMUL
+pairs), four ``cg_mmu`` bins of access and page faults on 2 MiB and 1 GiB
+pages, three ``cg_segidx`` store bins at nf 5 and 6, ``osum_vl_zero`` of
+``cg_plan`` and the ``slverr`` answer to a write of ``cg_axi``. Some of them
+belong to the 30 top-level tests that had not finished (``red_osum_nan`` is
+the test for ``osum_vl_zero``), and the rest were not checked one by one, so
+whether each is reachable, and which test would hit it, is still open. Until
+they are hit or listed with a reason, ``make coverage`` and ``make ci`` fail
+on them.
+
+ev_seq's own unit test has 163 legality cases, with their answers from the RVV
+specification and the interface specification, and a random sweep of
+encodings over every opcode group, SEW, LMUL, mask and tail policy, vstart,
+frm and the CSR and vset forms, each answer checked against the reference
+model. The top-level ``decode_sweep`` sends legal and illegal encodings
 through the issue port and checks every answer against the reference model.
 
 CI and longer runs
@@ -885,19 +916,24 @@ with one job per core. ``make ci`` hands the lists to ``dv/run_tests.py`` in
 one run, so its last line (``N passed, N failed``) counts every check. The
 lists form three chains that share the jobs and run side by side:
 
-1. ``dv/tests.list`` and ``dv/tests/top.list``: the build of the top-level
-   testbench and the unit tests, then the top-level tests once the build and
-   the unit tests are done,
+1. ``dv/tests.list``, ``dv/tests/top.list`` and ``dv/coverage.list``: the
+   build of the top-level testbench and the unit tests, then the top-level
+   tests once the build and the unit tests are done, then the coverage report,
 2. ``dv/mutants/ci.list``: the mutant rows of the units in
    ``dv/mutants/ci_units.txt``,
 3. ``dv/ci.list``: lint, elaboration, the proofs (three at a time) and the
    documentation build (``make docs``, every page of ``doc/`` through docutils
    with a warning counted as a failure).
 
-``make coverage`` runs the first chain with ``COVERAGE=1``, so every testbench
-of it is built once, with line coverage, every run writes its own data file,
-and ``dv/coverage.list`` adds the report at its end. The mutant copies are
-always built without coverage.
+``make ci`` runs the first chain with ``COVERAGE=1``, so every testbench of it
+is built once, with line coverage, and the one instrumented top-level
+testbench serves the top-level tests. Every run writes its own data file, and
+the report at the end of the chain fails CI below 90% of the lines or branches
+or on a cover bin neither hit nor listed. ``make coverage`` runs the same first
+chain alone. The mutant copies are always built without coverage. The root
+``Makefile`` sets ``COVERAGE=1`` for both targets before ``dv/coverage.mk``
+records the mode, because an outer make that recorded ``0`` would make every
+instrumented testbench look stale to the builds under it.
 
 Within a chain a ``---`` line waits for everything above it, and a failed build
 step fails the rest of its own chain. The mutants and the checks therefore fill
@@ -971,26 +1007,36 @@ unit test            wall time unit test            wall time
 ``cmt_unit``         203 s     ``lsu_planq_unit``   89 s
 ==================== ========= ==================== =========
 
-With the current coverage settings (see Code coverage), ``make coverage
-JOBS=3`` gave the unit test times below, build included, with three jobs and
-the machine loaded to about three times its core count. The top-level build
-and tests were not reached, so the time of a whole ``make coverage`` and of a
-``make ci`` with coverage is still unknown, and ``make ci`` runs without it.
+With the current coverage settings (see Code coverage), the parts of
+``make coverage`` took the wall times below on the shared machine at a load of
+15 to 19. The instrumented top-level testbench (``make dvtop-build COVERAGE=1
+DVTOP_JOBS=4``) built in 2,457 s. The unit tests ran at two jobs beside it,
+build included:
 
 ==================== ========= ==================== =========
 unit test            wall time unit test            wall time
 ==================== ========= ==================== =========
-``lane_unit``        3,096 s   ``lsu_chk_unit``     2,119 s
-``fma_unit``         349 s     ``cmt_unit``         1,075 s
-``sb_unit``          413 s     ``ialu_unit``        771 s
-``seq_unit``         434 s     ``cvt_unit``         442 s
-``lsu_planq_unit``   105 s     ``lsu_unit``         1,008 s
-``fdiv_unit``        367 s
+``lane_unit``        796 s     ``lsu_unit``         602 s
+``fma_unit``         428 s     ``lsu_planq_unit``   52 s
+``sb_unit``          370 s     ``ialu_unit``        228 s
+``seq_unit``         1,680 s   ``cvt_unit``         75 s
+``lsu_chk_unit``     556 s     ``fdiv_unit``        79 s
+``cmt_unit``         141 s     ``perm_unit``        85 s
 ==================== ========= ==================== =========
 
-These times are of one run on a machine shared with other builds, so they
-vary a lot between units that build alike. ``perm_unit`` and ``red_unit`` had
-not finished when the run was stopped.
+The build of ``red_unit`` was stopped by the memory guard after 57 minutes,
+while one file of its model compiled at 3 GB, and ``fp_ref_unit`` did not
+run, so they have no time here.
+
+The top-level tests ran at four jobs on the instrumented testbench. The 69
+tests that had finished after about 3,700 s took 11,456 s summed, and 30 had
+not finished.
+``trace_int_fixed`` took 1,288 s against 439 s and 459 s without coverage,
+``trace_fp_cvt_div`` 716 s against 310 s and ``red_widen_limits`` 1,349 s
+against 320 s and 370 s, so the tests ran about three times slower. Part of
+that is the load, and part the ``-O1`` model and the counters, which these
+runs do not separate. The report itself (``cov_report.py`` over 125
+data files, 72 MB) took about a minute.
 
 By these figures, and about 2,000 s for the unit tests (an estimate, not
 measured), the whole ``make ci`` needs about 16,000 s of CPU, so it cannot end
@@ -999,6 +1045,15 @@ that. Lint, elaboration and the tests are bounded by the verilation on one
 thread (about 5 minutes), the compilation and the longest top-level test, which
 comes to about 15 minutes on an idle machine. Neither CI budget (ten minutes for
 lint, elaboration and tests, half an hour for the whole run) is met.
+
+With coverage, ``make ci`` builds the instrumented top-level testbench in place
+of the plain one and runs the top-level tests on it, so the first chain is the
+instrumented build, then the longest instrumented top-level test, then the
+report. By the coverage times above, measured at four jobs on a loaded machine
+(2,457 s to build and 1,349 s for ``red_widen_limits``), that chain alone comes
+to about 64 minutes. Eight build jobs and a quieter machine would shorten it,
+but by how much was not measured. A ``.ci/run`` with coverage was not run, so
+it has not been shown to end within 60 minutes.
 
 The top-level tests are slow because the whole design simulates at about 250
 cycles per second. ``trace_int_fixed`` runs 105,506 cycles for 1,137

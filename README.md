@@ -100,7 +100,9 @@ the waivers and their reasons in `rtl/lint.vlt`), `make elab` (Yosys reads the
 whole design and finds no latch, combinational loop, undriven or multiply
 driven net), `make formal` (the SymbiYosys proofs), `make docs` (docutils
 builds every page of `doc/` without a warning), the unit and top-level tests
-of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) and the
+of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) on
+testbenches built with line coverage, then the coverage report of
+`make coverage`, and the
 mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
 copies only, see `doc/mutants.rst`), all in one run that ends with one
 `N passed, N failed` line. `.ci/run` installs what the run needs and calls
@@ -108,7 +110,7 @@ copies only, see `doc/mutants.rst`), all in one run that ends with one
 single-unit runs `make synth-sb`, `synth-fma`, `synth-fdiv`, `synth-perm`,
 `synth-red`, `synth-lane` and `synth-lsu`, `make netlist-sim` and
 `make netlist-xreset` on the netlist of `make synth`, `make pnr`,
-`make coverage` (not yet part of `make ci`, see the known issues),
+`make coverage` (the tests of `make test` and the coverage report alone),
 `make accuracy`, `make traces` and `make test-top-long`.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, OpenSTA
@@ -145,8 +147,39 @@ and wires.
 | One lane (lane 0) with its units and its reduction engine, same conditions, before the registered grant of the shared read ports (not yet run after it) | positive slack | 223,512 cells, +502.1 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses of ev_red and ev_perm | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
 | lint, elaboration and tests in CI, 8 cores | about 10 minutes | 40 minutes for a `.ci/run` of this version before its last fixes, on a machine that other runs shared for its first 25 minutes (missed). In that run two checks failed and were then fixed: the mutant runner stopped on a name clash in its own code, and `memwait_v0_store` could not encode its FMAs. The fixed runner then killed every row it ran but M010 (refused under its old pin, then killed alone on its new one), M042 (waived) and M045 and M046 (no outcome, see Known issues), and `memwait_v0_store` passed on the fixed testbench. The fixed version was not run through a whole `.ci/run` | `.ci/run` |
+| RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests | `make coverage` |
+| RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
+
+### Code coverage
+
+The figures below are of the runs of `make coverage` (`--coverage-line`,
+merged by `dv/tb/cov_report.py`) over the RTL of `rtl/ev_top.f`, without the
+bound checkers. They are of 12 of the 14 unit tests (the build of
+`red_unit` was stopped by the machine's memory guard, and `fp_ref_unit`,
+which tests only the model, did not run) and of the 69 of the 99 top-level
+tests that had finished, because a whole run did not fit the time. A line is
+hit when any point that spans it was hit, and a branch is one arm of an `if`, `case` or `?:`. The excluded code and
+bins are in `dv/coverage_exclusions.txt`, each with its reason, and the
+Code coverage section of `doc/verification.rst` explains what is missed.
+
+| unit | lines hit | branches hit | make target |
+|---|---|---|---|
+| ev_cmt | 84 / 86 (97.7%) | 40 / 41 (97.6%) | `make coverage` |
+| common | 17 / 17 (100%) | 14 / 14 (100%) | `make coverage` |
+| ev_cvt | 307 / 307 (100%) | 146 / 146 (100%) | `make coverage` |
+| ev_fdiv | 637 / 637 (100%) | 227 / 227 (100%) | `make coverage` |
+| ev_fma | 283 / 283 (100%) | 95 / 95 (100%) | `make coverage` |
+| ev_ialu | 361 / 365 (98.9%) | 163 / 167 (97.6%) | `make coverage` |
+| lane | 641 / 644 (99.5%) | 233 / 236 (98.7%) | `make coverage` |
+| ev_lsu | 1,360 / 1,360 (100%) | 619 / 623 (99.4%) | `make coverage` |
+| ev_perm | 515 / 519 (99.2%) | 253 / 263 (96.2%) | `make coverage` |
+| ev_red | 309 / 310 (99.7%) | 170 / 174 (97.7%) | `make coverage` |
+| ev_sb | 194 / 194 (100%) | 57 / 57 (100%) | `make coverage` |
+| ev_seq | 975 / 975 (100%) | 634 / 635 (99.8%) | `make coverage` |
+| top | 42 / 42 (100%) | 4 / 4 (100%) | `make coverage` |
+| all RTL | 5,725 / 5,739 (99.8%) | 2,655 / 2,682 (99.0%) | `make coverage` |
 
 ## Place and route
 
@@ -355,21 +388,20 @@ CI. It holds `seg_rate` and `seg_reset` at present.
 - The issue BFM models the core's scalar loads and stores that `mem_busy_o`
   holds back (`scalar_mem_busy`, and about 4% of the stores in the random
   streams).
-- `make coverage` builds every testbench with line coverage and fails below
-  90% of the RTL's lines or branches or on a test-plan cover bin that is
-  neither hit nor listed in `dv/coverage_exclusions.txt`. It has not completed
-  a run, so CI does not run it yet and no whole figure exists. The coverage
-  builds keep ten bit-level modules of the FMA, IALU and CVT apart
-  (`no_inline`) and compile the model at -O1, because Verilator gives every
-  bit of a generate loop its own branch counter, which made the ev_red unit
-  testbench 67,715 counters for 876 source positions. Over the unit tests
-  other than ev_red's and ev_perm's, 94.4% of the lines and 89.5% of the
-  branches of the files they compile were hit, on the design before this
-  version's changes. ev_seq's own unit test, which now has 163 legality cases
-  and a random encoding sweep checked against the reference model, hits 99.9%
-  of its lines and 99.7% of its branches (`make -f dv/unit/seq/seq.mk
-  test-seq COVERAGE=1`, 77.4% and 69.5% before). The figures per unit are in
-  `doc/verification.rst`.
+- `make coverage` and `make ci` build every testbench with line coverage and
+  fail below 90% of the RTL's lines or branches or on a test-plan cover bin
+  that is neither hit nor listed in `dv/coverage_exclusions.txt`. The figures
+  per unit are under Code coverage in Measured results.
+  The line and branch limits are met, but 128 cover bins were neither hit nor
+  listed, so the report, and with it `make ci`, fails until they are hit or
+  shown unreachable. Some belong to top-level tests that had not finished.
+  Verilator 5.052 never counts a `case` or `if` arm whose body is a `return`
+  inside a function, so 14 reachable branch arms show as not hit. They
+  are not excluded. With coverage the top-level tests ran about three times
+  slower than the times in `doc/verification.rst` without it
+  (`trace_int_fixed` 1,288 s, `red_widen_limits` 1,349 s, on a machine loaded
+  to about twice its cores), so a `.ci/run` with coverage has not been shown
+  to end within 60 minutes. It was not run.
 - Mutant row M042 survives and is waived as equivalent. eqy cannot prove it,
   because it matches registers by name and the mutated reset value makes the
   walk state differ. A miter of the two address generators from reset was
