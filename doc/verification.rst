@@ -892,13 +892,13 @@ The cover bins fail the report. 128 bins were neither hit nor listed as
 unreachable: 119 of the ``cg_insn`` cross of class, SEW and LMUL (most of them
 indexed, segment, widening FP and scalar-move classes at single SEW and LMUL
 pairs), four ``cg_mmu`` bins of access and page faults on 2 MiB and 1 GiB
-pages, three ``cg_segidx`` bins of indexed segment stores at nf 5 and 6, ``osum_vl_zero`` of
-``cg_plan`` and the ``slverr`` answer to a write of ``cg_axi``. Some of them
-belong to the 30 top-level tests that had not finished (``red_osum_nan`` is
-the test for ``osum_vl_zero``), and the rest were not checked one by one, so
-whether each is reachable, and which test would hit it, is still open. Until
-they are hit or listed with a reason, ``make coverage`` and ``make ci`` fail
-on them.
+pages, three ``cg_segidx`` bins of indexed segment stores at nf 5 and 6,
+``osum_vl_zero`` of ``cg_plan`` and the ``slverr`` answer to a write of
+``cg_axi``. Some of them belong to the 30 top-level tests that had not finished
+(``red_osum_nan`` is the test for ``osum_vl_zero``), and the rest were not
+checked one by one, so whether each is reachable, and which test would hit it,
+is still open. Until they are hit or listed with a reason, ``make coverage``
+and ``make ci`` fail on them.
 
 ev_seq's own unit test has 163 legality cases, with their answers from the RVV
 specification and the interface specification, and a random sweep of
