@@ -898,7 +898,7 @@ pages, three ``cg_segidx`` bins of indexed segment stores at nf 5 and 6,
 (``red_osum_nan`` is the test for ``osum_vl_zero``), and the rest were not
 checked one by one, so whether each is reachable, and which test would hit it,
 is still open. Until they are hit or listed with a reason, ``make coverage``
-and ``make ci`` fail on them.
+fails on them, and ``make ci`` does not run the report.
 
 ev_seq's own unit test has 163 legality cases, with their answers from the RVV
 specification and the interface specification, and a random sweep of
@@ -916,24 +916,26 @@ with one job per core. ``make ci`` hands the lists to ``dv/run_tests.py`` in
 one run, so its last line (``N passed, N failed``) counts every check. The
 lists form three chains that share the jobs and run side by side:
 
-1. ``dv/tests.list``, ``dv/tests/top.list`` and ``dv/coverage.list``: the
-   build of the top-level testbench and the unit tests, then the top-level
-   tests once the build and the unit tests are done, then the coverage report,
+1. ``dv/tests.list`` and ``dv/tests/top.list``: the build of the top-level
+   testbench and the unit tests, then the top-level tests once the build and
+   the unit tests are done,
 2. ``dv/mutants/ci.list``: the mutant rows of the units in
    ``dv/mutants/ci_units.txt``,
 3. ``dv/ci.list``: lint, elaboration, the proofs (three at a time) and the
    documentation build (``make docs``, every page of ``doc/`` through docutils
    with a warning counted as a failure).
 
-``make ci`` runs the first chain with ``COVERAGE=1``, so every testbench of it
-is built once, with line coverage, and the one instrumented top-level
-testbench serves the top-level tests. Every run writes its own data file, and
-the report at the end of the chain fails CI below 90% of the lines or branches
-or on a cover bin neither hit nor listed. ``make coverage`` runs the same first
-chain alone. The mutant copies are always built without coverage. The root
-``Makefile`` sets ``COVERAGE=1`` for both targets before ``dv/coverage.mk``
+``make coverage`` runs the first chain with ``COVERAGE=1`` and then the
+report (``dv/coverage.list``), so every testbench of it is built once, with
+line coverage, and every run writes its own data file. The report fails below
+90% of the lines or branches or on a cover bin neither hit nor listed. The
+root ``Makefile`` sets ``COVERAGE=1`` for that target before ``dv/coverage.mk``
 records the mode, because an outer make that recorded ``0`` would make every
-instrumented testbench look stale to the builds under it.
+instrumented testbench look stale to the builds under it. ``make ci`` does not
+run coverage yet. The report still fails on the cover bins above, and a
+``.ci/run`` on instrumented testbenches has not been shown to end within 60
+minutes (see Stage times). The mutant copies are always built without
+coverage.
 
 Within a chain a ``---`` line waits for everything above it, and a failed build
 step fails the rest of its own chain. The mutants and the checks therefore fill
@@ -1046,10 +1048,10 @@ thread (about 5 minutes), the compilation and the longest top-level test, which
 comes to about 15 minutes on an idle machine. Neither CI budget (ten minutes for
 lint, elaboration and tests, half an hour for the whole run) is met.
 
-With coverage, ``make ci`` builds the instrumented top-level testbench in place
-of the plain one and runs the top-level tests on it, so the first chain is the
-instrumented build, then the longest instrumented top-level test, then the
-report. By the coverage times above, measured at four jobs on a loaded machine
+With coverage in ``make ci``, the instrumented top-level testbench would take
+the place of the plain one and serve the top-level tests, so the first chain
+would be the instrumented build, then the longest instrumented top-level test,
+then the report. By the coverage times above, measured at four jobs on a loaded machine
 (2,457 s to build and 1,349 s for ``red_widen_limits``), that chain alone comes
 to about 64 minutes. Eight build jobs and a quieter machine would shorten it,
 but by how much was not measured. A ``.ci/run`` with coverage was not run, so

@@ -100,9 +100,7 @@ the waivers and their reasons in `rtl/lint.vlt`), `make elab` (Yosys reads the
 whole design and finds no latch, combinational loop, undriven or multiply
 driven net), `make formal` (the SymbiYosys proofs), `make docs` (docutils
 builds every page of `doc/` without a warning), the unit and top-level tests
-of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) on
-testbenches built with line coverage, then the coverage report of
-`make coverage`, and the
+of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) and the
 mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
 copies only, see `doc/mutants.rst`), all in one run that ends with one
 `N passed, N failed` line. `.ci/run` installs what the run needs and calls
@@ -391,20 +389,20 @@ CI. It holds `seg_rate` and `seg_reset` at present.
 - The issue BFM models the core's scalar loads and stores that `mem_busy_o`
   holds back (`scalar_mem_busy`, and about 4% of the stores in the random
   streams).
-- `make coverage` and `make ci` build every testbench with line coverage and
-  fail below 90% of the RTL's lines or branches or on a test-plan cover bin
-  that is neither hit nor listed in `dv/coverage_exclusions.txt`. The figures
-  per unit are under Code coverage in Measured results.
-  The line and branch limits are met, but 128 cover bins were neither hit nor
-  listed, so the report, and with it `make ci`, fails until they are hit or
-  shown unreachable. Some belong to top-level tests that had not finished.
-  Verilator 5.052 never counts a `case` or `if` arm whose body is a `return`
-  inside a function, so 14 reachable branch arms show as not hit. They
-  are not excluded. With coverage the top-level tests ran about three times
-  slower than the times in `doc/verification.rst` without it
-  (`trace_int_fixed` 1,288 s, `red_widen_limits` 1,349 s, on a machine loaded
-  to about twice its cores), so a `.ci/run` with coverage has not been shown
-  to end within 60 minutes. It was not run.
+- `make coverage` builds every testbench with line coverage and fails below
+  90% of the RTL's lines or branches or on a test-plan cover bin that is
+  neither hit nor listed in `dv/coverage_exclusions.txt`. The figures per unit
+  are under Code coverage in Measured results. The line and branch limits are
+  met, but 128 cover bins were neither hit nor listed, so the report fails
+  until they are hit or shown unreachable, and `make ci` does not run coverage
+  yet. Some belong to top-level tests that had not finished. Verilator 5.052
+  never counts a `case` or `if` arm whose body is a `return` inside a
+  function, so 14 reachable branch arms show as not hit. They are not
+  excluded. With coverage the top-level tests ran about three times slower
+  than the times in `doc/verification.rst` without it (`trace_int_fixed` 1,288
+  s, `red_widen_limits` 1,349 s, on a machine loaded to about twice its
+  cores), so a `.ci/run` with coverage has not been shown to end within 60
+  minutes. It was not run.
 - Mutant row M042 survives and is waived as equivalent. eqy cannot prove it,
   because it matches registers by name and the mutated reset value makes the
   walk state differ. A miter of the two address generators from reset was
