@@ -85,6 +85,7 @@ module ev_lsu_itab
     logic [GRP_BYTE_W-1:0] range_lo;
     logic [GRP_BYTE_W-1:0] range_end;
     logic burst;
+    logic [REL_ROW_W-1:0] groups;
 
     prep = '0;
     prep.id = prep_instr_q.id;
@@ -140,8 +141,14 @@ module ev_lsu_itab
     prep.first_va = prep.strided ? prep_instr_q.base : va_lo;
     prep.base_off = prep_instr_q.base[PAGE_OFFSET_W-1:0];
     prep.last_off = va_last[PAGE_OFFSET_W:0];
+    prep.stream_first = REL_ROW_W'(range_lo >> BEAT_OFF_W);
+    prep.stream_last = REL_ROW_W'((range_end - GRP_BYTE_W'(1)) >> BEAT_OFF_W);
+    groups = prep.last_row - first_row(prep.lo_byte) + 1'b1;
     if (prep.empty) begin
       prep.reads = '0;
+    end else if (burst) begin
+      // every field row of every group the range touches
+      prep.reads = SEQ_W'(groups) * SEQ_W'({1'b0, prep.nf} + 4'd1);
     end else if (prep.seg) begin
       prep.reads = SEQ_W'(prep_limit_q - VL_W'(prep_instr_q.vstart)) * SEQ_W'({1'b0, prep.nf} + 4'd1);
     end else begin

@@ -6,6 +6,7 @@ rtl/lsu/ev_lsu_itab.sv
 rtl/lsu/ev_lsu_ag.sv
 rtl/lsu/ev_lsu_ovl.sv
 rtl/lsu/ev_lsu_segbuf.sv
+rtl/lsu/ev_lsu_segst.sv
 rtl/lsu/ev_lsu_planq.sv
 rtl/lsu/ev_lsu_ord.sv
 rtl/lsu/ev_lsu_rd.sv

@@ -5,3 +5,4 @@ rtl/lsu/ev_lsu_ord_chk.sv
 rtl/lsu/ev_lsu_itab_chk.sv
 rtl/lsu/ev_lsu_planq_chk.sv
 rtl/lsu/ev_lsu_segbuf_chk.sv
+rtl/lsu/ev_lsu_segst_chk.sv

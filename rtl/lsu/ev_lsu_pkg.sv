@@ -74,6 +74,10 @@ package ev_lsu_pkg;
     logic [2:0]               nf;
     logic [FIELD_SHIFT_W-1:0] field_shift;
     logic [SEQ_W-1:0]         reads;
+    // rows of the memory range counted from the base, as for vse8 of the same
+    // bytes (the field rows of any other access)
+    logic [REL_ROW_W-1:0]     stream_first;
+    logic [REL_ROW_W-1:0]     stream_last;
   } lsu_instr_t;
 
   // Physical byte ranges an in-flight instruction holds, as 4 KiB frame and offsets

@@ -59,7 +59,9 @@ module ev_lsu_wr
   logic frame_unused;
   logic [FRAME_W-1:0] frame;
 
-  ev_lsu_itab u_itab (
+  ev_lsu_itab #(
+      .SEG_BURST(1'b1)
+  ) u_itab (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .mem             (st),
@@ -114,10 +116,15 @@ module ev_lsu_wr
   assign rr_next  = entry[rr_ptr_q[TAB_IDX_W-1:0]+1'b1];
   assign rr_abs   = ROW_IDX_W'({rr_instr.vd, 1'b0}) + ROW_IDX_W'(rr_row);
 
-  // A segment store reads the row of every field of every element in turn, so
-  // the beats find their data in the order the address generator walks them.
+  // A strided or indexed segment store reads the row of every field of every
+  // element in turn, so the beats find their data in the order the address
+  // generator walks them. A unit-stride one reads every field of a group of
+  // segments, group by group, for the store interleave.
   always_comb begin
-    if (rr_instr.seg) begin
+    if (rr_instr.seg && !rr_instr.strided) begin
+      rr_row = rr_row_q + (REL_ROW_W'(rr_field_q) << rr_instr.field_shift);
+      rr_end = (rr_row_q == rr_instr.last_row) && (rr_field_q == rr_instr.nf);
+    end else if (rr_instr.seg) begin
       rr_row = REL_ROW_W'((GRP_BYTE_W'(rr_elem_q) << rr_instr.eew) >> BEAT_OFF_W) +
           (REL_ROW_W'(rr_field_q) << rr_instr.field_shift);
       rr_end = (rr_elem_q + 1'b1 == rr_instr.limit) && (rr_field_q == rr_instr.nf);
@@ -173,6 +180,13 @@ module ev_lsu_wr
           rr_row_q <= first_row(rr_next.lo_byte);
         end else begin
           rr_started_q <= 1'b0;
+        end
+      end else if (rr_instr.seg && !rr_instr.strided) begin
+        if (rr_field_q == rr_instr.nf) begin
+          rr_field_q <= '0;
+          rr_row_q   <= rr_row_q + 1'b1;
+        end else begin
+          rr_field_q <= rr_field_q + 1'b1;
         end
       end else begin
         rr_row_q <= rr_row_q + 1'b1;
@@ -396,6 +410,48 @@ module ev_lsu_wr
 
   logic final_go;
 
+  // Store interleave. Field rows of a unit-stride segment store leave the head
+  // of the row buffer for the interleave, which gives back stream rows.
+  // Transfers and table entries are whole structs; each stage reads only its own fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lsu_instr_t rb_instr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rb_burst;
+  logic seg_in_ready;
+  logic seg_take;
+  logic seg_out_valid;
+  logic [TAB_IDX_W-1:0] seg_out_tab;
+  logic [REL_ROW_W-1:0] seg_out_row;
+  logic [ROW_W-1:0] seg_out_data;
+  logic [ROW_BYTES-1:0] seg_out_be;
+  logic seg_out_ready;
+
+  assign rb_instr = entry[rb.tag.tab];
+  assign rb_burst = rb_valid && rb_instr.seg && !rb_instr.strided;
+  assign seg_take = rb_burst && seg_in_ready;
+
+  ev_lsu_segst u_segst (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (rb_burst),
+      .in_tab_i        (rb.tag.tab),
+      .in_row_i        (rb.tag.row),
+      .in_data_i       (rb.data),
+      .in_be_i         (rb.tag.be),
+      .in_nf_i         (rb_instr.nf),
+      .in_eew_i        (rb_instr.eew[1:0]),
+      .in_field_shift_i(rb_instr.field_shift),
+      .in_first_i      (rb_instr.stream_first),
+      .in_last_i       (rb_instr.stream_last),
+      .in_ready_o      (seg_in_ready),
+      .out_valid_o     (seg_out_valid),
+      .out_tab_o       (seg_out_tab),
+      .out_row_o       (seg_out_row),
+      .out_data_o      (seg_out_data),
+      .out_be_o        (seg_out_be),
+      .out_ready_i     (seg_out_ready)
+  );
+
   // W bursts start only after their AW handshake
   logic [BURST_CNT_W-1:0] aw_sent_q;
   logic [BURST_CNT_W-1:0] w_started_q;
@@ -421,6 +477,13 @@ module ev_lsu_wr
   logic need_lo;
   logic need_hi;
   logic carry_ok;
+  logic wp_burst;
+  logic src_valid;
+  logic [TAB_IDX_W-1:0] src_tab;
+  logic [REL_ROW_W-1:0] src_row;
+  logic [ROW_W-1:0] src_data;
+  logic [ROW_BYTES-1:0] src_be;
+  logic rb_mine;
   logic head_mine;
   logic head_lo;
   logic head_hi;
@@ -430,6 +493,7 @@ module ev_lsu_wr
   logic beat_go;
   logic pop_carry;
   logic pop_drop;
+  logic beat_pop;
   logic marker_done;
   logic [ROW_W-1:0] mix_data;
   logic [ROW_BYTES-1:0] mix_be;
@@ -441,17 +505,26 @@ module ev_lsu_wr
   assign beat_row = wp.row + REL_ROW_W'(beat_idx_q);
   assign prev_row = beat_row - 1'b1;
   assign last_beat = !wp.two_beats || beat_idx_q;
-  assign head_mine = rb_valid && (rb.tag.tab == wp.tab);
-  assign head_lo = head_mine && (rb.tag.row == beat_row);
-  assign head_hi = head_mine && (rb.tag.row == prev_row);
+  // a unit-stride segment store takes its stream rows from the interleave
+  assign wp_burst = wp_instr.seg && !wp_instr.strided;
+  assign src_valid = wp_burst ? seg_out_valid : rb_valid;
+  assign src_tab = wp_burst ? seg_out_tab : rb.tag.tab;
+  assign src_row = wp_burst ? seg_out_row : rb.tag.row;
+  assign src_data = wp_burst ? seg_out_data : rb.data;
+  assign src_be = wp_burst ? seg_out_be : rb.tag.be;
+  assign rb_mine = rb_valid && (rb.tag.tab == wp.tab);
+  assign head_mine = src_valid && (src_tab == wp.tab);
+  assign head_lo = head_mine && (src_row == beat_row);
+  assign head_hi = head_mine && (src_row == prev_row);
   assign carry_ok = carry_valid_q && (carry_row_q == prev_row);
-  assign needed_rows = wp_instr.reads;
+  // the rows of a unit-stride segment store leave the row buffer for the interleave
+  assign needed_rows = wp_burst ? '0 : wp_instr.reads;
   assign w_gate = !wp_data || beat_idx_q || (aw_sent_q != w_started_q);
 
   always_comb begin
-    need_lo = (beat_row >= first_row(wp_instr.lo_byte)) && (beat_row <= wp_instr.last_row);
-    need_hi = (beat_row != '0) && (prev_row >= first_row(wp_instr.lo_byte)) &&
-        (prev_row <= wp_instr.last_row);
+    need_lo = (beat_row >= wp_instr.stream_first) && (beat_row <= wp_instr.stream_last);
+    need_hi = (beat_row != '0) && (prev_row >= wp_instr.stream_first) &&
+        (prev_row <= wp_instr.stream_last);
     beat_go = 1'b0;
     pop_carry = 1'b0;
     pop_drop = 1'b0;
@@ -463,7 +536,7 @@ module ev_lsu_wr
       beat_go = 1'b0;
     end else if (wp.kind == XFER_MARKER) begin
       // drain rows no beat used, then close the instruction
-      if (head_mine) pop_drop = 1'b1;
+      if (rb_mine) pop_drop = 1'b1;
       else if (popped_q == needed_rows) marker_done = 1'b1;
     end else if (!wp.strided) begin
       if (need_hi && !carry_ok) begin
@@ -474,8 +547,8 @@ module ev_lsu_wr
       end
       for (int b = 0; b < ROW_BYTES; b++) begin
         if ((wp.rot == '0) || (BEAT_OFF_W'(b) < wp.rot)) begin
-          mix_data[b*8+:8] = rb.data[b*8+:8];
-          mix_be[b] = need_lo && rb.tag.be[b];
+          mix_data[b*8+:8] = src_data[b*8+:8];
+          mix_be[b] = need_lo && src_be[b];
         end else begin
           mix_data[b*8+:8] = carry_data_q[b*8+:8];
           mix_be[b] = need_hi && carry_be_q[b];
@@ -483,10 +556,10 @@ module ev_lsu_wr
       end
     end else if (wp_instr.seg) begin
       // rows of inactive elements are read too and dropped here
-      if (head_mine && (rb.tag.seq == wp.seq)) begin
+      if (rb_mine && (rb.tag.seq == wp.seq)) begin
         beat_go   = wb_free && w_gate;
         pop_carry = beat_go && wp.pop_after;
-      end else if (head_mine && (rb.tag.seq < wp.seq)) begin
+      end else if (rb_mine && (rb.tag.seq < wp.seq)) begin
         pop_drop = 1'b1;
       end
       mix_data = rb.data;
@@ -495,10 +568,10 @@ module ev_lsu_wr
             (PIECE_LEN_W'(b) < PIECE_LEN_W'(wp.start) + wp.len);
       end
     end else begin
-      if (head_lo) begin
+      if (rb_mine && (rb.tag.row == beat_row)) begin
         beat_go   = wb_free && w_gate;
         pop_carry = beat_go && wp.pop_after;
-      end else if (head_mine && (rb.tag.row < beat_row)) begin
+      end else if (rb_mine && (rb.tag.row < beat_row)) begin
         pop_drop = 1'b1;
       end
       mix_data = rb.data;
@@ -512,7 +585,9 @@ module ev_lsu_wr
   // the last beat of a unit-stride access closes the instruction as a marker would
   logic close;
   assign close  = marker_done || (beat_go && last_beat && wp.last);
-  assign rb_pop = pop_carry || pop_drop;
+  assign beat_pop = pop_carry || pop_drop;
+  assign seg_out_ready = beat_pop && wp_burst;
+  assign rb_pop = (beat_pop && !wp_burst) || seg_take;
   assign wp_pop = (beat_go && last_beat) || marker_done;
 
   always_ff @(posedge clk_i) begin
@@ -530,11 +605,11 @@ module ev_lsu_wr
       if (beat_go) beat_idx_q <= !last_beat;
       if (pop_carry) begin
         carry_valid_q <= 1'b1;
-        carry_row_q <= rb.tag.row;
-        carry_data_q <= rb.data;
-        carry_be_q <= rb.tag.be;
+        carry_row_q <= src_row;
+        carry_data_q <= src_data;
+        carry_be_q <= src_be;
       end
-      if (rb_pop) popped_q <= popped_q + 1'b1;
+      if (beat_pop && !wp_burst) popped_q <= popped_q + 1'b1;
       if (close) begin
         carry_valid_q <= 1'b0;
         popped_q <= '0;

@@ -73,7 +73,7 @@ bind ev_lsu_wr ev_lsu_wr_chk u_ev_lsu_wr_chk (
     .b_ready        (axi.b_ready),
     .close          (close),
     .marker_done    (marker_done),
-    .rb_pop         (rb_pop),
+    .rb_pop         (beat_pop && !wp_burst),
     .popped_q       (popped_q),
     .needed_rows    (needed_rows)
 );
