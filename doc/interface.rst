@@ -196,17 +196,17 @@ listed (lock, cache, prot, qos, region, user) are not driven and are tied by the
 integrator. The VPU uses read ID 0 and write ID 0, so responses return in order.
 
 * Every transfer has AxSIZE 5 (32 bytes) and AxBURST INCR.
-* Unit-stride accesses and unit-stride segment loads (``vlseg``,
-  ``vlseg...ff``) use 64-byte aligned bursts of two beats. An end block that
-  the access touches in one beat only gets a single-beat burst. The range of a
-  segment load runs from the first byte of segment vstart to the last byte of
-  the segment below the limit, so every byte of it on an accessed page
-  crosses the port once.
-* Strided and indexed accesses, strided and indexed segment accesses and
-  unit-stride segment stores use single-beat transfers with the address
-  aligned down to 32 bytes, one per element (per field of a segment). An
-  element or field that crosses a 32-byte boundary or a page boundary is split
-  into two transfers.
+* Unit-stride accesses and unit-stride segment accesses (``vlseg``,
+  ``vlseg...ff``, ``vsseg``) use 64-byte aligned bursts of two beats. An end
+  block that the access touches in one beat only gets a single-beat burst. The
+  range of a segment access runs from the first byte of segment vstart to the
+  last byte of the segment below the limit, so every byte of it on an accessed
+  page crosses the port once. A segment store sends every beat of its range,
+  with WSTRB off for the bytes of inactive segments.
+* Strided and indexed accesses and strided and indexed segment accesses use
+  single-beat transfers with the address aligned down to 32 bytes, one per
+  element (per field of a segment). An element or field that crosses a 32-byte
+  boundary or a page boundary is split into two transfers.
 * WSTRB covers exactly the bytes of active elements below the first fault.
 * At most 32 read bursts are outstanding.
 * ``SLVERR`` and ``DECERR`` are imprecise. The instruction completes normally,

@@ -4,7 +4,8 @@
 // field, so the nf+1 field rows of group g fill one bank with stream rows
 // g*(nf+1) to g*(nf+1)+nf in memory order. A closed bank is read out one stream
 // row per cycle while the other bank fills, and only the rows inside the range
-// leave.
+// leave. The bank keeps one enable bit per segment, and each stream row takes
+// its byte enables from the bits of the segments it holds.
 module ev_lsu_segst
   import ev_pkg::*;
   import ev_lsu_pkg::*;
@@ -52,7 +53,9 @@ module ev_lsu_segst
   logic [BANKS-1:0] final_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BANKS-1:0][BANK_ROWS-1:0][ROW_W-1:0] data_q;
-  logic [BANKS-1:0][BANK_ROWS-1:0][ROW_BYTES-1:0] be_q;
+  logic [BANKS-1:0][ROW_BYTES-1:0] active_q;
+  logic [BANKS-1:0][2:0] nf_q;
+  logic [BANKS-1:0][1:0] eew_q;
   logic fill_q;
   logic read_q;
 
@@ -80,31 +83,36 @@ module ev_lsu_segst
   // fan-out with one source per configuration
   logic [CFG_W-1:0] config_sel;
   logic [BANK_BYTES-1:0][7:0] spread_data;
-  logic [BANK_BYTES-1:0] spread_be;
   logic [BANK_BYTES-1:0] spread_we;
 
   assign config_sel = {in_nf_i, in_eew_i};
 
   always_comb begin
-    for (int p = 0; p < BANK_BYTES; p++) begin
-      spread_data[p] = '0;
-      spread_be[p] = 1'b0;
-      spread_we[p] = 1'b0;
-      for (int n = 1; n < 8; n++) begin
-        for (int e = 0; e < 4; e++) begin
-          int unsigned unit_bytes;
-          int unsigned seg_bytes;
-          int unsigned src;
-          unit_bytes = 1 << e;
-          seg_bytes = (n + 1) * unit_bytes;
-          src = (p / seg_bytes) * unit_bytes + (p % unit_bytes);
-          if (((p % seg_bytes) < unit_bytes) && (p < (n + 1) * ROW_BYTES) &&
-              (config_sel == CFG_W'(n * 4 + e))) begin
-            spread_data[p] = in_data_i[src*8+:8];
-            spread_be[p] = in_be_i[src];
-            spread_we[p] = 1'b1;
+    int unsigned dst;
+    dst = 0;
+    spread_data = '0;
+    spread_we = '0;
+    for (int n = 1; n < 8; n++) begin
+      for (int e = 0; e < 4; e++) begin
+        if (config_sel == CFG_W'(n * 4 + e)) begin
+          for (int b = 0; b < ROW_BYTES; b++) begin
+            dst = (b >> e) * (n + 1) * (1 << e) + (b % (1 << e));
+            spread_data[dst] = in_data_i[b*8+:8];
+            spread_we[dst] = 1'b1;
           end
         end
+      end
+    end
+  end
+
+  // segment enables of the group, one bit per unit of the field row
+  logic [ROW_BYTES-1:0] in_active;
+
+  always_comb begin
+    in_active = '0;
+    for (int e = 0; e < 4; e++) begin
+      if (in_eew_i == 2'(e)) begin
+        for (int i = 0; i < (ROW_BYTES >> e); i++) in_active[i] = in_be_i[i<<e];
       end
     end
   end
@@ -112,20 +120,17 @@ module ev_lsu_segst
   // Shift up to the field, by field * EEW bytes
   logic [SHIFT_W-1:0] amount;
   logic [BANK_BYTES*8-1:0] shifted_data;
-  logic [BANK_BYTES-1:0] shifted_be;
   logic [BANK_BYTES-1:0] shifted_we;
 
   assign amount = SHIFT_W'(field) << in_eew_i;
 
   always_comb begin
     shifted_data = spread_data;
-    shifted_be = spread_be;
-    shifted_we = spread_we;
+    shifted_we   = spread_we;
     for (int k = 0; k < SHIFT_W; k++) begin
       if (amount[k]) begin
         shifted_data = shifted_data << (8 * (1 << k));
-        shifted_be = shifted_be << (1 << k);
-        shifted_we = shifted_we << (1 << k);
+        shifted_we   = shifted_we << (1 << k);
       end
     end
   end
@@ -135,22 +140,43 @@ module ev_lsu_segst
   logic out_fire;
 
   assign out_valid_o = full_q[read_q];
-  assign out_tab_o = tab_q[read_q];
-  assign out_row_o = base_q[read_q] + REL_ROW_W'(pos_q[read_q]);
-  assign out_data_o = data_q[read_q][pos_q[read_q]];
-  assign out_be_o = be_q[read_q][pos_q[read_q]];
-  assign out_end = pos_q[read_q] == end_q[read_q];
+  assign out_tab_o   = tab_q[read_q];
+  assign out_row_o   = base_q[read_q] + REL_ROW_W'(pos_q[read_q]);
+  assign out_data_o  = data_q[read_q][pos_q[read_q]];
+
+  // byte b of stream row j belongs to segment (j * 32 + b) / ((nf + 1) * EEW)
+  always_comb begin
+    out_be_o = '0;
+    for (int n = 1; n < 8; n++) begin
+      for (int e = 0; e < 4; e++) begin
+        if ({nf_q[read_q], eew_q[read_q]} == CFG_W'(n * 4 + e)) begin
+          for (int j = 0; j <= n; j++) begin
+            if (pos_q[read_q] == POS_W'(j)) begin
+              for (int b = 0; b < ROW_BYTES; b++) begin
+                out_be_o[b] = active_q[read_q][(j*ROW_BYTES+b)/((n+1)*(1<<e))];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign out_end  = pos_q[read_q] == end_q[read_q];
   assign out_fire = out_valid_o && out_ready_i;
 
   // bank state
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       full_q <= '0;
-      tab_q  <= '0;
+      tab_q <= '0;
       base_q <= '0;
-      pos_q  <= '0;
-      end_q  <= '0;
+      pos_q <= '0;
+      end_q <= '0;
       final_q <= '0;
+      active_q <= '0;
+      nf_q <= '0;
+      eew_q <= '0;
       fill_q <= 1'b0;
       read_q <= 1'b0;
     end else begin
@@ -162,6 +188,9 @@ module ev_lsu_segst
         pos_q[fill_q] <= first_pos;
         end_q[fill_q] <= last_pos;
         final_q[fill_q] <= in_last_i <= group_top;
+        active_q[fill_q] <= in_active;
+        nf_q[fill_q] <= in_nf_i;
+        eew_q[fill_q] <= in_eew_i;
         fill_q <= !fill_q;
       end
       if (out_fire) begin
@@ -183,7 +212,6 @@ module ev_lsu_segst
         for (int c = 0; c < ROW_BYTES; c++) begin
           if (shifted_we[r*ROW_BYTES+c]) begin
             data_q[fill_q][r][c*8+:8] <= shifted_data[(r*ROW_BYTES+c)*8+:8];
-            be_q[fill_q][r][c] <= shifted_be[r*ROW_BYTES+c];
           end
         end
       end

@@ -34,12 +34,20 @@ module ev_lsu_segst_chk
   // the row buffer holds its head until the interleave takes it
   a_in_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (in_valid && !in_ready) |=> (in_valid && $stable(in_tab) && $stable(in_row)));
+                   (in_valid && !in_ready) |=> (in_valid && $stable(
+      in_tab
+  ) && $stable(
+      in_row
+  )));
 
   // the read-out holds its row until the beat stage takes it
   a_out_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (out_valid && !out_ready) |=> (out_valid && $stable(out_tab) && $stable(out_row)));
+                   (out_valid && !out_ready) |=> (out_valid && $stable(
+      out_tab
+  ) && $stable(
+      out_row
+  )));
 
   // a full bank takes no field row
   a_fill_free :
@@ -91,12 +99,12 @@ module ev_lsu_segst_chk
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       out_seen_q <= 1'b0;
-      out_tab_q <= '0;
-      out_row_q <= '0;
+      out_tab_q  <= '0;
+      out_row_q  <= '0;
     end else if (out_fire) begin
       out_seen_q <= !(read_final && (read_pos == read_end));
-      out_tab_q <= out_tab;
-      out_row_q <= out_row;
+      out_tab_q  <= out_tab;
+      out_row_q  <= out_row;
     end
   end
 
@@ -108,25 +116,25 @@ module ev_lsu_segst_chk
 endmodule
 
 bind ev_lsu_segst ev_lsu_segst_chk u_ev_lsu_segst_chk (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .in_valid (in_valid_i),
-    .in_ready (in_ready_o),
-    .in_tab   (in_tab_i),
-    .in_row   (in_row_i),
-    .field    (field),
-    .in_nf    (in_nf_i),
-    .group    (group),
-    .first_pos(first_pos),
-    .last_pos (last_pos),
-    .full_q   (full_q),
-    .fill_q   (fill_q),
-    .read_q   (read_q),
-    .read_pos (pos_q[read_q]),
-    .read_end (end_q[read_q]),
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .in_valid  (in_valid_i),
+    .in_ready  (in_ready_o),
+    .in_tab    (in_tab_i),
+    .in_row    (in_row_i),
+    .field     (field),
+    .in_nf     (in_nf_i),
+    .group     (group),
+    .first_pos (first_pos),
+    .last_pos  (last_pos),
+    .full_q    (full_q),
+    .fill_q    (fill_q),
+    .read_q    (read_q),
+    .read_pos  (pos_q[read_q]),
+    .read_end  (end_q[read_q]),
     .read_final(final_q[read_q]),
-    .out_valid(out_valid_o),
-    .out_ready(out_ready_i),
-    .out_tab  (out_tab_o),
-    .out_row  (out_row_o)
+    .out_valid (out_valid_o),
+    .out_ready (out_ready_i),
+    .out_tab   (out_tab_o),
+    .out_row   (out_row_o)
 );

@@ -584,7 +584,7 @@ module ev_lsu_wr
 
   // the last beat of a unit-stride access closes the instruction as a marker would
   logic close;
-  assign close  = marker_done || (beat_go && last_beat && wp.last);
+  assign close = marker_done || (beat_go && last_beat && wp.last);
   assign beat_pop = pop_carry || pop_drop;
   assign seg_out_ready = beat_pop && wp_burst;
   assign rb_pop = (beat_pop && !wp_burst) || seg_take;
