@@ -1201,6 +1201,9 @@ module tb_ev_lsu;
   int r_first = 0;
   int r_last = 0;
   bit r_arm = 0;
+  int w_first = 0;
+  int w_last = 0;
+  bit w_arm = 0;
   always @(posedge clk) begin
     if (axi.r_valid && axi.r_ready) begin
       if (r_arm) r_first = cycle;
@@ -1208,7 +1211,12 @@ module tb_ev_lsu;
       r_beats++;
       r_last = cycle;
     end
-    if (axi.w_valid && axi.w_ready) w_beats++;
+    if (axi.w_valid && axi.w_ready) begin
+      if (w_arm) w_first = cycle;
+      w_arm = 0;
+      w_beats++;
+      w_last = cycle;
+    end
   end
 
   task automatic test_perf(int offset);
@@ -1252,27 +1260,35 @@ module tb_ev_lsu;
         offset, cycle - t0, iters, iters, r_beats - r0, w_beats - w0, real'(cycle - t0) / iters);
   endtask
 
-  // Unit-stride segment loads back to back, 64-byte aligned and 1 KiB apart, at the largest
-  // LMUL with fields * LMUL of at most 8. The rate counts the bytes of the ranges from the
-  // first R beat to the last, so the first memory latency is left out.
-  task automatic test_seg_perf(int fields, vsew_e eew, int count);
+  // Unit-stride segment loads or stores back to back, 64-byte aligned and 1 KiB apart, at
+  // the largest LMUL with fields * LMUL of at most 8. The rate counts the bytes of the ranges
+  // from the first R or W beat to the last, so the first memory latency is left out.
+  task automatic test_seg_perf(bit store, int fields, vsew_e eew, int count);
     int regs = (fields == 2) ? 4 : (fields <= 4) ? 2 : 1;
     int bytes = regs * VLENB * fields;
     int r0;
+    int w0;
     drain();
     r0 = r_beats;
-    r_arm = 1;
+    w0 = w_beats;
+    r_arm = !store;
+    w_arm = store;
     for (int n = 0; n < count; n++) begin
       ins_t ins;
-      ins = mk(0, MEM_UNIT, eew, regs, (n % 2) ? 16 : 8, VBASE + 64'h4000 + 64'(1024 * (n % 8)),
-               0, 0, 1'b1);
+      ins = mk(store, MEM_UNIT, eew, regs, (n % 2) ? 16 : 8,
+               VBASE + 64'h4000 + 64'(1024 * (n % 8)), 0, 0, 1'b1);
       ins.nf = fields - 1;
       issue(ins);
     end
     drain();
-    $display("perf vlseg%0de%0d: %0d loads of %0d bytes, %0d R beats, %0.1f bytes per cycle",
-             fields, 8 << int'(eew), count, bytes, r_beats - r0,
-             real'(count * bytes) / real'(r_last - r_first + 1));
+    if (store)
+      $display("perf vsseg%0de%0d: %0d stores of %0d bytes, %0d W beats, %0.1f bytes per cycle",
+               fields, 8 << int'(eew), count, bytes, w_beats - w0,
+               real'(count * bytes) / real'(w_last - w_first + 1));
+    else
+      $display("perf vlseg%0de%0d: %0d loads of %0d bytes, %0d R beats, %0.1f bytes per cycle",
+               fields, 8 << int'(eew), count, bytes, r_beats - r0,
+               real'(count * bytes) / real'(r_last - r_first + 1));
   endtask
 
   // vluxei64 at SEW 64 and LMUL 8 with random indices over a 64 KiB table in
@@ -1452,10 +1468,15 @@ module tb_ev_lsu;
       test_gather_perf(16);
       compare("gather stream");
       for (int fields = 2; fields <= 8; fields++) begin
-        test_seg_perf(fields, SEW_8, 24);
-        test_seg_perf(fields, SEW_64, 24);
+        test_seg_perf(0, fields, SEW_8, 24);
+        test_seg_perf(0, fields, SEW_64, 24);
       end
       compare("segment load stream");
+      for (int fields = 2; fields <= 8; fields++) begin
+        test_seg_perf(1, fields, SEW_8, 24);
+        test_seg_perf(1, fields, SEW_64, 24);
+      end
+      compare("segment store stream");
     end
     if (only == "all" || only == "buserr") begin
       bus_error_clear <= 1'b1;
