@@ -420,18 +420,57 @@ written, and the whole group when it closes. A consumer chained on field 0
 thus follows the writes, and one that reads another field waits for the end
 of the load. Every row write is gated on ``dst_lim`` by its own row.
 
-Segment stores and strided and indexed segment loads are walked like strided
-accesses, with the stride ``(nf+1) * EEW`` bytes for the unit-stride store, and
-every element is followed by its fields in turn. Each field is its own transfer
-(two where it crosses a beat), and its destination row is ``field * 2 *
-max(EMUL, 1)`` rows above the row of the element in the first field. The read
-pipe writes each such field into its row with byte enables, so the rows of one
-load are written out of order, and it reports write progress only when the
-instruction closes. The write pipe's row reader reads the row of every field
-of every element in the same order as the address generator, tagged with a
-running field count, and the beat stage pairs each transfer with the read of
-the same count and drops the reads of inactive elements. A segment store
-reports read progress only when it closes.
+A unit-stride segment store (``vsseg``) moves its range as a ``vse8`` of the
+same bytes would, with the same blocks, rotation, carry row and page pops. The
+row reader reads every field row of every group the range touches, group by
+group and field 0 first (row ``f * 2 * max(EMUL, 1) + g``), each once
+``src_lim`` allows it, so the store still chains behind the writer of its
+data. Each row carries the row mask (vstart, the limit and v0) as for any
+store. From the head of the row buffer these field rows go to the store
+interleave (``ev_lsu_segst``) and not to the beat stage. The interleave spreads
+field row ``f`` so that byte ``k`` of unit ``i`` lands on byte ``i * (nf+1) *
+EEW + k``, shifts the result up by ``f * EEW`` bytes and writes it into its bank
+under the spread's byte enables. After the last field, the bank holds stream
+rows ``g * (nf+1)`` to ``g * (nf+1) + nf`` in memory order, and it closes. For
+example, ``vsseg3e16`` writes field 1 of group 0 into bytes 2, 3, 8, 9, 14, 15
+and so on of its bank, which is the read-out of the load run backwards. The
+spread is a fixed fan-out per nf and EEW, where every bank byte has at most one
+source per configuration (1,024 byte paths in all, the size of the load's
+read-out choice, spread over 256 bytes). No byte of the stream row has to
+choose among 32 positions.
+
+The interleave has two banks of eight stream rows. One fills at one field row
+per cycle while the other is read out at one stream row per cycle. Only the
+stream rows that hold bytes of the range leave, which are the rows of bytes
+``vstart * (nf+1) * EEW`` to ``limit * (nf+1) * EEW - 1`` above the base
+(``stream_first`` and ``stream_last`` of the table entry). Each bank keeps one enable bit per segment of its group, taken from the
+row mask of its last field, and a stream row's byte enables are the bits of the
+segments its bytes belong to. So WSTRB is off for inactive segments, for those
+below vstart and for the faulting segment and every segment above it. The last
+beat of a range that ends inside a beat carries bytes of the segment at the
+limit, with their strobes off, and a range that faults at a page boundary ends
+below that page, so no beat of the faulting page is sent. The beat stage takes
+the interleave's stream rows in place of the row buffer's rows, and the W and B
+paths are those of a unit-stride store. A store whose rows are in the
+interleave and the rows of younger stores that wait behind them in the row
+buffer keep their order, because both queues are in request order and the beat
+stage takes a row only for the transfer at the head of the W plan. The LSU unit
+testbench streams 24 such stores back to back for every nf from 2 to 8 at EEW
+8 and 64 with a 40-cycle memory and measures 32.0 bytes per cycle from the
+first W beat to the last (``make -f dv/unit/lsu/lsu.mk lsu-perf``). A segment
+store reports read progress only when it closes, because its rows are read
+out of order.
+
+Strided and indexed segment loads and stores are walked like strided
+accesses, and every element is followed by its fields in turn. Each field is
+its own transfer (two where it crosses a beat), and its destination row is
+``field * 2 * max(EMUL, 1)`` rows above the row of the element in the first
+field. The read pipe writes each such field into its row with byte enables, so
+the rows of one load are written out of order, and it reports write progress
+only when the instruction closes. The write pipe's row reader reads the row of
+every field of every element in the same order as the address generator,
+tagged with a running field count, and the beat stage pairs each transfer with
+the read of the same count and drops the reads of inactive elements.
 
 An indexed access gets its addresses from a register, so the checker can only
 walk it after dispatch. It takes the instruction at entry like any other, then
@@ -496,6 +535,7 @@ W plan                          40 x 109 bits             1 macro
 instruction table, one per pipe 8 records                 flip-flops
 store row buffer                8 x (256 + 53) bits       flip-flops
 segment buffer                  2 x 8 x 256 bits          flip-flops
+store interleave                2 x 8 x 256 bits          flip-flops
 =============================== ========================= ======================
 
 The W plan never reads the address of a transfer, which fills one of the two

@@ -145,16 +145,22 @@ module ev_lsu_segst
   assign out_data_o  = data_q[read_q][pos_q[read_q]];
 
   // byte b of stream row j belongs to segment (j * 32 + b) / ((nf + 1) * EEW)
-  always_comb begin
-    out_be_o = '0;
-    for (int n = 1; n < 8; n++) begin
-      for (int e = 0; e < 4; e++) begin
-        if ({nf_q[read_q], eew_q[read_q]} == CFG_W'(n * 4 + e)) begin
+  logic [CFG_W-1:0] read_config;
+  logic [POS_W-1:0] read_pos;
+  logic [ROW_BYTES-1:0] read_active;
+
+  assign read_config = {nf_q[read_q], eew_q[read_q]};
+  assign read_pos = pos_q[read_q];
+  assign read_active = active_q[read_q];
+
+  for (genvar b = 0; b < ROW_BYTES; b++) begin : g_be
+    always_comb begin
+      out_be_o[b] = 1'b0;
+      for (int n = 1; n < 8; n++) begin
+        for (int e = 0; e < 4; e++) begin
           for (int j = 0; j <= n; j++) begin
-            if (pos_q[read_q] == POS_W'(j)) begin
-              for (int b = 0; b < ROW_BYTES; b++) begin
-                out_be_o[b] = active_q[read_q][(j*ROW_BYTES+b)/((n+1)*(1<<e))];
-              end
+            if ((read_config == CFG_W'(n * 4 + e)) && (read_pos == POS_W'(j))) begin
+              out_be_o[b] = read_active[(j*ROW_BYTES+b)/((n+1)*(1<<e))];
             end
           end
         end
