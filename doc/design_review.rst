@@ -9,9 +9,9 @@ the indexed accesses and the credits of the compare mask rows, worked from the
 specification alone, added R21 to R29. A review of the planned unit-stride segment
 accesses in 64-byte bursts through a segment buffer, worked from the
 specification alone, added R30 to R37, of which R30 and R33 changed that plan.
-The burst path is built for segment loads. Segment stores still move one field
-per transfer, so the store cases of R33 and R34 and of their tests are ahead of
-the design. Rows R1 to R20 changed the plan or the
+The burst path is built for segment loads and, through a store interleave
+that turns field rows into stream rows, for segment stores. Rows R1 to R20
+changed the plan or the
 design. Of the later rows, those whose fix reads "none" record a case that was
 worked through and found to be handled by the specification as written, so
 they name the rule that handles it and the test that keeps it. Each row is
@@ -321,7 +321,7 @@ and ``vmsbc`` a carry or borrow in from v0.
      - critical
      - The byte enables of a store stream row are off for inactive segments,
        below vstart and at and above the limit, and only the stream rows
-       inside the range leave the store segment buffer.
+       inside the range leave the store interleave.
      - ``seg_fault_page``, ``seg_resume_mu``
    * - R34
      - Reset while a ``vsseg8e64`` write burst is stopped after its first beat
