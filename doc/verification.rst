@@ -621,19 +621,18 @@ One seed gave the same program checksum under the default bus timing and under
 ``two_timings`` runs seed 77 of ``random_review_memwait`` under two timings and
 passes.
 
-Of the ``seg_*`` tests, all pass on the design with the burst path for
-segment loads except two. ``seg_rate`` measures 32.00 bytes per cycle for the
-segment loads of every shape and fails on its store cases (0.71 bytes per
-cycle), because segment stores still move one field per single-beat
-transfer. ``seg_reset``
-passes its first round (reset with 32 writes outstanding) and fails in the
+Of the ``seg_*`` tests, all pass on the design with the burst paths for
+segment loads and stores except one. ``seg_rate`` measures 32.00 bytes per
+cycle for the segment loads and the segment stores of every shape (the stores
+measured 0.71 bytes per cycle while they moved one field per single-beat
+transfer). ``seg_reset`` passes its first round (reset with 32 writes outstanding) and fails in the
 second, where two segment loads have 31 reads in flight at the reset. The
 failing W data is that of the final dump of v24, long after the reset, and
 holds bytes that the second segment load after the reset (``vlseg3e8.v v24``)
 wrote. Those bytes are neither the values the model expects nor any value that
 the memory bytes the load reads have held. The AXI, MMU and issue models drop
 their transfers at the reset and the model takes over the memory image, so the
-fault is taken to be in the design. Both are listed in
+fault is taken to be in the design. It is listed in
 ``dv/known_failures.list``.
 
 Some checks run in every test: the response order and contents, the trap

@@ -131,8 +131,9 @@ and wires.
 | FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 3.76 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.39 over the whole run | `make test` (`fma_loop_16`) |
 | Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
 | Unit-stride segment loads, nf 2 to 8 at EEW 8 and 64, 40-cycle memory, no back-pressure, at the top level | 16 bytes per cycle | 32.00 in steady state at every shape, every byte of the range once at the port, in unit-stride bursts | `make test` (`seg_rate`) |
-| Unit-stride segment stores, same shapes and memory | 16 bytes per cycle | 0.71 at every shape (missed, one field per transfer) | `make test` (`seg_rate`, a known failure) |
+| Unit-stride segment stores, same shapes and memory | 16 bytes per cycle | 32.00 in steady state at every shape, every byte of the range once at the port, in unit-stride bursts | `make test` (`seg_rate`) |
 | Unit-stride segment loads, 24 back to back per shape, nf 2 to 8 at EEW 8 and 64, 40-cycle memory, in the LSU unit testbench | 16 bytes per cycle | 32.0 at every shape, from the first R beat to the last, with 32 bytes per R beat | `make -f dv/unit/lsu/lsu.mk lsu-perf` |
+| Unit-stride segment stores, same shapes and memory, in the LSU unit testbench | 16 bytes per cycle | 32.0 at every shape, from the first W beat to the last, with 32 bytes per W beat | `make -f dv/unit/lsu/lsu.mk lsu-perf` |
 | Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | 0.780 elements written to the lanes per cycle | `make test` (`gather`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
@@ -229,7 +230,7 @@ issue and write agreement) is in no block.
 ## Known issues
 
 Tests listed in `dv/known_failures.list` fail on this design and do not fail
-CI. It holds `seg_rate` and `seg_reset` at present.
+CI. It holds `seg_reset` at present.
 
 - The reduction unit still reads the source rows through its one VRF port,
   one row per cycle, and hands each lane its word of every row, so a lane's
@@ -243,15 +244,15 @@ CI. It holds `seg_rate` and `seg_reset` at present.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.58 and 3.39 FMAs per cycle).
-- Unit-stride segment loads move their range in 64-byte bursts and a segment
-  buffer turns the stream into field rows. In the LSU unit testbench they
+- Unit-stride segment loads and stores move their range in 64-byte bursts. A
+  segment buffer turns a load's stream into field rows, and a store interleave
+  turns a store's field rows into stream rows. In the LSU unit testbench both
   stream at 32.0 bytes per cycle at every nf from 2 to 8 at EEW 8 and 64, the
-  rate of the R channel (`make -f dv/unit/lsu/lsu.mk lsu-perf`), and at the
-  top level at 32.00 bytes per cycle (`seg_rate`). Segment stores
-  still move one field per transfer, about one field per cycle, against the
-  requirement that the LSU coalesce accesses into 64-byte bursts, so
-  `seg_rate` (in `dv/known_failures.list`) still fails on its store cases.
-  Strided and indexed segment accesses move one field per transfer by design.
+  rate of the R and W channels (`make -f dv/unit/lsu/lsu.mk lsu-perf`), and at
+  the top level at 32.00 bytes per cycle (`seg_rate`). Segment stores used to
+  move one field per single-beat transfer (0.71 bytes per cycle), and
+  `seg_rate` has left `dv/known_failures.list`. Strided and indexed segment
+  accesses move one field per transfer by design.
 - The gather figure is about 4% over its target, because a read slot is held
   about 42 cycles and 32 slots give a ceiling of about 0.76 to 0.78.
 - The permutation unit runs one instruction at a time and writes its first
