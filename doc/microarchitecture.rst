@@ -435,17 +435,19 @@ rows ``g * (nf+1)`` to ``g * (nf+1) + nf`` in memory order, and it closes. For
 example, ``vsseg3e16`` writes field 1 of group 0 into bytes 2, 3, 8, 9, 14, 15
 and so on of its bank, which is the read-out of the load run backwards. The
 spread is a fixed fan-out per nf and EEW, where every bank byte has at most one
-source per configuration (1,024 byte paths in all, the size of the load's
-read-out choice, spread over 256 bytes). No byte of the stream row has to
-choose among 32 positions.
+source per configuration (896 byte paths in all, against the 1,024 of the
+load's read-out choice, spread over 256 bytes), so no byte of a stream row
+chooses among 32 positions. The shift after it has six stages over the 256
+bytes of the bank.
 
 The interleave has two banks of eight stream rows. One fills at one field row
 per cycle while the other is read out at one stream row per cycle. Only the
 stream rows that hold bytes of the range leave, which are the rows of bytes
 ``vstart * (nf+1) * EEW`` to ``limit * (nf+1) * EEW - 1`` above the base
-(``stream_first`` and ``stream_last`` of the table entry). Each bank keeps one enable bit per segment of its group, taken from the
-row mask of its last field, and a stream row's byte enables are the bits of the
-segments its bytes belong to. So WSTRB is off for inactive segments, for those
+(``stream_first`` and ``stream_last`` of the table entry). Each bank keeps one
+enable bit per segment of its group, taken from the row mask of its last
+field, and a stream row's byte enables are the bits of the segments its bytes
+belong to, a fixed choice per nf, EEW and row. So WSTRB is off for inactive segments, for those
 below vstart and for the faulting segment and every segment above it. The last
 beat of a range that ends inside a beat carries bytes of the segment at the
 limit, with their strobes off, and a range that faults at a page boundary ends
@@ -457,9 +459,10 @@ buffer keep their order, because both queues are in request order and the beat
 stage takes a row only for the transfer at the head of the W plan. The LSU unit
 testbench streams 24 such stores back to back for every nf from 2 to 8 at EEW
 8 and 64 with a 40-cycle memory and measures 32.0 bytes per cycle from the
-first W beat to the last (``make -f dv/unit/lsu/lsu.mk lsu-perf``). A segment
-store reports read progress only when it closes, because its rows are read
-out of order.
+first W beat to the last (``make -f dv/unit/lsu/lsu.mk lsu-perf``), and
+``seg_rate`` measures 32.00 bytes per cycle at the top level. A segment store
+reports read progress only when it closes, because its rows are read out of
+order.
 
 Strided and indexed segment loads and stores are walked like strided
 accesses, and every element is followed by its fields in turn. Each field is
