@@ -4,10 +4,11 @@
 // them (vstart, element limit, v0). The address generator builds AW bursts like
 // the read pipe and records each in the W and B plans. The W stage mixes the
 // current row with the carried previous row and rotates the result into place,
-// so an unaligned base spreads two rows over three beats. An instruction is
-// reported done once its last beat has left the beat stage, which frees its ID
-// early; its table entry stays, for ordering and busy_o, until its last B
-// response is in.
+// so an unaligned base spreads two rows over three beats. The field rows of a
+// unit-stride segment store pass through the store interleave, which gives back
+// rows in memory order for the same beats. An instruction is reported done
+// once its last beat has left the beat stage, which frees its ID early; its
+// table entry stays, for ordering and busy_o, until its last B response is in.
 module ev_lsu_wr
   import ev_pkg::*;
   import ev_lsu_pkg::*;
