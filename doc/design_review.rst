@@ -11,8 +11,7 @@ accesses in 64-byte bursts through a segment buffer, worked from the
 specification alone, added R30 to R37, of which R30 and R33 changed that plan.
 The burst path is built for segment loads and, through a store interleave
 that turns field rows into stream rows, for segment stores. Rows R1 to R20
-changed the plan or the
-design. Of the later rows, those whose fix reads "none" record a case that was
+changed the plan or the design. Of the later rows, those whose fix reads "none" record a case that was
 worked through and found to be handled by the specification as written, so
 they name the rule that handles it and the test that keeps it. Each row is
 covered by the named top-level test (``make test``, ``dv/tests/top.list``) or
