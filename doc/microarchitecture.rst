@@ -539,6 +539,7 @@ instruction table, one per pipe 8 records                 flip-flops
 store row buffer                8 x (256 + 53) bits       flip-flops
 segment buffer                  2 x 8 x 256 bits          flip-flops
 store interleave                2 x 8 x 256 bits          flip-flops
+store interleave enables        2 x 32 bits               flip-flops
 =============================== ========================= ======================
 
 The W plan never reads the address of a transfer, which fills one of the two
@@ -550,7 +551,10 @@ into the page of the step register. The segment buffer and its read-out make
 most of the growth of the read pipe from 24,758 to 79,332 cells (the run
 before the burst path gave 151,134 cells for ``ev_lsu``). Its 4,096 bits are
 exactly at the limit for flip-flops, and the byte shifter and the 32-way
-choice of the read-out are larger than the bank itself.
+choice of the read-out are larger than the bank itself. These figures predate
+the store interleave, which adds to the write pipe a bank of the same size,
+the spread and six-stage shift in front of it and the choice of byte enables
+behind it.
 
 A plan queue (``ev_lsu_planq``) holds one ``xfer_t`` for every transfer that
 has left the address generator and not yet been matched with its beats or its

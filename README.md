@@ -337,8 +337,11 @@ CI. It holds `seg_reset` at present.
   segment buffer. Most of that is the buffer's read-out network, which picks
   every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
   which the segment rate allows, would roughly halve it. The store row buffer
-  (8 rows, 2,472 bits) and the segment buffer (2 banks of 8 rows, 4,096 bits)
-  are at or under the 4,096-bit limit and stay in flip-flops.
+  (8 rows, 2,472 bits), the segment buffer and the store interleave (2 banks
+  of 8 rows, 4,096 bits each) are at or under the 4,096-bit limit and stay in
+  flip-flops. The cell count predates the store interleave (see the
+  microarchitecture page), whose write side spreads and shifts each field row
+  into its bank rather than choosing among 32 positions per byte.
 - `make pnr` has laid out three blocks to the end, ev_cmt and the lane
   joins. Most blocks have not been laid out, and `ev_v0_bcast` misses hold
   at its inputs (see Place and route).
