@@ -141,7 +141,7 @@ and wires.
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,543,223 cells (196,000 µm², 21 fakeregfile macros), −969.5 ps worst slack and 18,779 failing endpoints (missed). Every failing path starts at the LSU write pipe's register-read request and runs through the AND of the four lanes' ready signals on the LSU, ev_perm and ev_red read ports and each lane's read arbitration and bank select into a read response register. Run on the tree before this version's reduction, entry and page-checker changes, in 2 h 51 min on a shared machine, at most 7.3 GB | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions, with the row pipeline split into its plan and pass stages | positive slack | 187,113 cells (18,317 flip-flops), +680.6 ps worst slack, from the engine's body flag to the value register | `make synth-perm` |
-| ev_lsu alone, same conditions | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
+| ev_lsu alone, same conditions, before the store interleave (not yet run after it) | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, before the registered grant of the shared read ports (not yet run after it) | positive slack | 223,512 cells, +502.1 ps worst slack, from `fdiv_issue_ok_i` to the shared read responses of ev_red and ev_perm | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
