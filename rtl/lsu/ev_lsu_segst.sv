@@ -193,7 +193,7 @@ module ev_lsu_segst
         base_q[fill_q] <= group_base;
         pos_q[fill_q] <= first_pos;
         end_q[fill_q] <= last_pos;
-        final_q[fill_q] <= in_last_i <= group_top;
+        final_q[fill_q] <= (in_last_i <= group_top);
         active_q[fill_q] <= in_active;
         nf_q[fill_q] <= in_nf_i;
         eew_q[fill_q] <= in_eew_i;
