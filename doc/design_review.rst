@@ -12,10 +12,9 @@ specification alone, added R30 to R37, of which R30 and R33 changed that plan.
 A review of the registered grant of the shared register read ports, worked
 from the specification and the RTL, added R38 to R45. R38 and R41 changed the
 design or its checkers, and R44 and R45 are left open.
-The burst path is built for segment loads. Segment stores still move one field
-per transfer, so the store cases of R33 and R34 and of their tests are ahead of
-the design. Rows R1 to R20 changed the plan or the
-design. Of the later rows, those whose fix reads "none" record a case that was
+The burst path is built for segment loads and, through a store interleave
+that turns field rows into stream rows, for segment stores. Rows R1 to R20
+changed the plan or the design. Of the later rows, those whose fix reads "none" record a case that was
 worked through and found to be handled by the specification as written, so
 they name the rule that handles it and the test that keeps it. Each row is
 covered by the named top-level test (``make test``, ``dv/tests/top.list``) or
@@ -324,7 +323,7 @@ and ``vmsbc`` a carry or borrow in from v0.
      - critical
      - The byte enables of a store stream row are off for inactive segments,
        below vstart and at and above the limit, and only the stream rows
-       inside the range leave the store segment buffer.
+       inside the range leave the store interleave.
      - ``seg_fault_page``, ``seg_resume_mu``
    * - R34
      - Reset while a ``vsseg8e64`` write burst is stopped after its first beat

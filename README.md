@@ -131,8 +131,9 @@ and wires.
 | FMA-loop throughput, 16-byte aligned arrays | 3.6 FMAs per cycle | 3.76 executed in the lanes in steady state (iterations 8 to 56 of 64), 3.39 over the whole run | `make test` (`fma_loop_16`) |
 | Answer of a unit-stride access that hits | 3 cycles after acceptance | 3 cycles | `make test` (`answer_latency`) |
 | Unit-stride segment loads, nf 2 to 8 at EEW 8 and 64, 40-cycle memory, no back-pressure, at the top level | 16 bytes per cycle | 32.00 in steady state at every shape, every byte of the range once at the port, in unit-stride bursts | `make test` (`seg_rate`) |
-| Unit-stride segment stores, same shapes and memory | 16 bytes per cycle | 0.71 at every shape (missed, one field per transfer) | `make test` (`seg_rate`, a known failure) |
+| Unit-stride segment stores, same shapes and memory | 16 bytes per cycle | 32.00 in steady state at every shape, every byte of the range once at the port, in unit-stride bursts | `make test` (`seg_rate`) |
 | Unit-stride segment loads, 24 back to back per shape, nf 2 to 8 at EEW 8 and 64, 40-cycle memory, in the LSU unit testbench | 16 bytes per cycle | 32.0 at every shape, from the first R beat to the last, with 32 bytes per R beat | `make -f dv/unit/lsu/lsu.mk lsu-perf` |
+| Unit-stride segment stores, same shapes and memory, in the LSU unit testbench | 16 bytes per cycle | 32.0 at every shape, from the first W beat to the last, with 32 bytes per W beat | `make -f dv/unit/lsu/lsu.mk lsu-perf` |
 | Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | 0.780 elements written to the lanes per cycle | `make test` (`gather`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
@@ -140,7 +141,7 @@ and wires.
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,543,223 cells (196,000 µm², 21 fakeregfile macros), −969.5 ps worst slack and 18,779 failing endpoints (missed). Every failing path starts at the LSU write pipe's register-read request and runs through the AND of the four lanes' ready signals on the LSU, ev_perm and ev_red read ports and each lane's read arbitration and bank select into a read response register. Run on the tree before this version's reduction, entry and page-checker changes, in 2 h 51 min on a shared machine, at most 7.3 GB | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions, with the row pipeline split into its plan and pass stages | positive slack | 187,113 cells (18,317 flip-flops), +680.6 ps worst slack, from the engine's body flag to the value register | `make synth-perm` |
-| ev_lsu alone, same conditions | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
+| ev_lsu alone, same conditions, before the store interleave (not yet run after it) | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and before the pick change of design review R38 | positive slack | 222,132 cells, +626.4 ps worst slack, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_red and ev_perm (223,512 cells and +502.1 ps before the registered grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
@@ -260,7 +261,7 @@ issue and write agreement) is in no block.
 ## Known issues
 
 Tests listed in `dv/known_failures.list` fail on this design and do not fail
-CI. It holds `seg_rate` and `seg_reset` at present.
+CI. It holds `seg_reset` at present.
 
 - The reduction unit still reads the source rows through its one VRF port,
   one row per cycle, and hands each lane its word of every row, so a lane's
@@ -274,15 +275,15 @@ CI. It holds `seg_rate` and `seg_reset` at present.
 - The FMA-loop figures count FMA results in the lanes over a steady-state
   window. Over the whole run of 64 iterations, which includes the fill of a
   40-cycle memory, they are lower (3.58 and 3.39 FMAs per cycle).
-- Unit-stride segment loads move their range in 64-byte bursts and a segment
-  buffer turns the stream into field rows. In the LSU unit testbench they
+- Unit-stride segment loads and stores move their range in 64-byte bursts. A
+  segment buffer turns a load's stream into field rows, and a store interleave
+  turns a store's field rows into stream rows. In the LSU unit testbench both
   stream at 32.0 bytes per cycle at every nf from 2 to 8 at EEW 8 and 64, the
-  rate of the R channel (`make -f dv/unit/lsu/lsu.mk lsu-perf`), and at the
-  top level at 32.00 bytes per cycle (`seg_rate`). Segment stores
-  still move one field per transfer, about one field per cycle, against the
-  requirement that the LSU coalesce accesses into 64-byte bursts, so
-  `seg_rate` (in `dv/known_failures.list`) still fails on its store cases.
-  Strided and indexed segment accesses move one field per transfer by design.
+  rate of the R and W channels (`make -f dv/unit/lsu/lsu.mk lsu-perf`), and at
+  the top level at 32.00 bytes per cycle (`seg_rate`). Segment stores used to
+  move one field per single-beat transfer (0.71 bytes per cycle), and
+  `seg_rate` has left `dv/known_failures.list`. Strided and indexed segment
+  accesses move one field per transfer by design.
 - The gather figure is about 4% over its target, because a read slot is held
   about 42 cycles and 32 slots give a ceiling of about 0.76 to 0.78.
 - The permutation unit runs one instruction at a time and writes its first
@@ -370,8 +371,11 @@ CI. It holds `seg_rate` and `seg_reset` at present.
   segment buffer. Most of that is the buffer's read-out network, which picks
   every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
   which the segment rate allows, would roughly halve it. The store row buffer
-  (8 rows, 2,472 bits) and the segment buffer (2 banks of 8 rows, 4,096 bits)
-  are at or under the 4,096-bit limit and stay in flip-flops.
+  (8 rows, 2,472 bits), the segment buffer and the store interleave (2 banks
+  of 8 rows, 4,096 bits each) are at or under the 4,096-bit limit and stay in
+  flip-flops. The cell count predates the store interleave (see the
+  microarchitecture page), whose write side spreads and shifts each field row
+  into its bank rather than choosing among 32 positions per byte.
 - `make pnr` has laid out three blocks to the end, ev_cmt and the lane
   joins. Most blocks have not been laid out, and `ev_v0_bcast` misses hold
   at its inputs (see Place and route).
