@@ -440,12 +440,14 @@ and ``vmsbc`` a carry or borrow in from v0.
        and ``ev_fdiv``'s output register, and from the second and third AND
        into the write registers of ``ev_perm``'s engine and mask writer and
        ``ev_red``'s state. It has the shape of the read chain that missed
-       timing in the last whole-design run, and it has not been measured.
+       timing in the first whole-design run. The second run measured it:
+       every one of its 16,384 failing endpoints is a bank flip-flop at the
+       end of this chain, with −221.9 ps worst slack.
      - major
      - Open. A registered grant per bank (an owner for each bank, chosen a
-       cycle ahead from the calendar's next slot) would remove it. Until then,
-       the whole-design timing has to be read for this path.
-     - ``make synth`` (not run after the registered read grant)
+       cycle ahead from the calendar's next slot) would remove it. The
+       whole-design miss is listed in the README's known issues.
+     - ``make synth`` (−221.9 ps, this path)
    * - R45
      - The registered grant takes the micro-op's arbitration out of the
        shared readies, but not out of the shared responses. Each bank port's

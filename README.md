@@ -138,7 +138,7 @@ and wires.
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
-| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,543,223 cells (196,000 µm², 21 fakeregfile macros), −969.5 ps worst slack and 18,779 failing endpoints (missed). Every failing path starts at the LSU write pipe's register-read request and runs through the AND of the four lanes' ready signals on the LSU, ev_perm and ev_red read ports and each lane's read arbitration and bank select into a read response register. Run on the tree before this version's reduction, entry and page-checker changes, in 2 h 51 min on a shared machine, at most 7.3 GB | `make synth` |
+| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,508,338 cells (192,000 µm², 142,119 flip-flops, 21 fakeregfile macros), −221.9 ps worst slack and 16,384 failing endpoints (missed, second attempt; −969.5 ps and 18,779 endpoints in the first). Every failing endpoint is a register-file bank flip-flop in a lane. The worst path starts at ev_perm's mask writer and runs through the shared write ports' chain of design review R44 (the four-lane AND of the `perm_wr` readies, each lane's write arbitration, the AND of the `red_wr` readies, the divide buffer's ready and `fdiv_wr_go`) into a bank's write address. The read-port chain of the first run is gone. Run on the tree before the store interleave and the pick change of R38, in 2 h 04 min, at most 7.97 GB | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions, with the row pipeline split into its plan and pass stages | positive slack | 187,113 cells (18,317 flip-flops), +680.6 ps worst slack, from the engine's body flag to the value register | `make synth-perm` |
 | ev_lsu alone, same conditions, before the store interleave (not yet run after it) | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
@@ -150,6 +150,31 @@ and wires.
 | RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
+
+### Whole-design synthesis by unit
+
+The units of the `make synth` run in the table above (ASAP7 slow corner,
+2.5 ns, before placement, ideal clocks and wires). Cells and area include a
+unit's submodules, and a lane holds ev_fma, ev_ialu, ev_cvt, ev_fdiv and the
+register file with its two banks. ev_red is flattened into the top level, so
+its cells are counted with the top's own logic. The worst slack is that of
+the unit's endpoints, with the start of that path. Units whose endpoints all
+have more than 1 ns of slack show ">1,000".
+
+| unit | cells | area (µm²) | flip-flops | macros | worst slack (ps) | worst path starts at | make target |
+|---|---|---|---|---|---|---|---|
+| four lanes | 889,202 | 110,620 | 82,800 | 0 | −221.9 (bank write) | ev_perm's mask writer | `make synth` |
+| ev_lsu | 205,884 | 31,733 | 23,751 | 21 | +840.5 | the write pipe's address generator | `make synth` |
+| ev_perm | 190,001 | 22,800 | 18,317 | 0 | +514.3 | its mask writer | `make synth` |
+| ev_sb | 89,907 | 10,100 | 4,188 | 0 | +918.1 | its write fronts | `make synth` |
+| ev_seq | 56,478 | 7,500 | 9,356 | 0 | +896.1 | an issue stage's current instruction | `make synth` |
+| ev_cmt | 6,598 | 901 | 1,003 | 0 | >1,000 | | `make synth` |
+| ev_red and the top's own logic | 70,268 | 8,346 | 2,704 | 0 | +837.7 (ev_red's FMA), +865.7 (top) | ev_red's sum engine, ev_perm's mask writer | `make synth` |
+| whole design | 1,508,338 | 192,000 | 142,119 | 21 | −221.9 | ev_perm's mask writer | `make synth` |
+
+Inside the lanes, the endpoints of ev_fdiv have +378.5 ps and the lane's own
+logic +280.1 ps at worst, both on paths from the same start. ev_fma, ev_ialu
+and ev_cvt have more than 1 ns at every endpoint.
 
 ### Code coverage
 
@@ -249,7 +274,7 @@ Every signal net of the three is routed. The other blocks have not passed:
   bank of the instruction queue, 8 x 294 bits), but its synthesis was ended
   by the out-of-memory killer at 11.7 GB, 15 minutes into the first
   optimization after the memories were mapped to flip-flops, on a shared
-  machine. `make synth` peaked at 7.3 GB for the whole design.
+  machine. `make synth` peaked at 8.0 GB for the whole design.
 - `perm_plan`, `perm_pass` and `red_fsum` were synthesized only, and `sb`,
   `fma`, `ialu`, `cvt`, `fdiv`, `lane_red`, `vrf_bank`, `perm_cmp`,
   `perm_mwr`, `lsu_chk`, `lsu_rd`, `lsu_wr`, `vrf`, `lane`, `perm`, `red` and
@@ -352,21 +377,21 @@ CI. It holds `seg_reset` at present.
   pair of a live ID and an older one (120 pairs). It synthesizes to 89,622
   cells (`make synth-sb`), and its size cannot follow what the units consume
   until that interface changes.
-- The whole design missed 2.5 ns by 969.5 ps (`make synth`) before the shared
-  register read ports got their registered grant. The read ports that ev_lsu,
-  ev_perm and ev_red share across the four lanes take a row only when all four
-  lanes are ready, and each lane's ready then depended on its own arbitration
-  between those ports, so the request of one port passed through all four
-  lanes' arbiters into the next port's request before it reached a bank
-  select. The slice in front of ev_perm's requests, added after the first run
-  (−1,173 ps), removed ev_perm's own logic from those paths but not the chain
-  through the lanes. Each lane now makes its shared ports ready from a flop
-  (see "Register file and lanes" in the microarchitecture page), so that chain
-  is gone, but the whole design has not been synthesized again. The shared
-  write ports still make each lane's ready from the other ports' fires, which
-  pass through the same AND of four lanes, so a chain of the same shape remains
-  on the write side (design review, R44). Outside those paths the worst slack
-  was +231 ps (the lanes' mask inputs from ev_perm).
+- The whole design misses 2.5 ns by 221.9 ps (`make synth`, 16,384 failing
+  endpoints), after two attempts at the clock. This is listed as a miss. The
+  first run (−969.5 ps) failed on the shared register read ports, whose
+  ready in each lane depended on that lane's arbitration between the ports
+  and was ANDed over the four lanes. Each lane now makes those ports ready
+  from a flop, and none of the failing paths of the second run passes through
+  them. The shared write ports still have the old shape (design review, R44).
+  ev_perm's, ev_red's and the divide buffer's write ready in each lane follow
+  from the fires of the ports ahead of them, each fire is a valid ANDed with
+  the four lanes' readies, and the chain ends in `fdiv_wr_go` and the bank
+  write addresses. Every failing endpoint is a bank flip-flop of a lane's
+  register file. A registered owner per bank, chosen a cycle ahead, would cut
+  the chain as the read grant did. It is not built, and the second run
+  measured the tree before the store interleave and the pick change of R38.
+  Outside the lanes' banks the worst slack is +280.1 ps.
 - ev_lsu is 206,216 cells (`make synth-lsu`), 55,082 more than before the
   segment buffer. Most of that is the buffer's read-out network, which picks
   every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
