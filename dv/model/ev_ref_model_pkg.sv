@@ -507,8 +507,9 @@ package ev_ref_model_pkg;
       default: width_eb = 8;
     endcase
 
-    // legality
+    // legality (RVV 1.0 reserves sumop 10000 for stores)
     if (vill()) return illegal(insn);
+    if (ff && store) return illegal(insn);
     if (indexed) begin
       data_eb = sew() / 8;
       index_eb = width_eb;
@@ -1336,7 +1337,7 @@ package ev_ref_model_pkg;
     int dn = regs_of(dst_l8);
     int db = widen ? 2 * nb : nb;
     bit vs1_vec = vector_src && !unary_vs1 && op != "vcompress";
-    bit vs2_vec = !no_vs2 && !in_list(op, "vmsbf vmsif vmsof viota vcompress");
+    bit vs2_vec = !no_vs2 && !in_list(op, "vmsbf vmsif vmsof viota");
     bit masked = !vm && !carry;
 
     // shapes the configuration cannot hold

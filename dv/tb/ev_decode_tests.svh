@@ -38,9 +38,6 @@
     if ((funct6 == 6'b010000 || funct6 == 6'b010100) && rnd_pct(75))
       vs1 = rnd_pct(33) ? rnd_range(0, 3) : rnd_range(16, 17);
     if ((funct6 inside {6'b010000, 6'b010100, 6'b010111}) && rnd_pct(50)) vs2 = 0;
-    // The model does not check the alignment of vcompress's vs2 group, so vcompress gets a vs2
-    // aligned for any LMUL. The ev_seq unit sweep checks the misaligned form.
-    if (funct3 == 3'b010 && funct6 == 6'b010111) vs2 = 8 * rnd_range(0, 3);
     case (rnd_range(0, 3))
       0: rs1 = rnd64();
       1: rs1 = 64'hffff_ffff_ffff_0000 | 64'(rnd_range(0, 65535));
@@ -78,10 +75,6 @@
         default: lumop = 0;
       endcase
       if (lumop == 5'b01000 && rnd_pct(75)) nf = (1 << rnd_range(0, 3)) - 1;
-      // The model takes a segment store with sumop 10000 for a unit-stride segment store,
-      // which RVV 1.0 reserves, so that store is sent with nf 0 only. The ev_seq unit sweep
-      // checks the segment form against the specification.
-      if (store && lumop == 5'b10000) nf = 0;
       vs2 = lumop;
     end
     rs2 = 64'(rnd_range(0, 48));

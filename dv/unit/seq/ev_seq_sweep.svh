@@ -604,24 +604,6 @@
     what = $sformatf("sweep %0d: 0x%08h rs1 %h rs2 %h frm %0d at vtype %h vl %0d vstart %0d",
                      number, insn, rs1, rs2, frm, m_vtype, m_vl, m_vstart);
     expected = ev_ref_model_pkg::execute(insn, rs1, rs2, frm, 2'd1);
-    // The model takes a segment store with sumop 10000 for a unit-stride one, but RVV 1.0
-    // reserves that sumop for stores, so we expect illegal and undo the model's step
-    if (insn[6:0] == OPC_STORE_FP && insn[27:26] == 2'b00 && insn[24:20] == 5'b10000 &&
-        expected.kind != ev_tb_pkg::RESP_ILLEGAL) begin
-      expected = ev_ref_model_pkg::illegal(insn);
-      ev_ref_model_pkg::vstart = m_vstart;
-      ev_ref_model_pkg::vl = m_vl;
-      sweep_count("store with sumop 10000 (model overruled)");
-    end
-    // The model does not check the alignment of vcompress's vs2 group, which RVV 1.0 requires
-    // like that of any other group, so a misaligned one is expected illegal
-    if (insn[6:0] == OPC_OP_V && insn[14:12] == F3_OPMVV && insn[31:26] == 6'b010111 &&
-        m_lmul8() > 8 && int'(insn[24:20]) % (m_lmul8() / 8) != 0 && !m_vtype[XLEN-1] &&
-        expected.kind != ev_tb_pkg::RESP_ILLEGAL) begin
-      expected = ev_ref_model_pkg::illegal(insn);
-      ev_ref_model_pkg::vstart = m_vstart;
-      sweep_count("vcompress with vs2 not aligned (model overruled)");
-    end
     model_mem = ev_ref_model_pkg::last_is_mem && expected.kind != ev_tb_pkg::RESP_ILLEGAL;
     // the page checker of this testbench finds no fault
     if (model_mem) begin
