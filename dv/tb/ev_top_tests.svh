@@ -1082,6 +1082,7 @@
   `include "ev_review_tests.svh"
   `include "ev_busy_tests.svh"
   `include "ev_seg_tests.svh"
+  `include "ev_seg_check_tests.svh"
   `include "ev_decode_tests.svh"
 
   // Test processes
