@@ -359,3 +359,96 @@ and ``vmsbc`` a carry or borrow in from v0.
        bursts, rotate and page pops are those of a misaligned unit-stride
        access.
      - ``seg_misaligned``, ``seg_rate`` (byte counts at the port)
+   * - R38
+     - ``vsseg5e16.v v16, (a0)`` at LMUL 1 whose segment 17 starts 9 bytes
+       below a page that is mapped read-only. A ``vlseg5e16.v`` of the same
+       bytes just before it leaves the page in the micro-TLB with read set
+       and write clear, so the store's check hits there and the MMU is not
+       asked. Taken as a translation, the hit would let the fields of
+       segments 17 to 31 out. The last block below the page holds segments
+       12 to 16 and the first 9 bytes of segment 17.
+     - critical
+     - none. The checker uses the permissions the micro-TLB caches
+       (specification, MMU port), and a store to a page without write
+       permission is a store page fault, so the answer is RESP_FAULT at
+       segment 17 with cause 15 and the page boundary as tval, segments 0 to
+       16 are written and no byte of the read-only page changes. The unmapped
+       and access-fault forms are ``seg_fault_page``.
+     - ``seg_store_ro_page``
+   * - R39
+     - ``vlseg7e8ff.v v8, (a0)`` trimmed at a segment that starts inside the
+       last 64-byte block below an access-faulting page, so the block's burst
+       brings in bytes of the trimming segment, also from a vstart equal to
+       the trimming segment. ``seg_ff_burst`` compares the registers once per
+       nf, after 48 loads into the same group, so a field of a trimmed
+       segment that one load writes is overwritten by the next before the
+       compare.
+     - major
+     - none for the design. The range of a segment load ends at the last
+       byte of the segment below the limit, and every field row is masked by
+       the limit (R35), so neither the faulting page nor a field of the
+       trimming segment is touched, and a trim at vstart sets vl to vstart
+       and writes nothing. The new test compares the registers and vl after
+       every load and fails any burst on the faulting page.
+     - ``seg_ff_trim_each``
+   * - R40
+     - ``vsseg4e32.v v16, (a0), v0.t`` with only the last segment active, so
+       the 64-byte blocks below it hold only inactive segments. The
+       specification does not say whether such a block is sent with WSTRB
+       off or not sent at all.
+     - minor
+     - none. A beat without strobes changes no byte, and a page that only
+       inactive segments touch is never accessed. The tests check WSTRB, the
+       memory after each store and the pages, not the number of beats.
+     - ``seg_masked_store``, ``masked_unmapped_segidx``
+   * - R41
+     - ``vlseg4e32.v v8`` then ``vlseg3e32.v v10`` back to back (WAW on v10
+       and v11), and the reverse order, in which the younger's upper fields
+       land on the older's lower ones. ``seg_overlap_b2b`` compares the
+       registers after every second round, and most of these groups are
+       written again in the same round (``vlseg8e8.v v8`` after the pair), so
+       a lost WAW order there is not seen.
+     - major
+     - none for the design (R36). The new test runs seven such sets, two and
+       three loads deep with EEW 8 to 64, LMUL 1 to 4, a shorter younger load
+       over the same group and a store over the loads' group, with a store of
+       the overlapped group right behind, and compares the registers and the
+       memory after each set, at 40 cycles latency and on a noisy bus.
+     - ``seg_overlap_each``
+   * - R42
+     - ``vsseg8e64.v v16, (a0)`` at a 64-byte aligned base, reset after the
+       first W beat of a two-beat burst, with a second segment store behind
+       it. The first 32 bytes of the block are in memory and the rest are
+       not. Until now only round 0 of ``seg_reset`` reached this case, and
+       that test is a known failure for its load round, so no check of it
+       ran in CI.
+     - major
+     - none. A reset is taken only together with the interconnect, and the
+       memory keeps what reached it (specification, Clock and reset). After
+       reset every queue is empty, so no beat of the cut stores may follow.
+       The new test loads other data into the store's source in the first
+       cycle after reset, checks that no byte changes before the next store,
+       then stores and reads back the same bytes, in four rounds (cut after
+       the address alone and after one to three beats).
+     - ``seg_reset_store``
+   * - R43
+     - ``vsseg8e64.v v16`` at vl 5 from vstart 5 and 7, and the segment
+       stores resumed from the faulting segment or from ``csrw vstart``.
+     - critical
+     - none. Elements below vstart do not change and WSTRB covers only
+       active elements below the limit (R33), so a store from vstart at or
+       above vl moves no byte.
+     - ``seg_misaligned_each``, ``seg_fault_page``, ``seg_resume_mu``
+   * - R44
+     - Segment loads and stores at nf 2 to 8, EEW 8 and 64, from bytes 1, 29
+       and 63 of a block, where some segment crosses a beat inside a block
+       and some crosses a block. ``seg_misaligned`` compares the registers
+       and memory once per nf, after 20 loads into one group and 20 stores
+       over overlapping ranges, so only the last access of a group is
+       compared whole.
+     - major
+     - none for the design (R37). The new test checks that the case is
+       reached, dumps the registers after every load and compares the
+       memory after every store, with no WSTRB on the 64 bytes around the
+       range, in the tail or below vstart.
+     - ``seg_misaligned_each``

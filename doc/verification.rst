@@ -37,6 +37,8 @@ file                             contents
                                  accesses, and the AXI address monitor
 ``dv/tb/ev_busy_tests.svh``      stores under write backpressure, MMU requests per
                                  page and the core's scalar accesses
+``dv/tb/ev_seg_check_tests.svh`` unit-stride segment cases with a check after every
+                                 access (design review rows R38 to R44)
 ``dv/tb/ev_trace_replay.svh``    the trace reader
 ``dv/tb/ev_tb_cov.sv``           the covergroups
 ``dv/tb/ev_tb_dpi.cpp``          writes the coverage data file before the testbench
@@ -213,8 +215,10 @@ so a fault in any field of segment ``i`` leaves every field of segment ``i``
 and above unwritten. ``resp_tval_o`` is the lowest faulting byte of the
 segment. The model makes these accesses illegal where RVV 1.0 reserves them:
 nf times EMUL above 8, a field group past v31, a group not aligned to its
-EMUL, a masked load into v0, and an indexed load whose destination overlaps the
-index group other than as RVV 1.0 allows (never for a segment load).
+EMUL, a masked load into v0, an indexed load whose destination overlaps the
+index group other than as RVV 1.0 allows (never for a segment load), and a
+segment store with sumop 10000, which RVV 1.0 reserves because stores have no
+fault-only-first form.
 
 Stores in element order (strided, segment, ordered indexed) write the model
 image in that order, so the last active element wins. For an unordered indexed
@@ -455,6 +459,36 @@ seg_resume_mu           masked ``vlseg``/``vsseg`` under mask undisturbed from a
                         nonzero vstart, with vstart equal to vl, and a masked load
                         that faults on an active straddling segment and is resumed
                         from it
+seg_store_ro_page       ``vsseg`` at nf 2 to 8 and every EEW whose segment straddles
+                        into a read-only page by 1 byte, all but one byte and half
+                        the segment, with the page held in the micro-TLB by a
+                        segment load of the same bytes or asked of the MMU; the
+                        answer and cause, no WSTRB on the faulting and later
+                        segments, no burst on the page and the memory, then the
+                        store resumed with the page writable
+seg_ff_trim_each        ``vlseg<nf>e<eew>ff`` at nf 2 to 8, EEW 8 and 64, trimmed at
+                        segment 1 and in the middle by a segment that starts inside
+                        the last block below an unmapped or access-faulting page,
+                        unmasked, masked and from a vstart equal to the trimming
+                        segment; vl and every register compared after each load,
+                        and no burst on the access-faulting page
+seg_overlap_each        seven sets of two or three segment loads back to back into
+                        overlapping groups (EEW 8 to 64, LMUL 1 to 4, a shorter
+                        younger load, a store over the loads' group) with a store of
+                        the overlapped group behind; registers and memory compared
+                        after each set, at 40 cycles latency and on a noisy bus
+seg_reset_store         reset while segment stores have their writes cut off after
+                        the address alone and after one to three W beats; a
+                        whole-register load of other data in the first cycle after
+                        reset, no byte changed before the next store, then the same
+                        store and a segment load of its bytes. It fails when no
+                        round cuts a write burst between its beats
+seg_misaligned_each     ``vlseg``/``vsseg`` at nf 2 to 8, EEW 8 and 64, from bytes 1,
+                        29 and 63 of a block (checked to cross a beat and a block),
+                        vl below VLMAX and from a nonzero vstart; registers after
+                        every load, memory and no WSTRB around the range, in the
+                        tail or below vstart after every store, and a store from
+                        vstart at and above vl
 red_osum_nan            ``vfredosum`` and ``vfwredosum`` at SEW 16, 32 and 64, LMUL 1
                         and 8, with a quiet NaN and a signaling NaN in the middle of
                         the vector, the signaling NaN inactive and last, and vl of 0
