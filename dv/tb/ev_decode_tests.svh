@@ -145,5 +145,23 @@
     end
     u_issue.frm = FRM_RNE;
     settle("decode sweep");
+
+    // reserved forms that the random draw rarely reaches: segment stores with sumop 10000, and
+    // vcompress with a vs2 group off its LMUL alignment next to an aligned one
+    for (int nf = 2; nf <= 8; nf++) begin
+      vsetvli(8, 0, -1);
+      u_issue.issue(enc_mem(1, nf - 1, 0, 1, 5'b10000, X_BASE, 8, 8), VA_DATA);
+      expect_response($sformatf("vsseg%0d with sumop 10000", nf), RESP_ILLEGAL);
+    end
+    for (int lcode = 1; lcode <= 3; lcode++) begin
+      int regs = 1 << lcode;
+      vsetvli(16, lcode, -1);
+      u_issue.issue({6'b010111, 1'b1, 5'(8 + regs / 2), 5'd24, 3'b010, 5'd0, OPC_OPV});
+      expect_response($sformatf("vcompress at %s with vs2 v%0d", lmul_name(lcode), 8 + regs / 2),
+                      RESP_ILLEGAL);
+      u_issue.issue({6'b010111, 1'b1, 5'd8, 5'd24, 3'b010, 5'd0, OPC_OPV});
+      expect_response($sformatf("vcompress at %s with vs2 v8", lmul_name(lcode)), RESP_ACCEPT);
+    end
+    settle("decode sweep, reserved forms");
     dump_and_check("decode sweep");
   endtask

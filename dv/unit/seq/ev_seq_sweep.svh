@@ -604,6 +604,13 @@
     what = $sformatf("sweep %0d: 0x%08h rs1 %h rs2 %h frm %0d at vtype %h vl %0d vstart %0d",
                      number, insn, rs1, rs2, frm, m_vtype, m_vl, m_vstart);
     expected = ev_ref_model_pkg::execute(insn, rs1, rs2, frm, 2'd1);
+    // reserved forms counted on their own, so the summary shows that the sweep reaches them
+    if (insn[6:0] == OPC_STORE_FP && insn[27:26] == 2'b00 && insn[24:20] == 5'b10000 &&
+        insn[31:29] != 0)
+      sweep_count("segment store with sumop 10000");
+    if (insn[6:0] == OPC_OP_V && insn[14:12] == F3_OPMVV && insn[31:26] == 6'b010111 &&
+        m_lmul8() > 8 && int'(insn[24:20]) % (m_lmul8() / 8) != 0 && !m_vtype[XLEN-1])
+      sweep_count("vcompress with vs2 not aligned");
     model_mem = ev_ref_model_pkg::last_is_mem && expected.kind != ev_tb_pkg::RESP_ILLEGAL;
     // the page checker of this testbench finds no fault
     if (model_mem) begin
