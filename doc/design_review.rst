@@ -11,9 +11,15 @@ accesses in 64-byte bursts through a segment buffer, worked from the
 specification alone, added R30 to R37, of which R30 and R33 changed that plan.
 The burst path is built for segment loads. Segment stores still move one field
 per transfer, so the store cases of R33 and R34 and of their tests are ahead of
-the design. Rows R1 to R20 changed the plan or the
-design. Of the later rows, those whose fix reads "none" record a case that was
-worked through and found to be handled by the specification as written, so
+the design. A review of the unit-stride segment path for loads and for stores
+in 64-byte bursts, worked from the specification alone, added R38 to R44. None
+of them changes the design. R39, R41, R42 and R44 record a gap in the tests
+before them (a compare that came too late to see the fault of its case, or a
+check that ran only inside a known failure), and each names the new test that
+closes it. The new tests pass on the design except ``seg_reset_store``, which
+cannot reach its case while segment stores use single-beat transfers. Rows R1
+to R20 changed the plan or the design. Of the later rows, those whose fix reads
+"none" record a case that was worked through and found to be handled by the specification as written, so
 they name the rule that handles it and the test that keeps it. Each row is
 covered by the named top-level test (``make test``, ``dv/tests/top.list``) or
 run. The status of each test is in the README's known issues. The tests named
