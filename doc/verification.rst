@@ -670,6 +670,13 @@ their transfers at the reset and the model takes over the memory image, so the
 fault is taken to be in the design. Both are listed in
 ``dv/known_failures.list``.
 
+``seg_store_ro_page``, ``seg_ff_trim_each``, ``seg_overlap_each`` and
+``seg_misaligned_each`` pass on the same design. ``seg_reset_store`` passes
+every memory, register and response check of its four rounds, but segment
+stores still use single-beat transfers, so no round cuts a write burst between
+its beats and the test fails its check that the case is reached. It is listed
+in ``dv/known_failures.list`` too.
+
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are
 outstanding, ``drained_o`` low while any AXI transfer is outstanding, and the
