@@ -12,8 +12,8 @@ specification alone, added R30 to R37, of which R30 and R33 changed that plan.
 The burst path is built for segment loads. Segment stores still move one field
 per transfer, so the store cases of R33 and R34 and of their tests are ahead of
 the design. A review of the unit-stride segment path for loads and for stores
-in 64-byte bursts, worked from the specification alone, added R38 to R44. None
-of them changes the design. R39, R41, R42 and R44 record a gap in the tests
+in 64-byte bursts, worked from the specification alone, added R46 to R52. None
+of them changes the design. R47, R49, R50 and R52 record a gap in the tests
 before them (a compare that came too late to see the fault of its case, or a
 check that ran only inside a known failure), and each names the new test that
 closes it. The new tests pass on the design except ``seg_reset_store``, which
@@ -365,7 +365,7 @@ and ``vmsbc`` a carry or borrow in from v0.
        bursts, rotate and page pops are those of a misaligned unit-stride
        access.
      - ``seg_misaligned``, ``seg_rate`` (byte counts at the port)
-   * - R38
+   * - R46
      - ``vsseg5e16.v v16, (a0)`` at LMUL 1 whose segment 17 starts 9 bytes
        below a page that is mapped read-only. A ``vlseg5e16.v`` of the same
        bytes just before it leaves the page in the micro-TLB with read set
@@ -381,7 +381,7 @@ and ``vmsbc`` a carry or borrow in from v0.
        16 are written and no byte of the read-only page changes. The unmapped
        and access-fault forms are ``seg_fault_page``.
      - ``seg_store_ro_page``
-   * - R39
+   * - R47
      - ``vlseg7e8ff.v v8, (a0)`` trimmed at a segment that starts inside the
        last 64-byte block below an access-faulting page, so the block's burst
        brings in bytes of the trimming segment, also from a vstart equal to
@@ -397,7 +397,7 @@ and ``vmsbc`` a carry or borrow in from v0.
        and writes nothing. The new test compares the registers and vl after
        every load and fails any burst on the faulting page.
      - ``seg_ff_trim_each``
-   * - R40
+   * - R48
      - ``vsseg4e32.v v16, (a0), v0.t`` with only the last segment active, so
        the 64-byte blocks below it hold only inactive segments. The
        specification does not say whether such a block is sent with WSTRB
@@ -407,7 +407,7 @@ and ``vmsbc`` a carry or borrow in from v0.
        inactive segments touch is never accessed. The tests check WSTRB, the
        memory after each store and the pages, not the number of beats.
      - ``seg_masked_store``, ``masked_unmapped_segidx``
-   * - R41
+   * - R49
      - ``vlseg4e32.v v8`` then ``vlseg3e32.v v10`` back to back (WAW on v10
        and v11), and the reverse order, in which the younger's upper fields
        land on the older's lower ones. ``seg_overlap_b2b`` compares the
@@ -421,7 +421,7 @@ and ``vmsbc`` a carry or borrow in from v0.
        the overlapped group right behind, and compares the registers and the
        memory after each set, at 40 cycles latency and on a noisy bus.
      - ``seg_overlap_each``
-   * - R42
+   * - R50
      - ``vsseg8e64.v v16, (a0)`` at a 64-byte aligned base, reset after the
        first W beat of a two-beat burst, with a second segment store behind
        it. The first 32 bytes of the block are in memory and the rest are
@@ -437,7 +437,7 @@ and ``vmsbc`` a carry or borrow in from v0.
        then stores and reads back the same bytes, in four rounds (cut after
        the address alone and after one to three beats).
      - ``seg_reset_store``
-   * - R43
+   * - R51
      - ``vsseg8e64.v v16`` at vl 5 from vstart 5 and 7, and the segment
        stores resumed from the faulting segment or from ``csrw vstart``.
      - critical
@@ -445,7 +445,7 @@ and ``vmsbc`` a carry or borrow in from v0.
        active elements below the limit (R33), so a store from vstart at or
        above vl moves no byte.
      - ``seg_misaligned_each``, ``seg_fault_page``, ``seg_resume_mu``
-   * - R44
+   * - R52
      - Segment loads and stores at nf 2 to 8, EEW 8 and 64, from bytes 1, 29
        and 63 of a block, where some segment crosses a beat inside a block
        and some crosses a block. ``seg_misaligned`` compares the registers

@@ -38,7 +38,7 @@ file                             contents
 ``dv/tb/ev_busy_tests.svh``      stores under write backpressure, MMU requests per
                                  page and the core's scalar accesses
 ``dv/tb/ev_seg_check_tests.svh`` unit-stride segment cases with a check after every
-                                 access (design review rows R38 to R44)
+                                 access (design review rows R46 to R52)
 ``dv/tb/ev_trace_replay.svh``    the trace reader
 ``dv/tb/ev_tb_cov.sv``           the covergroups
 ``dv/tb/ev_tb_dpi.cpp``          writes the coverage data file before the testbench
