@@ -38,9 +38,6 @@
     if ((funct6 == 6'b010000 || funct6 == 6'b010100) && rnd_pct(75))
       vs1 = rnd_pct(33) ? rnd_range(0, 3) : rnd_range(16, 17);
     if ((funct6 inside {6'b010000, 6'b010100, 6'b010111}) && rnd_pct(50)) vs2 = 0;
-    // The model does not check the alignment of vcompress's vs2 group, so vcompress gets a vs2
-    // aligned for any LMUL. The ev_seq unit sweep checks the misaligned form.
-    if (funct3 == 3'b010 && funct6 == 6'b010111) vs2 = 8 * rnd_range(0, 3);
     case (rnd_range(0, 3))
       0: rs1 = rnd64();
       1: rs1 = 64'hffff_ffff_ffff_0000 | 64'(rnd_range(0, 65535));
@@ -78,10 +75,6 @@
         default: lumop = 0;
       endcase
       if (lumop == 5'b01000 && rnd_pct(75)) nf = (1 << rnd_range(0, 3)) - 1;
-      // The model takes a segment store with sumop 10000 for a unit-stride segment store,
-      // which RVV 1.0 reserves, so that store is sent with nf 0 only. The ev_seq unit sweep
-      // checks the segment form against the specification.
-      if (store && lumop == 5'b10000) nf = 0;
       vs2 = lumop;
     end
     rs2 = 64'(rnd_range(0, 48));
@@ -152,5 +145,23 @@
     end
     u_issue.frm = FRM_RNE;
     settle("decode sweep");
+
+    // reserved forms that the random draw rarely reaches: segment stores with sumop 10000, and
+    // vcompress with a vs2 group off its LMUL alignment next to an aligned one
+    for (int nf = 2; nf <= 8; nf++) begin
+      vsetvli(8, 0, -1);
+      u_issue.issue(enc_mem(1, nf - 1, 0, 1, 5'b10000, X_BASE, 8, 8), VA_DATA);
+      expect_response($sformatf("vsseg%0d with sumop 10000", nf), RESP_ILLEGAL);
+    end
+    for (int lcode = 1; lcode <= 3; lcode++) begin
+      int regs = 1 << lcode;
+      vsetvli(16, lcode, -1);
+      u_issue.issue({6'b010111, 1'b1, 5'(8 + regs / 2), 5'd24, 3'b010, 5'd0, OPC_OPV});
+      expect_response($sformatf("vcompress at %s with vs2 v%0d", lmul_name(lcode), 8 + regs / 2),
+                      RESP_ILLEGAL);
+      u_issue.issue({6'b010111, 1'b1, 5'd8, 5'd24, 3'b010, 5'd0, OPC_OPV});
+      expect_response($sformatf("vcompress at %s with vs2 v8", lmul_name(lcode)), RESP_ACCEPT);
+    end
+    settle("decode sweep, reserved forms");
     dump_and_check("decode sweep");
   endtask
