@@ -52,6 +52,10 @@ package ev_ref_mem_pkg;
   // write that changes one is an older store arriving late
   byte unsigned scalar_guard[longint unsigned];
 
+  // Bytes whose latest store in program order took its value from a register byte that is
+  // undefined (after a reset), so a load of one gives an undefined register byte as well
+  bit unknown_bytes[longint unsigned];
+
   function automatic void clear_all();
     pt4k.delete();
     pt2m.delete();
@@ -65,6 +69,7 @@ package ev_ref_mem_pkg;
     choice_values.delete();
     choice_of.delete();
     scalar_guard.delete();
+    unknown_bytes.delete();
   endfunction
 
   // A reset ends every store in flight, so the model takes over what reached the bus and only
@@ -76,6 +81,7 @@ package ev_ref_mem_pkg;
     expected_writes.delete();
     model_mem.delete();
     foreach (bus_mem[pa]) model_mem[pa] = bus_mem[pa];
+    unknown_bytes.delete();
     undecided.delete();
     choice_pas.delete();
     choice_values.delete();
@@ -126,6 +132,7 @@ package ev_ref_mem_pkg;
   function automatic void scalar_write(longint unsigned pa, byte unsigned value);
     preload(pa, value);
     undecided.delete(pa);
+    unknown_bytes.delete(pa);
     if (choice_of.exists(pa)) drop_choice(choice_of[pa]);
     scalar_guard[pa] = value;
   endfunction
@@ -134,6 +141,7 @@ package ev_ref_mem_pkg;
     model_mem[pa] = value;
     expected_writes[pa][value] = 1'b1;
     scalar_guard.delete(pa);
+    unknown_bytes.delete(pa);
     undecided.delete(pa);
     if (choice_of.exists(pa)) drop_choice(choice_of[pa]);
   endfunction

@@ -419,10 +419,14 @@ package ev_ref_model_pkg;
         logic [3:0] cause;
         longint unsigned pa = translate(address + longint'(k), store, cause);
         if (store) begin
-          if (!group_known(vd, i * eb + k)) wild_bytes[pa] = 1;
           model_write(pa, group_byte(vd, i * eb + k));
+          if (!group_known(vd, i * eb + k)) begin
+            wild_bytes[pa] = 1;
+            unknown_bytes[pa] = 1;
+          end
         end else begin
-          set_group_byte(vd, i * eb + k, model_read(pa), !undecided.exists(pa));
+          set_group_byte(vd, i * eb + k, model_read(pa),
+                         !undecided.exists(pa) && !unknown_bytes.exists(pa));
         end
       end
     end
@@ -574,9 +578,13 @@ package ev_ref_model_pkg;
           if (store) begin
             writes[pa].push_back(group_byte(group, i * data_eb + k));
             if (!group_known(group, i * data_eb + k)) writes_wild[pa] = 1;
-            if (!unordered) model_write(pa, group_byte(group, i * data_eb + k));
+            if (!unordered) begin
+              model_write(pa, group_byte(group, i * data_eb + k));
+              if (!group_known(group, i * data_eb + k)) unknown_bytes[pa] = 1;
+            end
           end else begin
-            set_group_byte(group, i * data_eb + k, model_read(pa), !undecided.exists(pa));
+            set_group_byte(group, i * data_eb + k, model_read(pa),
+                           !undecided.exists(pa) && !unknown_bytes.exists(pa));
           end
         end
       end
@@ -595,6 +603,7 @@ package ev_ref_model_pkg;
           if (!seen) values.push_back(writes[pa][w]);
         end
         if (values.size() > 1) undecided[pa] = values;
+        if (writes_wild.exists(pa)) unknown_bytes[pa] = 1;
       end
     end
 
