@@ -21,6 +21,11 @@ module ev_lsu_segbuf_chk
     input logic [TAB_IDX_W-1:0] out_tab
 );
 
+  // a reset leaves no bank open or full and the read-out at field 0 of bank 0
+  a_reset_empty :
+  assert property (@(posedge clk_i) !rst_ni |=> (full_q == '0) && !open_q && !fill_q && !read_q &&
+                   (field_q == '0));
+
   // a bank that is full or open takes no stream row
   a_write_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
