@@ -20,7 +20,8 @@ run. The status of each test is in the README's known issues. The tests named
 by R21 to R29 and ``rev_pending_value`` (R20) pass on the design.
 ``random_review_memwait`` once failed with store bytes that the model did not
 expect. The fault was in the reference model, which gave the unmasked ``vmadc``
-and ``vmsbc`` a carry or borrow in from v0.
+and ``vmsbc`` a carry or borrow in from v0. Row R38 records a failure of
+``seg_reset`` that was also traced to the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -359,3 +360,16 @@ and ``vmsbc`` a carry or borrow in from v0.
        bursts, rotate and page pops are those of a misaligned unit-stride
        access.
      - ``seg_misaligned``, ``seg_rate`` (byte counts at the port)
+   * - R38
+     - Reset while ``vlseg8e64.v v16`` and ``vlseg2e64.v v8`` have reads in
+       flight, and the reset cuts off the second before it writes v8. After
+       the reset ``vsseg8e64.v v8`` stores v8 and ``vlseg3e8.v v24`` loads
+       bytes of that range back. The model expected v24 to hold the v8 data
+       of the cut-off load, which the design never wrote.
+     - minor
+     - none in the design. Register contents are undefined after reset
+       (specification, Clock and reset), so the stored bytes and the loaded
+       v24 bytes are undefined as well. The reference model now takes a load
+       of bytes stored from unknown registers as unknown, and the segment
+       buffer's checker asserts that a reset empties the buffer.
+     - ``seg_reset``

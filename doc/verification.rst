@@ -231,6 +231,16 @@ again and ends its choice, and a load of an undecided byte makes the register
 byte unknown to the model, so it is not compared. ``rev_idx_window`` checks once
 that the comparison refuses a span put together from two elements.
 
+Register contents are undefined after a reset, so the model marks every
+register byte unknown there. A store of an unknown register byte may leave any
+value in memory, which the AXI write check and the final memory comparison
+accept. The model also keeps such a memory byte unknown until a store of a
+known byte or a scalar store writes it again, and a load of it gives an unknown
+register byte. For example, in the second round of ``seg_reset`` the reads of
+``vlseg2e64.v v8`` are cut off by the reset, so v8 keeps whatever it held, the
+``vsseg8e64.v v8`` after the reset stores those bytes, and the
+``vlseg3e8.v v24`` behind it loads some of them back into v24.
+
 The comparators check every response (kind, value, cause, element, tval),
 fflags as the OR of all ``fflags_valid_o`` updates and vxsat as any
 ``vxsat_valid_o`` pulse against the model at every drained point, every written AXI byte, the final memory image and the register
@@ -622,19 +632,15 @@ One seed gave the same program checksum under the default bus timing and under
 passes.
 
 Of the ``seg_*`` tests, all pass on the design with the burst path for
-segment loads except two. ``seg_rate`` measures 32.00 bytes per cycle for the
+segment loads except ``seg_rate``, which measures 32.00 bytes per cycle for the
 segment loads of every shape and fails on its store cases (0.71 bytes per
 cycle), because segment stores still move one field per single-beat
-transfer. ``seg_reset``
-passes its first round (reset with 32 writes outstanding) and fails in the
-second, where two segment loads have 31 reads in flight at the reset. The
-failing W data is that of the final dump of v24, long after the reset, and
-holds bytes that the second segment load after the reset (``vlseg3e8.v v24``)
-wrote. Those bytes are neither the values the model expects nor any value that
-the memory bytes the load reads have held. The AXI, MMU and issue models drop
-their transfers at the reset and the model takes over the memory image, so the
-fault is taken to be in the design. Both are listed in
-``dv/known_failures.list``.
+transfer. It is listed in ``dv/known_failures.list``. ``seg_reset`` used to
+fail in its second round with v24 bytes that the model did not expect. They
+were the bytes of v8 that the design had stored and loaded back, and v8 is
+undefined after the reset. The model compared them because it took a load of
+bytes stored from unknown registers as known, and it now treats them as
+unknown (see the reference model above).
 
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are

@@ -229,7 +229,7 @@ issue and write agreement) is in no block.
 ## Known issues
 
 Tests listed in `dv/known_failures.list` fail on this design and do not fail
-CI. It holds `seg_rate` and `seg_reset` at present.
+CI. It holds `seg_rate` at present.
 
 - The reduction unit still reads the source rows through its one VRF port,
   one row per cycle, and hands each lane its word of every row, so a lane's
@@ -281,14 +281,13 @@ CI. It holds `seg_rate` and `seg_reset` at present.
   `memwait_v0_store` pass, and the new checker `ev_top_raw_chk` (no register
   row is written after a younger instruction's LSU read of it) has not fired
   in any test of `make test`.
-- `seg_reset` fails in its second round. Two segment loads have reads in
-  flight at the reset (31 before the burst path for segment loads, 11 with
-  it), and the second segment load after it
-  (`vlseg3e8.v v24`) writes v24 bytes that no memory byte it reads has ever
-  held, which the final dump of v24 shows. The first round (a reset with 32
-  writes outstanding) passes. The AXI, MMU and issue models drop their
-  transfers at the reset and the reference model takes over the memory image,
-  so the fault is taken to be in the design. It has not been found.
+- `seg_reset` used to fail in its second round, where the reads of
+  `vlseg2e64.v v8` are cut off by the reset. The fault was in the reference
+  model. Register contents are undefined after a reset, so the design's v8
+  still held its old bytes, which `vsseg8e64.v v8` stored and
+  `vlseg3e8.v v24` loaded back. The model let the store write any value but
+  expected the load to return its own stale v8. It now takes a load of bytes
+  stored from unknown registers as unknown, and `seg_reset` passes.
 - `mmu_once_indexed` used to expect one MMU request per page also where the
   specification lets an indexed access ask again. Its check now follows the
   specification: no request for a page that no element touches, exactly one
