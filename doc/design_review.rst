@@ -20,7 +20,7 @@ run. The status of each test is in the README's known issues. The tests named
 by R21 to R29 and ``rev_pending_value`` (R20) pass on the design.
 ``random_review_memwait`` once failed with store bytes that the model did not
 expect. The fault was in the reference model, which gave the unmasked ``vmadc``
-and ``vmsbc`` a carry or borrow in from v0. Row R38 records a failure of
+and ``vmsbc`` a carry or borrow in from v0. Row R53 records a failure of
 ``seg_reset`` that was also traced to the reference model.
 
 .. list-table::
@@ -360,7 +360,7 @@ and ``vmsbc`` a carry or borrow in from v0. Row R38 records a failure of
        bursts, rotate and page pops are those of a misaligned unit-stride
        access.
      - ``seg_misaligned``, ``seg_rate`` (byte counts at the port)
-   * - R38
+   * - R53
      - Reset while ``vlseg8e64.v v16`` and ``vlseg2e64.v v8`` have reads in
        flight, and the reset cuts off the second before it writes v8. After
        the reset ``vsseg8e64.v v8`` stores v8 and ``vlseg3e8.v v24`` loads
