@@ -393,6 +393,17 @@ write burst while segment stores used single-beat transfers.
   the chain as the read grant did. It is not built, and the second run
   measured the tree before the store interleave and the pick change of R38.
   Outside the lanes' banks the worst slack is +280.1 ps.
+- `make netlist-sim` and `make netlist-xreset` have no result on the whole
+  netlist (1,508,338 cells, 853 MB of Verilog written by `make synth`). The
+  first step of `make netlist-sim`, in which Yosys flattens the netlist and
+  replaces every cell by its Liberty function for Verilator, reached 17.4 GB
+  in 7 minutes and was stopped before the 23 GB machine ran out. Icarus
+  Verilog, compiling the netlist with the platform's cell models for
+  `make netlist-xreset`, was stopped twice: once when memory ran out beside
+  that Yosys run, and once alone at 14.6 GB after 5 minutes, still growing.
+  So `make netlist-xreset` has had two attempts and `make netlist-sim` one.
+  Running both on the netlists of single units, which is the fallback for a
+  netlist this machine cannot take, is not built yet.
 - ev_lsu is 206,216 cells (`make synth-lsu`), 55,082 more than before the
   segment buffer. Most of that is the buffer's read-out network, which picks
   every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
