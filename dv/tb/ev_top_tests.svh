@@ -1083,6 +1083,7 @@
   `include "ev_busy_tests.svh"
   `include "ev_seg_tests.svh"
   `include "ev_decode_tests.svh"
+  `include "ev_sweep_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
@@ -1133,6 +1134,8 @@
   `EV_TEST("rev_compare_rate", test_rev_compare_rate())
   `EV_TEST("rev_pending_value", test_rev_pending_value())
   `EV_TEST("decode_sweep", test_decode_sweep())
+  `EV_TEST("class_sweep", test_class_sweep())
+  `EV_TEST("large_page_faults", test_large_page_faults())
 
   initial begin
     int count;
