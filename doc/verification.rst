@@ -325,6 +325,14 @@ reset                   reset with all 32 reads outstanding (a strided load asks
                         accepted after the reset may write, and a byte that only
                         an older store writes is reported as such
 page_sizes              loads and stores on 2 MiB and 1 GiB pages
+large_page_faults       loads and stores, unit-stride and strided, on read-only,
+                        access-faulting and page-faulting 2 MiB and 1 GiB pages, at
+                        element 0 and at a later element after a good page
+class_sweep             one instruction of every ``cg_insn`` class at every SEW and
+                        LMUL that sets no vill, including the ones the vtype makes
+                        illegal (widening at SEW 64, FP at SEW 8, groups past
+                        v31), indexed segment accesses of five fields, registers
+                        and flags compared after each vtype
 fixed_point             every fixed-point instruction on all pairs of edge operands
                         (zero, one, minimum, maximum and their neighbours) at every
                         SEW and vxrm, ``.vv``, ``.vx`` and ``.vi``, masked and
@@ -739,7 +747,10 @@ test rows                           cover points
 ``tlb_flush``                       ``cg_plan.flush_translating``
 ``reset``, ``reset_units``,         ``cg_plan.reset_busy``, ``cg_plan.accept_after_reset``
 ``rev_red_reset``
-``page_sizes``                      ``cg_mmu``
+``page_sizes``,                     ``cg_mmu``
+``large_page_faults``
+``class_sweep``                     ``cg_insn.x_class_sew_lmul``, ``cg_segidx`` indexed
+                                    kinds at nf 5
 ``fixed_point``, ``int_extremes``   ``cg_insn`` integer classes, ``cg_plan.vxsat``
 ``fp_convert``, ``fp_rod``          ``cg_insn`` conversion and divide classes, frm reserved
 ``perm``                            ``cg_insn`` permutation, mask and scalar classes
@@ -761,6 +772,10 @@ under vill and is counted at no SEW), the masked bins of encodings without a
 vm bit, ``vfrsub.vv`` (which does not exist) and the ``cg_segidx`` kinds that
 only segment classes reach (unit-stride, strided and fault-only-first at one
 field, and fault-only-first stores).
+An instruction that its vtype makes illegal (a widening instruction at SEW 64
+or LMUL 8, an FP instruction at SEW 8, a segment group past eight registers) is
+still accepted and answered, so it is counted at that SEW and LMUL. Its bins
+are reachable and are not listed, and ``class_sweep`` hits them.
 
 Code coverage
 ~~~~~~~~~~~~~
