@@ -775,7 +775,8 @@ field, and fault-only-first stores).
 An instruction that its vtype makes illegal (a widening instruction at SEW 64
 or LMUL 8, an FP instruction at SEW 8, a segment group past eight registers) is
 still accepted and answered, so it is counted at that SEW and LMUL. Its bins
-are reachable and are not listed, and ``class_sweep`` hits them.
+are reachable and are not listed. ``class_sweep`` sends one instruction of
+every class at each of them.
 
 Code coverage
 ~~~~~~~~~~~~~
