@@ -243,7 +243,9 @@ def main():
         dest = os.path.join(args.out, f"base-{unit}")
         copy_tree(files, dest)
         log_path = os.path.join(args.out, f"base-{unit}.log")
-        status, seconds = run_test(command, dest, max(3 * args.timeout, 1800), log_path, extra)
+        # The unmutated ev_red build ran past 30 minutes in a CI run on a loaded machine. The
+        # limit only guards against a hang, which the testbenches' cycle watchdogs catch first.
+        status, seconds = run_test(command, dest, max(3 * args.timeout, 3600), log_path, extra)
         if status == "pass" and not args.keep:
             shutil.rmtree(dest)
         return unit, status, seconds
