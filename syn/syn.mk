@@ -132,3 +132,11 @@ pnr-lane: pnr-fma pnr-ialu pnr-cvt pnr-fdiv pnr-lane_red pnr-vrf_bank
 pnr-perm: pnr-perm_plan pnr-perm_pass pnr-perm_cmp pnr-perm_mwr
 pnr-red: pnr-red_fsum pnr-red_int
 pnr-lsu: pnr-lsu_chk pnr-lsu_rd pnr-lsu_wr
+
+# Minimum input delay of the layout blocks against the neighbour model
+.PHONY: hold-budget
+hold-budget:
+	mkdir -p $(PNR_DIR)
+	-sta -no_splash -exit syn/pnr/budget.tcl > $(PNR_DIR)/budget.txt 2>&1
+	grep -E "^(neighbour|budget)" $(PNR_DIR)/budget.txt
+	grep -q "^budget: PASS" $(PNR_DIR)/budget.txt

@@ -120,4 +120,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/pnr/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/pnr/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/pnr/signoff.tcl

@@ -9,11 +9,19 @@ if {[llength [get_ports -quiet clk_i]] > 0} {
   create_clock -name clk -period $clk_period
 }
 
-# A neighbouring unit launches and captures on the same clock. The maximum
+# A neighbouring block launches and captures on the same clock. The maximum
 # delays give it a fifth of the period, as the synthesis runs do. The minimum
-# input delay is a neighbour's fastest clock-to-output and wire, and the
-# minimum output delay its shortest path from the port to a flop less that
+# output delay is a neighbour's shortest path from the port to a flop less that
 # flop's hold time.
+#
+# The minimum input delay is the earliest a neighbour's flop can change our
+# input, with the clock reaching both blocks' clock ports together. The
+# neighbour's clock passes at least the root and one leaf buffer of its own
+# tree, and its output leaves through the port buffer that the flow places.
+# With the smallest cells and no wire (syn/pnr/neighbour.v, checked by make
+# hold-budget) that is 64.7 ps at BC and 132.8 ps at WC. One figure serves both
+# corners, so we take the BC one, rounded down, and the WC hold check is about
+# 70 ps stricter than needed.
 set inputs [all_inputs -no_clocks]
 set_input_delay -max 500 -clock clk $inputs
 set_input_delay -min 60 -clock clk $inputs
