@@ -164,6 +164,27 @@ timed against a virtual clock of the same period. Synthesis and repair use
 the slow corner (WC), and the routed block is timed at WC and BC.
 `make -j2 pnr` runs two blocks at once.
 
+The minimum input delay stands for the neighbouring block that drives the
+input. Its flip-flop is clocked through at least the root and one leaf buffer
+of its own clock tree, and its output leaves through the port buffer that the
+flow places on every block output. `syn/pnr/neighbour.v` holds that path with
+the smallest cells (BUFx2 and DFFHQNx1) and no wire, and `make hold-budget`
+times it. The input changes 64.7 ps after the clock edge at the neighbour's
+clock port at BC and 132.8 ps at WC. One figure serves both corners, so it has
+to hold at BC, and 60 ps is the BC figure rounded down. `make hold-budget`
+fails if the constraint file ever sets more. The WC hold check is therefore
+about 70 ps stricter than the model needs, and the hold repair pays for that
+with buffers. The model assumes that the clock reaches the clock ports of
+neighbouring blocks at the same time. The top level is not laid out, so the
+skew between blocks is not counted yet and will come off the blocks' hold
+slack.
+
+The flow repairs hold after clock tree synthesis and again after global
+routing, and it stops the step with an error (RSZ-0060) once the new buffers
+reach a fifth of the instance count. `syn/pnr/hold_repair.tcl` raises that
+cap to one buffer per instance in both steps. A block whose repair stays under
+the flow's own cap is laid out exactly as before.
+
 A block passes when it has at most 50,000 cells, every signal net is routed,
 the detailed router reports no DRC violation, and the worst setup and hold
 slack are not negative at WC or BC. `syn/pnr/report.py` prints these figures
