@@ -211,43 +211,42 @@ around the die.
 
 Blocks laid out to the end, each with `make pnr-<block>` (figures from
 `syn/pnr/report.py`), on a machine shared with other builds. `cmt` and the
-lane joins were laid out before `syn/pnr/hold_repair.tcl` and the model
-behind the minimum input delay, with the same 60 ps figure, and were not laid
-out again. Their repair stayed under the flow's cap, so the larger cap would
-not change them.
+lane joins were laid out in an earlier run, before `syn/pnr/hold_repair.tcl`
+and the model behind the minimum input delay, with the same 60 ps figure, and
+were not laid out again. Their repair stayed under the flow's cap, so the
+larger cap would not change them.
 
 | block | top | cells after synthesis | cells after layout | area (µm²) | utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC violations | run time | result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `cmt` | `ev_cmt` | 7,113 | 8,096 | 1,023.6 | 43.7% | +916.9 / +16.7 | +1,238.4 / +26.0 | 0 | 122.1 min | pass |
+| `red_int` | `ev_red_int` | 5,634 | 6,017 | 637.0 | 41.2% | +671.1 / +10.7 | +1,121.8 / +30.3 | 0 | 52.6 min | pass |
 | `v0_bcast` | `ev_v0_bcast` | 692 | 2,399 | 258.8 | 22.2% | +1,517.0 / +8.6 | +1,771.2 / +28.6 | 0 | 17.1 min | pass |
 | `lane_join` | `ev_lane_join` | 12 | 68 | 3.7 | 19.3% | +1,369.4 / +102.2 | +1,441.5 / +95.9 | 0 | 3.5 min | pass |
 | `mask_join` | `ev_lane_mask_join` | 77 | 454 | 31.9 | 35.1% | +1,365.1 / +102.2 | +1,439.0 / +95.9 | 0 | 4.2 min | pass |
 
-Every signal net of the four is routed. `v0_bcast` is a pin-limited block
-(1,180 input and 295 output bits) whose 294 data, byte-enable and row
-flip-flops each take an input port through its input buffer and one gate.
-Its clock tree is three buffers deep and clocks them 123 to 141 ps after the
-clock port at WC (63 to 75 ps at BC). The 60 ps figure, which has to hold at
-BC, is far below that at WC, so the repair placed 806 hold buffers after clock
-tree synthesis (2 more after global routing). The worst hold
-path now passes two hold buffers around the input buffer. A figure per corner
-would need far fewer buffers, but the flow reads one constraint file for both
-corners. The earlier run, with the flow's cap, stopped in clock tree synthesis
-(RSZ-0060) after 321 buffers. An RTL change would not remove these paths. The
-broadcast's inputs already come straight from the lanes' v0 flip-flops (the
-registered `v0_wr` of each lane's v0 copy), and taking the register out of the
-broadcast would only move the same port, gate and flip-flop paths into the
-lanes and the LSU.
+Every signal net of the five is routed. The router needed five passes on
+`red_int` (2,206, 320, 301, 3 and 0 violations). Its detailed routing was
+stopped once when the memory that the machine had free fell under 3 GB, and
+restarted from the global routing result. The run time counts the restarted routing
+only.
+
+`v0_bcast` is a pin-limited block (1,180 input and 295 output bits) whose 294
+data, byte-enable and row flip-flops each take an input port through its
+input buffer and one gate. Its clock tree is three buffers deep and clocks
+them 123 to 141 ps after the clock port at WC (63 to 75 ps at BC). The 60 ps
+figure, which has to hold at BC, is far below that at WC, so the repair placed
+806 hold buffers after clock tree synthesis and 2 more after global routing.
+The worst hold path now passes two hold buffers around the input buffer. Most
+of these buffers pay for the single figure, because at WC the neighbour model
+changes an input no earlier than 132.8 ps. The earlier run, with the flow's
+cap, stopped in clock tree synthesis (RSZ-0060) after 321 buffers. An RTL
+change would not remove these paths. The broadcast's inputs already come
+straight from the lanes' v0 flip-flops (the registered `v0_wr` of each lane's
+v0 copy), and taking the register out of the broadcast would only move the
+same port, gate and flip-flop paths into the lanes and the LSU.
 
 The other blocks have not passed:
 
-- `red_int` (5,634 cells) reached detailed routing again, with the same
-  figures after global routing as before (+664.1 ps worst setup slack and
-  +5.1 ps worst hold slack, both at WC). Its routing was stopped once when the
-  memory that the machine had free fell under 3 GB and then restarted, and
-  it was stopped for lack of time in the router's first pass, with 919
-  violations at 60% of that pass. The router needed four passes on `cmt`
-  (2,059, 382, 268 and 0 violations).
 - `perm_cmp` was started once `v0_bcast` had finished and was stopped 10
   minutes later, still in the technology mapping of its synthesis, when the
   memory that the machine had free fell under 3 GB. It has no cell count yet.
@@ -257,8 +256,8 @@ The other blocks have not passed:
   optimization after the memories were mapped to flip-flops, on a shared
   machine. `make synth` peaked at 7.3 GB for the whole design. The flow's
   synthesis of `ev_seq` was not run again, because the machine had too little
-  memory free. `make synth` counts
-  56,478 cells for `ev_seq`, which is over the 50,000-cell limit.
+  memory free. `make synth` counts 56,478 cells for `ev_seq`, which is over
+  the 50,000-cell limit.
 - `perm_plan`, `perm_pass` and `red_fsum` were synthesized only, in an
   earlier run. `sb`, `fma`, `ialu`, `cvt`, `fdiv`, `lane_red`, `vrf_bank`,
   `perm_mwr`, `lsu_chk`, `lsu_rd`, `lsu_wr`, `vrf`, `lane`, `perm`, `red` and
@@ -386,8 +385,8 @@ CI. It holds `seg_rate` and `seg_reset` at present.
   which the segment rate allows, would roughly halve it. The store row buffer
   (8 rows, 2,472 bits) and the segment buffer (2 banks of 8 rows, 4,096 bits)
   are at or under the 4,096-bit limit and stay in flip-flops.
-- `make pnr` has laid out four blocks to the end, ev_cmt, ev_v0_bcast and the
-  lane joins. ev_v0_bcast meets hold only with 806 hold buffers, because one
+- `make pnr` has laid out five blocks to the end, ev_cmt, ev_red_int,
+  ev_v0_bcast and the lane joins. ev_v0_bcast meets hold only with 806 hold buffers, because one
   minimum input delay serves both corners. Most blocks have not been laid
   out, and `ev_seq` and `ev_lsu_rd` are over the 50,000-cell limit (see Place
   and route).
