@@ -227,8 +227,8 @@ larger cap would not change them.
 Every signal net of the five is routed. The router needed five passes on
 `red_int` (2,206, 320, 301, 3 and 0 violations). Its detailed routing was
 stopped once when the memory that the machine had free fell under 3 GB, and
-restarted from the global routing result. The run time counts the restarted routing
-only.
+restarted from the global routing result. The run time counts the restarted
+routing only.
 
 `v0_bcast` is a pin-limited block (1,180 input and 295 output bits) whose 294
 data, byte-enable and row flip-flops each take an input port through its
