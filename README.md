@@ -221,6 +221,27 @@ timed against a virtual clock of the same period. Synthesis and repair use
 the slow corner (WC), and the routed block is timed at WC and BC.
 `make -j2 pnr` runs two blocks at once.
 
+The minimum input delay stands for the neighbouring block that drives the
+input. Its flip-flop is clocked through at least the root and one leaf buffer
+of its own clock tree, and its output leaves through the port buffer that the
+flow places on every block output. `syn/pnr/neighbour.v` holds that path with
+the smallest cells (BUFx2 and DFFHQNx1) and no wire, and `make hold-budget`
+times it. The input changes 64.7 ps after the clock edge at the neighbour's
+clock port at BC and 132.8 ps at WC. One figure serves both corners, so it has
+to hold at BC, and 60 ps is the BC figure rounded down. `make hold-budget`
+fails if the constraint file ever sets more. The WC hold check is therefore
+about 70 ps stricter than the model needs, and the hold repair pays for that
+with buffers. The model assumes that the clock reaches the clock ports of
+neighbouring blocks at the same time. The top level is not laid out, so the
+skew between blocks is not counted yet and will come off the blocks' hold
+slack.
+
+The flow repairs hold after clock tree synthesis and again after global
+routing, and it stops the step with an error (RSZ-0060) once the new buffers
+reach a fifth of the instance count. `syn/pnr/hold_repair.tcl` raises that
+cap to one buffer per instance in both steps. A block whose repair stays under
+the flow's own cap is laid out exactly as before.
+
 A block passes when it has at most 50,000 cells, every signal net is routed,
 the detailed router reports no DRC violation, and the worst setup and hold
 slack are not negative at WC or BC. `syn/pnr/report.py` prints these figures
@@ -246,39 +267,65 @@ their core utilization is set low (12%, 5% and 8%) to give the pins room
 around the die.
 
 Blocks laid out to the end, each with `make pnr-<block>` (figures from
-`syn/pnr/report.py`), on a machine shared with other builds:
+`syn/pnr/report.py`), on a machine shared with other builds. `cmt` and the
+lane joins were laid out in an earlier run, before `syn/pnr/hold_repair.tcl`
+and the model behind the minimum input delay, with the same 60 ps figure, and
+were not laid out again. Their repair stayed under the flow's cap, so the
+larger cap would not change them.
 
 | block | top | cells after synthesis | cells after layout | area (µm²) | utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC violations | run time | result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `cmt` | `ev_cmt` | 7,113 | 8,096 | 1,023.6 | 43.7% | +916.9 / +16.7 | +1,238.4 / +26.0 | 0 | 122.1 min | pass |
+| `red_int` | `ev_red_int` | 5,634 | 6,017 | 637.0 | 41.2% | +671.1 / +10.7 | +1,121.8 / +30.3 | 0 | 52.6 min | pass |
+| `v0_bcast` | `ev_v0_bcast` | 692 | 2,399 | 258.8 | 22.2% | +1,517.0 / +8.6 | +1,771.2 / +28.6 | 0 | 17.1 min | pass |
 | `lane_join` | `ev_lane_join` | 12 | 68 | 3.7 | 19.3% | +1,369.4 / +102.2 | +1,441.5 / +95.9 | 0 | 3.5 min | pass |
 | `mask_join` | `ev_lane_mask_join` | 77 | 454 | 31.9 | 35.1% | +1,365.1 / +102.2 | +1,439.0 / +95.9 | 0 | 4.2 min | pass |
 
-Every signal net of the three is routed. The other blocks have not passed:
+Every signal net of the five is routed. The router needed five passes on
+`red_int` (2,206, 320, 301, 3 and 0 violations). Its detailed routing was
+stopped once when the memory that the machine had free fell under 3 GB, and
+restarted from the global routing result. The run time counts the restarted
+routing only.
 
-- `red_int` (5,634 cells) was in detailed routing, with 2,206 router
-  violations after its first pass, when its run was stopped for lack of time.
-  After global routing its worst setup slack was +664.1 ps and its worst hold
-  slack +5.1 ps. The router needed four passes on `cmt` (2,059, 382, 268
-  and 0 violations).
-- `v0_bcast` (692 cells) stopped in clock tree synthesis. Each of its data,
-  byte-enable and row flip-flops takes an input port through one gate, and the
-  clock tree delays their clock by 72 to 159 ps at WC, so against the 60 ps
-  minimum input delay 294 endpoints missed hold by up to 71 ps (18 ps at BC).
-  The repair inserted 321 hold buffers and then stopped at the repair's cap
-  on inserted buffers (RSZ-0060), which `syn/pnr/config.mk` cannot set. The
-  minimum input delay does not count the clock tree in front of the
-  neighbour's flip-flop, so these paths need either a budget that does or a
-  layout of the broadcast with its neighbours.
+`v0_bcast` is a pin-limited block (1,180 input and 295 output bits) whose 294
+data, byte-enable and row flip-flops each take an input port through its
+input buffer and one gate. Its clock tree is three buffers deep and clocks
+them 123 to 141 ps after the clock port at WC (63 to 75 ps at BC). The 60 ps
+figure, which has to hold at BC, is far below that at WC, so the repair placed
+806 hold buffers after clock tree synthesis and 2 more after global routing.
+The worst hold path now passes two hold buffers around the input buffer. Most
+of these buffers pay for the single figure, because at WC the neighbour model
+changes an input no earlier than 132.8 ps. The earlier run, with the flow's
+cap, stopped in clock tree synthesis (RSZ-0060) after 321 buffers. An RTL
+change would not remove these paths. The broadcast's inputs already come
+straight from the lanes' v0 flip-flops (the registered `v0_wr` of each lane's
+v0 copy), and taking the register out of the broadcast would only move the
+same port, gate and flip-flop paths into the lanes and the LSU.
+
+The other blocks have not passed:
+
+- `perm_cmp` was started once `v0_bcast` had finished and was stopped 10
+  minutes later, still in the technology mapping of its synthesis, when the
+  memory that the machine had free fell under 3 GB. It has no cell count yet.
 - The flow now takes `ev_seq` past its memory check (the largest array is one
   bank of the instruction queue, 8 x 294 bits), but its synthesis was ended
   by the out-of-memory killer at 11.7 GB, 15 minutes into the first
   optimization after the memories were mapped to flip-flops, on a shared
-  machine. `make synth` peaked at 8.0 GB for the whole design.
-- `perm_plan`, `perm_pass` and `red_fsum` were synthesized only, and `sb`,
-  `fma`, `ialu`, `cvt`, `fdiv`, `lane_red`, `vrf_bank`, `perm_cmp`,
+  machine. `make synth` peaked at 8.0 GB for the whole design. The flow's
+  synthesis of `ev_seq` was not run again, because the machine had too little
+  memory free. `make synth` counts 56,478 cells for `ev_seq`, which is over
+  the 50,000-cell limit.
+- `perm_plan`, `perm_pass` and `red_fsum` were synthesized only, in an
+  earlier run. `sb`, `fma`, `ialu`, `cvt`, `fdiv`, `lane_red`, `vrf_bank`,
   `perm_mwr`, `lsu_chk`, `lsu_rd`, `lsu_wr`, `vrf`, `lane`, `perm`, `red` and
-  `lsu` were not started.
+  `lsu` were not started. Layouts could only start once the whole-design
+  synthesis on the same machine had finished, and none of these blocks could
+  have been laid out in the hour that was left. `make synth` (before
+  placement, about 7% below the flow's own count on `ev_cmt`) counts 17,615
+  cells for `ev_vrf_bank`, 20,122 for `ev_lsu_chk`, 23,517 for `ev_cvt`,
+  30,537 for `ev_lsu_wr`, 35,492 for `ev_fdiv`, 35,679 for `ev_ialu` and
+  41,931 for `ev_fma`. It counts 78,273 cells for `ev_lsu_rd`, which is over
+  the 50,000-cell limit too. Both have to be split before their layout.
 
 The top level's own logic (the AND of the lanes' ready signals and the divide
 issue and write agreement) is in no block.
@@ -413,9 +460,11 @@ write burst while segment stores used single-beat transfers.
   flip-flops. The cell count predates the store interleave (see the
   microarchitecture page), whose write side spreads and shifts each field row
   into its bank rather than choosing among 32 positions per byte.
-- `make pnr` has laid out three blocks to the end, ev_cmt and the lane
-  joins. Most blocks have not been laid out, and `ev_v0_bcast` misses hold
-  at its inputs (see Place and route).
+- `make pnr` has laid out five blocks to the end, ev_cmt, ev_red_int,
+  ev_v0_bcast and the lane joins. ev_v0_bcast meets hold only with 806 hold
+  buffers, because one minimum input delay serves both corners. Most blocks
+  have not been laid out, and `ev_seq` and `ev_lsu_rd` are over the
+  50,000-cell limit (see Place and route).
 - CI is over both of its budgets. Lint, elaboration and tests need about 15
   minutes on eight idle cores (an estimate from single runs on a shared
   machine), bounded by the single-threaded verilation of the top-level
