@@ -145,7 +145,7 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and before the pick change of design review R38 | positive slack | 222,132 cells, +626.4 ps worst slack, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_red and ev_perm (223,512 cells and +502.1 ps before the registered grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 40 minutes for a `.ci/run` of this version before its last fixes, on a machine that other runs shared for its first 25 minutes (missed). In that run two checks failed and were then fixed: the mutant runner stopped on a name clash in its own code, and `memwait_v0_store` could not encode its FMAs. The fixed runner then killed every row it ran but M010 (refused under its old pin, then killed alone on its new one), M042 (waived) and M045 and M046 (no outcome, see Known issues), and `memwait_v0_store` passed on the fixed testbench. The fixed version was not run through a whole `.ci/run` | `.ci/run` |
+| lint, elaboration and tests in CI, 8 cores | about 10 minutes | more than 70 minutes for a `.ci/run` of this version (missed), on a machine that a layout, a unit synthesis and another testbench build shared with it throughout. The top-level testbench took 53 minutes to build, lint 38 and elaboration 57 minutes. Lint, elaboration, the proofs, the documentation build and every unit test passed. The mutant stage failed because its unmutated ev_red run passed the runner's 30-minute limit (see Known issues). The results of the top-level tests are in the test plan | `.ci/run` |
 | RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests | `make coverage` |
 | RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
@@ -503,6 +503,12 @@ write burst while segment stores used single-beat transfers.
   ev_red unit testbench, whose cycle watchdog now covers the whole run (it
   covered only the wait for an instruction's done, so both rows used to run on
   without an outcome), and ev_red is back in `dv/mutants/ci_units.txt`.
+  In the `.ci/run` of this version, the unmutated ev_red run (build and three
+  seeds) ran past the runner's 30-minute limit for an unmutated run on a
+  machine loaded to about three times its cores, so M045 and M046 were not
+  run there, and the mutant stage failed. That limit is now an hour. The
+  runner's cycle watchdogs, not this limit, stop a run that hangs. The CI run
+  with the new limit has not been made.
   M010, M022 and M029, whose text stands on two lines, are pinned in
   `dv/mutants/moved.txt` to the text of the line above their drawn
   statement, so the pins hold when lines move. M010 had been planted on the
