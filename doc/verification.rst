@@ -684,11 +684,10 @@ because it took a load of bytes stored from unknown registers as known, and it
 now treats them as unknown (see the reference model above).
 
 ``seg_store_ro_page``, ``seg_ff_trim_each``, ``seg_overlap_each`` and
-``seg_misaligned_each`` pass on the same design. ``seg_reset_store`` passes
-every memory, register and response check of its four rounds, but segment
-stores still use single-beat transfers, so no round cuts a write burst between
-its beats and the test fails its check that the case is reached. It is listed
-in ``dv/known_failures.list`` too.
+``seg_misaligned_each`` pass on the same design. ``seg_reset_store`` failed
+while segment stores used single-beat transfers, because no round could cut a
+write burst between its beats. With the store bursts, two of its four rounds
+cut a burst after its first beat, and it passes (seed 95).
 
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are

@@ -333,9 +333,9 @@ issue and write agreement) is in no block.
 ## Known issues
 
 Tests listed in `dv/known_failures.list` fail on this design and do not fail
-CI. It holds `seg_reset_store` at present. It passes its functional checks
-and failed only because no reset came between the beats of a segment store's
-write burst while segment stores used single-beat transfers.
+CI. It holds no test at present. `seg_reset_store` failed only because no
+reset came between the beats of a segment store's write burst while segment
+stores used single-beat transfers, and it passes with the store bursts.
 
 - The reduction unit still reads the source rows through its one VRF port,
   one row per cycle, and hands each lane its word of every row, so a lane's
