@@ -821,7 +821,9 @@ An instruction that its vtype makes illegal (a widening instruction at SEW 64
 or LMUL 8, an FP instruction at SEW 8, a segment group past eight registers) is
 still accepted and answered, so it is counted at that SEW and LMUL. Its bins
 are reachable and are not listed. ``class_sweep`` sends one instruction of
-every class at each of them.
+every class at each of them. It and ``large_page_faults`` pass on the plain
+testbench (seed 1), but they have not run on an instrumented one, so which of
+the open bins they hit has not been measured.
 
 Code coverage
 ~~~~~~~~~~~~~
