@@ -145,7 +145,7 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and before the pick change of design review R38 | positive slack | 222,132 cells, +626.4 ps worst slack, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_red and ev_perm (223,512 cells and +502.1 ps before the registered grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| lint, elaboration and tests in CI, 8 cores | about 10 minutes | more than 70 minutes for a `.ci/run` of this version (missed), on a machine that a layout, a unit synthesis and another testbench build shared with it throughout. The top-level testbench took 53 minutes to build, lint 38 and elaboration 57 minutes. Lint, elaboration, the proofs, the documentation build and every unit test passed. The mutant stage failed because its unmutated ev_red run passed the runner's 30-minute limit (see Known issues). The results of the top-level tests are in the test plan | `.ci/run` |
+| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 71 minutes for a `.ci/run` of this version before its last changes (missed), on a machine that a layout, a unit synthesis and another testbench build shared with it throughout. The top-level testbench took 53 minutes to build, lint 38 and elaboration 57 minutes. 122 checks passed and one failed: lint, elaboration, the proofs, the documentation build, every unit test and every top-level test passed (`seg_reset_store`, then still listed as a known failure, among them), and the mutant stage failed because its unmutated ev_red run passed the runner's 30-minute limit (see Known issues). The two tests added after it (`class_sweep`, `large_page_faults`) passed on a testbench of the final version. The final version was not run through a whole `.ci/run` | `.ci/run` |
 | RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests | `make coverage` |
 | RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
