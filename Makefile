@@ -10,10 +10,17 @@ SLANG ?= slang
 YOSYS ?= yosys
 JOBS ?= 2
 
-# make coverage builds every testbench with line coverage. The switch is set here, before
-# dv/coverage.mk reads it, because a plain COVERAGE=0 in this make would mark every
-# instrumented testbench as stale and rebuild it under the tests.
+# CI_COVERAGE=1 has make ci run the unit and top-level tests on instrumented testbenches and
+# then the coverage report, so every test runs once. CI_COVERAGE=0 runs them plain.
+CI_COVERAGE ?= 1
+
+# make coverage, and make ci with coverage, build every testbench with line coverage. The
+# switch is set here, before dv/coverage.mk reads it, because a plain COVERAGE=0 in this make
+# would mark every instrumented testbench as stale and rebuild it under the tests.
 ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+COVERAGE ?= 1
+endif
+ifneq ($(and $(filter 1,$(CI_COVERAGE)),$(filter ci all,$(or $(MAKECMDGOALS),all))),)
 COVERAGE ?= 1
 endif
 
@@ -32,16 +39,20 @@ endif
 
 all: ci
 
-# Lint, elaboration, the tests and the mutants in one run, with one summary line. The three
-# chains run side by side, so the mutants and the checks fill the cores while the top-level
-# testbench builds, and only the top-level tests wait for that build. Coverage is not part of
-# this run yet. Its report still fails on cover bins that no test hits, and a run with the
-# instrumented testbench has not been shown to end within the CI time.
+# Lint, elaboration, the tests and the mutants in one run, with one summary line. The
+# top-level build and tests, the unit tests, the mutants and the checks are four chains side
+# by side, so the top-level tests wait only for their own build. With CI_COVERAGE=1 the tests
+# run on instrumented testbenches, and the coverage report runs once every chain has ended.
 COV_ENV = COVERAGE=1 DVTOP_COVDIR=$(abspath $(BUILD))/coverage
+TEST_CHAINS = dv/tests/top_build.list $(DVTOP_LIST) + dv/tests.list
+CI_ENV = $(if $(filter 1,$(CI_COVERAGE)),$(COV_ENV))
+CI_REPORT = $(if $(filter 1,$(CI_COVERAGE)),= dv/coverage.list)
 
 ci:
-	BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py \
-	  dv/tests.list $(DVTOP_LIST) + dv/mutants/ci.list + dv/ci.list --jobs $(JOBS) \
+	rm -rf $(BUILD)/coverage
+	mkdir -p $(BUILD)/coverage
+	$(CI_ENV) BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py \
+	  $(TEST_CHAINS) + dv/mutants/ci.list + dv/ci.list $(CI_REPORT) --jobs $(JOBS) \
 	  --logdir $(BUILD)/logs
 
 lint: lint-verilator lint-slang
@@ -63,8 +74,8 @@ include dv/mutants/mutants.mk
 include syn/syn.mk
 
 test:
-	BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py dv/tests.list \
-	  $(DVTOP_LIST) --jobs $(JOBS) --logdir $(BUILD)/logs
+	BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py $(TEST_CHAINS) \
+	  --jobs $(JOBS) --logdir $(BUILD)/logs
 
 # The tests of make test on testbenches built with --coverage-line, then the report, which
 # fails below 90% of the RTL's lines or branches or on a cover bin neither hit nor listed
@@ -72,7 +83,7 @@ coverage:
 	rm -rf $(BUILD)/coverage
 	mkdir -p $(BUILD)/coverage
 	$(COV_ENV) BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py \
-	  dv/tests.list $(DVTOP_LIST) dv/coverage.list --jobs $(JOBS) --logdir $(BUILD)/logs
+	  $(TEST_CHAINS) = dv/coverage.list --jobs $(JOBS) --logdir $(BUILD)/logs
 
 # Every page of doc/ must build without a warning
 docs:

@@ -6,6 +6,7 @@ Names starting with `build:` are build steps: they must succeed but are not
 counted as tests. A `+` between list files starts a new chain: its lines wait
 only for the lines above them in their own chain. The chains share the jobs,
 and their first lines are queued in turn so that every chain starts at once.
+The lists after a `=` wait for every chain and run last.
 """
 import argparse
 import concurrent.futures
@@ -34,13 +35,18 @@ def read_lists(paths):
 
 
 def read_chains(paths):
+    """The chains of the lists before a `=`, and the stages of the lists after it."""
+    last = paths.index("=") if "=" in paths else len(paths)
+    after = paths[last + 1:]
+    if "=" in after or "+" in after:
+        sys.exit("the lists after = form one chain")
     chains = [[]]
-    for path in paths:
+    for path in paths[:last]:
         if path == "+":
             chains.append([])
         else:
             chains[-1].append(path)
-    return [read_lists(chain) for chain in chains if chain]
+    return [read_lists(chain) for chain in chains if chain], read_lists(after)
 
 
 def read_known(path):
@@ -81,7 +87,10 @@ def main():
     logs = {}
 
     begin = time.time()
-    chains = read_chains(args.lists)
+    chains, last = read_chains(args.lists)
+    # the lists after = are one more chain, started when every other chain has ended
+    joined = len(chains)
+    chains.append(last)
     names = [name for chain in chains for stage in chain for name, _ in stage]
     if len(set(names)) != len(names):
         sys.exit("a name appears twice in the lists")
@@ -109,11 +118,14 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # the first stages are queued in turn, one line of each chain at a time, so that every
         # chain starts at once
-        first = [next_stage(number) for number in range(len(chains))]
+        first = [next_stage(number) for number in range(joined)]
         for row in range(max((len(stage) for stage in first), default=0)):
             for number, stage in enumerate(first):
                 if row < len(stage):
                     submit(pool, number, *stage[row])
+        if not running:
+            for name, command in next_stage(joined):
+                submit(pool, joined, name, command)
         while running:
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
@@ -144,6 +156,9 @@ def main():
                           f"{time.time() - begin:.0f} s", flush=True)
                     for name, command in next_stage(number):
                         submit(pool, number, name, command)
+                if not running and position[joined] == 0:
+                    for name, command in next_stage(joined):
+                        submit(pool, joined, name, command)
 
     for name in failed:
         if name in logs:
