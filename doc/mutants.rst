@@ -71,11 +71,19 @@ more than one, is reported as ``ambiguous line`` and fails the run, so a row
 never runs on a guessed line. Each run has a wall-clock limit of
 ten minutes or four times the unmutated run, whichever is longer.
 
-By default the models are compiled at ``-O0``, because the C++ build was most
-of a mutant run. ``--optimized`` restores each test's own flags, and
-``mutants-ci`` uses it: the reduction unit's testbench holds four lanes, and at
-``-O0`` its unmutated run passed the 30-minute limit, so M039 and M040 could not
-run. The three survivors below gave the same outcome both ways.
+The models are compiled at ``-O0``, because in most units the C++ build is
+most of a mutant run. The units named in ``dv/mutants/optimized.txt`` keep
+their test's own flags instead, because their simulation outweighs their build
+(at ``-O0`` the unmutated run of the reduction unit, whose testbench holds four
+lanes, once passed a 30-minute limit). Those units start first, since their
+runs are the longest. ``--optimized`` compiles every unit with its own flags.
+The three survivors below gave the same outcome both ways.
+
+A run that a signal from outside ends (the kernel, or a memory guard, killing
+the largest process group when memory runs out) says nothing about the row.
+The runner starts it again after a minute, at most twice, and then reports it
+as ``stopped``. Before, such a build counted as ``no build`` and would have
+taken its row out of the table.
 
 ============ ================================================================
 outcome      meaning
@@ -86,6 +94,7 @@ survived     the test passed
 no build     the copy did not build, so the row leaves the table
 line gone    the old text is not in the file, so the row leaves the table
 timeout      the wall-clock limit was reached, which is not a kill
+stopped      the run was killed from outside three times (memory)
 error        the test failed with no check message, or the simulator crashed
 ============ ================================================================
 

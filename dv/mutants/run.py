@@ -15,6 +15,7 @@ ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)),
 TABLE = "dv/mutants/mutants.tsv"
 WAIVED = "dv/mutants/waived.txt"
 MOVED = "dv/mutants/moved.txt"
+OPTIMIZED = "dv/mutants/optimized.txt"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 
 # A failing run is a kill only when the testbench itself said so: a check, an
@@ -115,33 +116,50 @@ def read_moved(path):
     return moved
 
 
-# The C++ of a mutant's model is compiled without optimization. The build is most of a
-# mutant's run time and -O0 cuts it by up to five times; what the model computes is the same.
+STOP_RETRIES = 2
+
+# The C++ of a mutant's model is compiled without optimization, except in the units of
+# optimized.txt. Where the build is most of a run, -O0 cuts it by up to five times, and what
+# the model computes is the same.
 FAST_BUILD = "VERILATOR='verilator -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 " \
     "-MAKEFLAGS OPT_GLOBAL=-O0'"
 
 
 def run_test(command, cwd, timeout, log_path, extra):
     """Run a test command in a copy. Returns (status, seconds) with status pass, fail,
-    no build or timeout, and leaves the output in log_path."""
+    no build, timeout or stopped, and leaves the output in log_path."""
     start = time.time()
     # a mutant copy is built without coverage, also when make ci runs the tests with it
     env = {name: value for name, value in os.environ.items()
            if name not in ("COVERAGE", "DVTOP_COVDIR")}
-    with open(log_path, "w") as log:
-        process = subprocess.Popen(["bash", "-c", f"{command} BUILD=build {extra}"], cwd=cwd,
-                                   stdout=log, env=env,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        RUNNING.add(process.pid)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timeout", time.time() - start
-        finally:
-            RUNNING.discard(process.pid)
+
+    # A run killed by a signal from outside, which is how the kernel or a memory guard ends
+    # the largest process when memory runs out, says nothing about the mutant. It is started
+    # again after a minute, at most twice, and then reported as stopped.
+    for attempt in range(1 + STOP_RETRIES):
+        if attempt:
+            time.sleep(60)
+        with open(log_path, "a" if attempt else "w") as log:
+            if attempt:
+                log.write(f"\n--- stopped by signal {-code}, started again\n")
+                log.flush()
+            process = subprocess.Popen(["bash", "-c", f"{command} BUILD=build {extra}"],
+                                       cwd=cwd, stdout=log, env=env,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            RUNNING.add(process.pid)
+            try:
+                code = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return "timeout", time.time() - start
+            finally:
+                RUNNING.discard(process.pid)
+        if code >= 0:
+            break
     seconds = time.time() - start
+    if code < 0:
+        return "stopped", seconds
     if code == 0:
         return "pass", seconds
     with open(log_path) as log:
@@ -202,9 +220,15 @@ def main():
                         help="rows whose text stands on several lines, with the line above it")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--optimized", action="store_true",
-                        help="compile the models with the test's own C++ optimization")
+                        help="compile every model with the test's own C++ optimization")
+    parser.add_argument("--optimized-units", default=os.path.join(ROOT, OPTIMIZED),
+                        help="units whose models keep the test's own C++ optimization")
     args = parser.parse_args()
-    extra = "" if args.optimized else FAST_BUILD
+    with open(args.optimized_units) as handle:
+        optimized = {line.split("#")[0].strip() for line in handle} - {""}
+
+    def flags(unit):
+        return "" if args.optimized or unit in optimized else FAST_BUILD
 
     rows = read_table(args.table)
     with open(args.waived) as handle:
@@ -219,6 +243,9 @@ def main():
     if args.units_file:
         with open(args.units_file) as handle:
             units = {line.split("#")[0].strip() for line in handle} - {""}
+    unknown = sorted(optimized - {r["unit"] for r in rows})
+    if unknown:
+        sys.exit(f"{args.optimized_units}: no table row of unit {', '.join(unknown)}")
     if units is not None:
         rows = [r for r in rows if r["unit"] in units]
     if args.ids:
@@ -245,7 +272,8 @@ def main():
         log_path = os.path.join(args.out, f"base-{unit}.log")
         # The unmutated ev_red build ran past 30 minutes in a CI run on a loaded machine. The
         # limit only guards against a hang, which the testbenches' cycle watchdogs catch first.
-        status, seconds = run_test(command, dest, max(3 * args.timeout, 3600), log_path, extra)
+        status, seconds = run_test(command, dest, max(3 * args.timeout, 3600), log_path,
+                                   flags(unit))
         if status == "pass" and not args.keep:
             shutil.rmtree(dest)
         return unit, status, seconds
@@ -266,8 +294,9 @@ def main():
         note = "" if at == int(row["line"]) else f"now line {at}"
         log_path = os.path.join(args.out, f"{row['id']}.log")
         result, spent = run_test(row["test"], dest, max(args.timeout, 4 * seconds), log_path,
-                                 extra)
-        outcome = {"pass": "survived", "no build": "no build", "timeout": "timeout"}.get(result)
+                                 flags(row["unit"]))
+        outcome = {"pass": "survived", "no build": "no build", "timeout": "timeout",
+                   "stopped": "stopped"}.get(result)
         if result == "pass" and row["id"] in waived:
             outcome = "survived, waived"
         if result == "fail":
@@ -278,12 +307,13 @@ def main():
             shutil.rmtree(dest)
         return row, outcome, note, spent
 
-    # a unit's rows start when its own unmutated run has passed, so they share its compiled
-    # objects and do not wait for the other units; the units with most rows start first
+    # A unit's rows start when its own unmutated run has passed, so they share its compiled
+    # objects and do not wait for the other units. The units of optimized.txt have the
+    # longest runs and start first, then the units with most rows.
     rows_of = {}
     for row in rows:
         rows_of.setdefault(row["unit"], []).append(row)
-    tests.sort(key=lambda item: -len(rows_of[item[0]]))
+    tests.sort(key=lambda item: (item[0] not in optimized, -len(rows_of[item[0]])))
     results = []
     with ThreadPoolExecutor(args.jobs) as pool:
         pending = {pool.submit(run_baseline, item): "base" for item in tests}
@@ -294,7 +324,9 @@ def main():
                 if kind == "base":
                     unit, status, seconds = future.result()
                     baseline[unit] = (status, seconds)
-                    print(f"unmutated {unit}: {status} in {seconds / 60:.1f} min", flush=True)
+                    build = "-O0" if flags(unit) else "own flags"
+                    print(f"unmutated {unit} ({build}): {status} in {seconds / 60:.1f} min",
+                          flush=True)
                     for row in rows_of[unit]:
                         pending[pool.submit(run_row, row)] = "row"
                 else:
