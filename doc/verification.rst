@@ -973,41 +973,51 @@ through the issue port and checks every answer against the reference model.
 CI and longer runs
 ~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` is what CI calls on a clean clone. It installs what the run needs
-(ccache from Debian, softfloatpy and docutils from PyPI) and runs ``make ci``
-with one job per core. ``make ci`` hands the lists to ``dv/run_tests.py`` in
-one run, so its last line (``N passed, N failed``) counts every check. The
-lists form three chains that share the jobs and run side by side:
+``.ci/run`` is what CI calls on a clean clone. It checks for the tools,
+installs what the run needs (ccache from Debian, softfloatpy and docutils from
+PyPI), works with an empty or unwritable ``HOME``, and runs ``make ci`` with
+one job per core. ``make ci`` hands the lists to ``dv/run_tests.py`` in one
+run, so its last line (``N passed, N failed``) counts every check. The lists
+form four chains that share the jobs and run side by side:
 
-1. ``dv/tests.list`` and ``dv/tests/top.list``: the build of the top-level
-   testbench and the unit tests, then the top-level tests once the build and
-   the unit tests are done,
-2. ``dv/mutants/ci.list``: the mutant rows of the units in
-   ``dv/mutants/ci_units.txt``,
-3. ``dv/ci.list``: lint, elaboration, the proofs (three at a time) and the
+1. ``dv/tests/top_build.list`` and ``dv/tests/top.list``: the build of the
+   top-level testbench, then the top-level tests, longest first,
+2. ``dv/tests.list``: the unit tests, then ``fp_ref_unit``, which reuses the
+   FMA unit's model,
+3. ``dv/mutants/ci.list``: the mutant rows of the units in
+   ``dv/mutants/ci_units.txt``, with half as many copies at a time as there
+   are jobs, because every copy builds with two threads,
+4. ``dv/ci.list``: lint, elaboration, the proofs (three at a time) and the
    documentation build (``make docs``, every page of ``doc/`` through docutils
    with a warning counted as a failure).
 
-``make coverage`` runs the first chain with ``COVERAGE=1`` and then the
-report (``dv/coverage.list``), so every testbench of it is built once, with
-line coverage, and every run writes its own data file. The report fails below
-90% of the lines or branches or on a cover bin neither hit nor listed. The
-root ``Makefile`` sets ``COVERAGE=1`` for that target before ``dv/coverage.mk``
-records the mode, because an outer make that recorded ``0`` would make every
-instrumented testbench look stale to the builds under it. ``make ci`` does not
-run coverage yet. The report still fails on the cover bins above, and a
-``.ci/run`` on instrumented testbenches has not been shown to end within 60
-minutes (see Stage times). The mutant copies are always built without
-coverage.
-
+The top-level tests wait only for their own build, not for the unit tests.
 Within a chain a ``---`` line waits for everything above it, and a failed build
-step fails the rest of its own chain. The mutants and the checks therefore fill
-the cores while the testbench builds. ``dv/mutants/run.py`` runs the unmutated
-test of each unit first and starts a unit's rows as soon as that run has
-passed. Every Verilator build compiles through ccache, so the runtime library
-and every model file that a mutant leaves unchanged are compiled once and then
-shared by the unit builds and the mutant copies. ``make test`` runs the first
-chain alone.
+step fails the rest of its own chain. Lists given after a ``=`` wait for every
+chain and run last. ``make test`` runs the first two chains.
+
+``CI_COVERAGE`` (default 1) decides whether ``make ci`` includes coverage.
+With ``CI_COVERAGE=1`` the first two chains run exactly as in ``make
+coverage``: every unit and top-level testbench is built once with line
+coverage (``COVERAGE=1``), every run writes its own data file, and the report
+of ``dv/coverage.list`` runs after every chain has ended. It fails below 90%
+of the lines or branches or on a cover bin neither hit nor listed, and then
+``make ci`` fails. No test runs twice. ``make ci CI_COVERAGE=0`` runs the same
+tests on plain testbenches and no report. The root ``Makefile`` sets
+``COVERAGE=1`` for both targets before ``dv/coverage.mk`` records the mode,
+because an outer make that recorded ``0`` would make every instrumented
+testbench look stale to the builds under it. The mutant copies are always
+built without coverage, because ``dv/mutants/run.py`` removes ``COVERAGE``
+and ``DVTOP_COVDIR`` from their environment.
+
+``dv/mutants/run.py`` runs the unmutated test of each unit first and starts a
+unit's rows as soon as that run has passed. The copies compile their models at
+``-O0``, except the units of ``dv/mutants/optimized.txt`` (the reduction unit),
+which keep their test's own flags and start first. Every Verilator build
+compiles through ccache, so the runtime library and every model file that a
+mutant leaves unchanged are compiled once and then shared by the unmutated run
+and the rows of its unit. The unit tests of the second chain do not share
+objects with the copies, because they are instrumented or built at ``-Os``.
 
 The top-level testbench runs every test task in a process of its own
 (``EV_TEST`` in ``dv/tb/ev_tb_top.sv``), which Verilator turns into a coroutine

@@ -103,8 +103,12 @@ builds every page of `doc/` without a warning), the unit and top-level tests
 of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) and the
 mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
 copies only, see `doc/mutants.rst`), all in one run that ends with one
-`N passed, N failed` line. `.ci/run` installs what the run needs and calls
-`make ci` with one job per core. Other targets are `make synth` and the
+`N passed, N failed` line. With `CI_COVERAGE=1`, the default, every unit and
+top-level test runs once on a testbench built with line coverage, and the
+run ends with the coverage report of `make coverage`, which fails below its
+limits. `make ci CI_COVERAGE=0` runs the tests plain and leaves the report
+out. `.ci/run` installs what the run needs and calls `make ci` with one job
+per core. Other targets are `make synth` and the
 single-unit runs `make synth-sb`, `synth-fma`, `synth-fdiv`, `synth-perm`,
 `synth-red`, `synth-lane` and `synth-lsu`, `make netlist-sim` and
 `make netlist-xreset` on the netlist of `make synth`, `make pnr`,
