@@ -68,8 +68,14 @@ the occurrence whose nearest nonblank line above has a given text, with its
 reason. A pinned row runs only on that occurrence. A row of that kind that
 ``moved.txt`` does not name, or whose pin is followed by no occurrence or by
 more than one, is reported as ``ambiguous line`` and fails the run, so a row
-never runs on a guessed line. Each run has a wall-clock limit of
-ten minutes or four times the unmutated run, whichever is longer.
+never runs on a guessed line. Each row has a wall-clock limit of half an
+hour or four times the unmutated run, whichever is longer, and each unmutated
+run a limit of an hour. The floor was ten minutes before, but a killed row
+can run every seed of its test to the cycle watchdog, which takes far longer
+than a passing run. At ``-O0`` on the shared machine, M001 ran each of the nine
+runs of the ev_seq test to the watchdog's 20 million cycles in about three
+minutes, and its limit of four times the 4.7-minute unmutated run ended it
+before its last seeds.
 
 The models are compiled at ``-O0``, because in most units the C++ build is
 most of a mutant run. The units named in ``dv/mutants/optimized.txt`` keep

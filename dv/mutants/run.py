@@ -211,7 +211,9 @@ def main():
     parser.add_argument("--ids", help="comma-separated row ids")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=600,
+    # A killed row can run every seed of its test to the cycle watchdog, which takes far
+    # longer than the passing unmutated run, so the least limit is half an hour.
+    parser.add_argument("--timeout", type=int, default=1800,
                         help="least wall-clock seconds per run; 4x the unmutated run if longer")
     parser.add_argument("--table", default=os.path.join(ROOT, TABLE))
     parser.add_argument("--waived", default=os.path.join(ROOT, WAIVED),
@@ -270,9 +272,9 @@ def main():
         dest = os.path.join(args.out, f"base-{unit}")
         copy_tree(files, dest)
         log_path = os.path.join(args.out, f"base-{unit}.log")
-        # The unmutated ev_red build ran past 30 minutes in a CI run on a loaded machine. The
-        # limit only guards against a hang, which the testbenches' cycle watchdogs catch first.
-        status, seconds = run_test(command, dest, max(3 * args.timeout, 3600), log_path,
+        # The unmutated ev_red build ran past 30 minutes in a CI run. The limit only guards
+        # against a hang, which the testbenches' cycle watchdogs catch first.
+        status, seconds = run_test(command, dest, max(2 * args.timeout, 3600), log_path,
                                    flags(unit))
         if status == "pass" and not args.keep:
             shutil.rmtree(dest)
