@@ -70,12 +70,9 @@ reason. A pinned row runs only on that occurrence. A row of that kind that
 more than one, is reported as ``ambiguous line`` and fails the run, so a row
 never runs on a guessed line. Each row has a wall-clock limit of half an
 hour or four times the unmutated run, whichever is longer, and each unmutated
-run a limit of an hour. The floor was ten minutes before, but a killed row
-can run every seed of its test to the cycle watchdog, which takes far longer
-than a passing run. At ``-O0`` on the shared machine, M001 ran each of the nine
-runs of the ev_seq test to the watchdog's 20 million cycles in about three
-minutes, and its limit of four times the 4.7-minute unmutated run ended it
-before its last seeds.
+run a limit of an hour. The floor was ten minutes before. It is higher
+because a killed row can run every seed of its test to the cycle watchdog,
+which takes far longer than a passing run (M001 and M005 under Results).
 
 The models are compiled at ``-O0``, because in most units the C++ build is
 most of a mutant run. The units named in ``dv/mutants/optimized.txt`` keep
@@ -359,6 +356,26 @@ per-instruction watchdog fired first (M045 on a ``vfredusum`` case at SEW 16
 with vl 30, M046 on the first ``vfredosum`` case, whose vl is 0). The next case was then never taken
 from the queue, and the run ended at the whole-run limit. That wait for the
 queue had no bound before, which is why both rows ran on without an outcome.
+
+The ``.ci/run`` of the previous version failed four rows: M045 and M046,
+whose unmutated ev_red run passed the runner's limit, then 30 minutes, and two
+rows among M001 to M033 that its kept output does not name. All 41 rows were
+then run on this version in two parts on the shared machine, three at a time
+(the stage times are in the CI section of the verification plan). The first
+part, ``make mutants-ci`` with every copy at its test's own flags, ran 13 rows
+before it was stopped (M006 to M010, M043, M044, M022 to M024, M026, M027 and
+M029), and all 13 were killed. The second part, ``dv/mutants/run.py`` with
+the copies at ``-O0`` except ev_red, ran the other 28. 23 were killed, M042
+survived and is waived, M001 and M005 timed out, and M045 and M046 were
+still building when the run was stopped, after their unmutated ev_red run had
+passed.
+M001 and M005 are ev_seq rows that its cycle watchdog kills, and at ``-O0``
+on the loaded machine each of the nine runs of that test went on to the
+watchdog's 2 million cycles for about three minutes, so both ended at the old limit of four times
+the 4.7-minute unmutated run (18.8 minutes) before their last seeds. The
+limit of a row is now at least half an hour. M001 and M005 have not been run
+again under it, and whether they were the two unnamed rows of the CI run is
+not known.
 
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~

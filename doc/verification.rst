@@ -1016,8 +1016,10 @@ unit's rows as soon as that run has passed. The copies compile their models at
 which keep their test's own flags and start first. Every Verilator build
 compiles through ccache, so the runtime library and every model file that a
 mutant leaves unchanged are compiled once and then shared by the unmutated run
-and the rows of its unit. The unit tests of the second chain do not share
-objects with the copies, because they are instrumented or built at ``-Os``.
+and the rows of its unit. The unit tests of the second chain build at the
+same time as the copies and, apart from ev_red's under ``CI_COVERAGE=0``, with
+other flags (instrumented, or ``-Os`` where the copies use ``-O0``), so they
+share no objects with them.
 
 The top-level testbench runs every test task in a process of its own
 (``EV_TEST`` in ``dv/tb/ev_tb_top.sv``), which Verilator turns into a coroutine
@@ -1033,6 +1035,76 @@ Stage times
 The figures below were measured on the eight-core, 23 GB build machine while
 other builds and syntheses ran on it, so they vary by a factor of up to two
 between runs. The whole ``make ci`` was not timed here.
+
+The ``.ci/run`` of the previous version, on a clean clone and eight otherwise
+idle cores, took 4,283 s. Every check passed except the mutant stage, which
+ended with 37 rows passed and 4 failed, 504.7 minutes summed over its runs. It
+ran eight mutant copies at a time, each building with two threads, beside
+the rest of CI, and every copy at ``-Os``. Two of the failed rows were M045
+and M046, because the unmutated ev_red run passed the runner's 30-minute
+limit. Which two rows of M001 to M033 failed is not known, because only the
+tail of the table was kept.
+
+The mutant stage was then run in two parts on the shared machine, at a load
+of 20 to 27 (two and a half to three and a half times its cores), with three
+copies at a time. The first part was ``make mutants-ci MUTANT_JOBS=3`` on the
+previous version, every copy at its test's own flags. It was stopped after
+32.4 minutes (4,139 s of CPU), when the unmutated runs of 11 units and 13 rows
+had ended. The memory guard of the shared machine killed the unmutated
+ev_red build during verilation, and that runner counted the kill as ``no
+build``. The second part was ``dv/mutants/run.py --jobs 3`` of this version
+(copies at ``-O0`` except ev_red) on the other 28 rows. The unmutated runs
+took:
+
+========== ====== ================= =================
+unit       rows   own flags (min)   ``-O0`` (min)
+========== ====== ================= =================
+seq        5      16.4              4.7
+lane       2      9.9               7.7
+fma        4      5.6               4.5
+lsu        9      5.4               6.3
+lsu_chk    7      2.3               not run
+perm       2      2.2               5.3
+ialu       2      2.2               2.7
+sb         2      1.9               3.8
+fdiv       2      1.4               2.6
+cmt        2      1.2               0.8
+cvt        2      1.2               1.2
+red        2      43.8, second part more than 27
+========== ====== ================= =================
+
+The load rose between the two parts, so only large differences count. The
+build of ev_seq's testbench holds one 20 MB C++ file, which ``-Os`` compiles
+for most of its 16 minutes, while its simulations take seconds. ev_red is the
+other way round. At ``-O0`` its build took 771 s (509 s of CPU, 1.8 GB), and
+its first seed had not ended after 14 minutes, when it was stopped. So ev_red
+keeps its own flags and every other unit is built at ``-O0``. ev_red's 43.8
+minutes at its own flags are two attempts: the memory guard killed the first
+after 32 minutes, while its two model files still compiled, and the second,
+which found the verilated files in place, took about 11 minutes after the
+runner's one-minute wait. Both ev_red figures are longer than the runs of
+any other unit, so ev_red's unmutated run and its rows decide the length of
+the mutant chain.
+
+Summed over the ten units that both parts ran unmutated (all but lsu_chk and
+red), the unmutated runs took 47.4 minutes at their own flags and 39.6
+minutes at ``-O0``, most of the difference in ev_seq. At ``-O0`` the 26 rows
+of those units took 104.2 minutes summed. Most rows that a check kills ended
+within 0.2 to 5.3 minutes, and the rows that run into a cycle watchdog took
+longest: M028 (LSU) 14.1 minutes, and M001 and M005 (ev_seq), which reached
+the row limit of that run at 18.8 minutes (see the mutant page). At their
+own flags the 13 rows of the first part, all LSU and page checker rows, took
+1.0 to 6.9 minutes and 40.1 minutes summed. In ``make ci`` the mutant chain
+is therefore set by ev_red, whose unmutated run and then its two rows each
+build the four-lane model at ``-Os``. The two ev_red rows of the second part
+were still building when the run was stopped, so they have no time here. The
+second part took 64.2 minutes and 5,560 s of CPU until then, counting the
+killed first attempt of ev_red's unmutated run and the stopped rows.
+
+At the same load, ``make lint`` took 335 s (233 s of CPU, 2.0 GB), ``make
+formal JOBS=3`` 586 s (328 s of CPU) and ``make docs`` 7 s, one after another
+on a clean copy of the previous version. ``make elab`` and the top-level
+testbench were not built again for these figures.
 
 The build of the top-level testbench (``make dvtop-build``) takes about 290 s
 of CPU to verilate, most of it on one thread, and 1,760 s of CPU to compile at
@@ -1121,14 +1193,16 @@ thread (about 5 minutes), the compilation and the longest top-level test, which
 comes to about 15 minutes on an idle machine. Neither CI budget (ten minutes for
 lint, elaboration and tests, half an hour for the whole run) is met.
 
-With coverage in ``make ci``, the instrumented top-level testbench would take
-the place of the plain one and serve the top-level tests, so the first chain
-would be the instrumented build, then the longest instrumented top-level test,
-then the report. By the coverage times above, measured at four jobs on a loaded machine
-(2,457 s to build and 1,349 s for ``red_widen_limits``), that chain alone comes
-to about 64 minutes. Eight build jobs and a quieter machine would shorten it,
-but by how much was not measured. A ``.ci/run`` with coverage was not run, so
-it has not been shown to end within 60 minutes.
+With coverage in ``make ci``, the instrumented top-level testbench takes the
+place of the plain one and serves the top-level tests, so the first chain is
+the instrumented build and then the longest instrumented top-level test, and
+the report follows the last chain. By the coverage times above, measured at
+four jobs on a loaded machine (2,457 s to build and 1,349 s for
+``red_widen_limits``), that chain alone comes to about 64 minutes. Eight build
+jobs and a quieter machine would shorten it, but by how much was not measured.
+The instrumented ev_red unit build (57 minutes before it was stopped) runs in
+the second chain beside it. A ``.ci/run`` with coverage was not run, so it has
+not been shown to end within 60 minutes.
 
 The top-level tests are slow because the whole design simulates at about 250
 cycles per second. ``trace_int_fixed`` runs 105,506 cycles for 1,137
@@ -1161,8 +1235,9 @@ checks was found for either.
 there: the 5,000-instruction streams ``random_long``, ``random_units_long``,
 ``random_segidx_long`` and ``random_review_long``. The rest of that list are
 further seeds of tests that CI runs with one seed (``random_b2b``,
-``random_memwait``, ``hazards``, ``random_step``, ``fma_fp16/32/64``,
-``fma_widen``, ``random_units_*``, ``fixed_point``, ``perm`` and
+``random_memwait``, ``random_quiet``, ``random_step``, ``hazards``,
+``fma_fp16/32/64``, ``fma_widen``, ``fixed_point``, ``perm``,
+``random_units_*``, ``random_red_*``, ``random_segidx_*`` and
 ``random_review_*``), among them seeds 401 to 420 of every random stream of
 the CI list.
 

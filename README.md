@@ -149,7 +149,7 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and before the pick change of design review R38 | positive slack | 222,132 cells, +626.4 ps worst slack, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_red and ev_perm (223,512 cells and +502.1 ps before the registered grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| lint, elaboration and tests in CI, 8 cores | about 10 minutes | 71 minutes for a `.ci/run` of this version before its last changes (missed), on a machine that a layout, a unit synthesis and another testbench build shared with it throughout. The top-level testbench took 53 minutes to build, lint 38 and elaboration 57 minutes. 122 checks passed and one failed: lint, elaboration, the proofs, the documentation build, every unit test and every top-level test passed (`seg_reset_store`, then still listed as a known failure, among them), and the mutant stage failed because its unmutated ev_red run passed the runner's 30-minute limit (see Known issues). The two tests added after it (`class_sweep`, `large_page_faults`) passed on a testbench of the final version. The final version was not run through a whole `.ci/run` | `.ci/run` |
+| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | 4,283 s for the `.ci/run` of the previous version, on a clean clone and eight otherwise idle cores, without coverage (missed). Every check passed except the mutant stage, 37 of its 41 rows passed: M045 and M046 had no outcome because the unmutated ev_red run passed the runner's 30-minute limit, and two rows among M001 to M033 that the output does not name failed. This version, whose `make ci` also runs coverage, was not run through a whole `.ci/run`. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
 | RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests | `make coverage` |
 | RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
@@ -469,13 +469,25 @@ stores used single-beat transfers, and it passes with the store bursts.
   buffers, because one minimum input delay serves both corners. Most blocks
   have not been laid out, and `ev_seq` and `ev_lsu_rd` are over the
   50,000-cell limit (see Place and route).
-- CI is over both of its budgets. Lint, elaboration and tests need about 15
-  minutes on eight idle cores (an estimate from single runs on a shared
-  machine), bounded by the single-threaded verilation of the top-level
-  testbench (about 5 minutes), its compile and `trace_int_fixed` (about 7
-  minutes). `make ci` needs about 16,000 s of CPU, half of it for the mutants.
-  The design simulates at about 250 cycles per second. The CI section of
-  `doc/verification.rst` gives the stage times.
+- CI has not been shown to meet its budgets (about ten minutes for lint,
+  elaboration and tests, half an hour for the whole run, and at most an hour
+  with coverage). The `.ci/run` of the previous version took 4,283 s on
+  eight otherwise idle cores, without coverage, and failed only in the
+  mutant stage. Its mutant chain ran eight copies at a time, each at `-Os`
+  with two build threads, beside the rest of CI. In this version the
+  top-level tests wait only for their own build and not for the unit tests,
+  `make ci` runs half as many mutant copies as it has jobs, and every copy
+  except those of ev_red is built at `-O0`, which cut ev_seq's unmutated run
+  from 16.4 to 4.7 minutes on the shared machine. ev_red's unit testbench is
+  the longest single build. Its unmutated run at `-Os` passed in 43.8 minutes on
+  the shared machine, inside the runner's one-hour limit, over two attempts,
+  because the memory guard killed the first during the compile. At `-O0` its
+  simulation is too slow (more than 14 minutes for one of its three seeds). With coverage, its
+  build took 57 minutes on a loaded machine before it was killed. With
+  `CI_COVERAGE=1`, the default, `make ci` runs every test once on
+  instrumented testbenches and then the coverage report. Neither a whole
+  `make ci` nor a `.ci/run` of this version was run, with or without
+  coverage. The CI section of `doc/verification.rst` gives the stage times.
 - Every access other than an indexed one asks the MMU once per page
   (`make -f dv/unit/lsu_chk/lsu_chk.mk test-lsu-chk` counts the requests of
   every check, and `mmu_once_per_page` those of strided accesses over up to 48
@@ -507,12 +519,18 @@ stores used single-beat transfers, and it passes with the store bursts.
   ev_red unit testbench, whose cycle watchdog now covers the whole run (it
   covered only the wait for an instruction's done, so both rows used to run on
   without an outcome), and ev_red is back in `dv/mutants/ci_units.txt`.
-  In the `.ci/run` of this version, the unmutated ev_red run (build and three
-  seeds) ran past the runner's 30-minute limit for an unmutated run on a
-  machine loaded to about three times its cores, so M045 and M046 were not
-  run there, and the mutant stage failed. That limit is now an hour. The
-  runner's cycle watchdogs, not this limit, stop a run that hangs. The CI run
-  with the new limit has not been made.
+  In the `.ci/run` of the previous version, the unmutated ev_red run (build
+  and three seeds) ran past the runner's 30-minute limit for an unmutated
+  run, so M045 and M046 were not run there, and the mutant stage failed with
+  two more failed rows among M001 to M033, which that run's output does not
+  name. That limit is now an hour. The runner's cycle watchdogs, not this
+  limit, stop a run that hangs. On this version, on the shared machine and in
+  two parts, 36 rows were killed, M042 survived as waived, and M001 and M005
+  (ev_seq rows that its cycle watchdog kills) timed out at `-O0` at the old
+  row limit of four times the unmutated run, so a row's limit is now at
+  least half an hour. They were not run again under it. The unmutated ev_red
+  run passed, and M045 and M046 were stopped before they ended, so they have
+  no outcome in this version (see `doc/mutants.rst`).
   M010, M022 and M029, whose text stands on two lines, are pinned in
   `dv/mutants/moved.txt` to the text of the line above their drawn
   statement, so the pins hold when lines move. M010 had been planted on the
