@@ -1076,8 +1076,10 @@ red        2      43.8, second part more than 27
 The load rose between the two parts, so only large differences count. The
 build of ev_seq's testbench holds one 20 MB C++ file, which ``-Os`` compiles
 for most of its 16 minutes, while its simulations take seconds. ev_red is the
-other way round. At ``-O0`` its build took 771 s (509 s of CPU, 1.8 GB), and
-its first seed had not ended after 14 minutes, when it was stopped. So ev_red
+other way round. At ``-O0`` (``make -f dv/unit/red/red.mk test-red`` with the
+runner's ``-O0`` flags and without ccache) its build took 771 s (509 s of CPU,
+1.8 GB), and its first seed had not ended after 14 minutes, when it was
+stopped. So ev_red
 keeps its own flags and every other unit is built at ``-O0``. ev_red's 43.8
 minutes at its own flags are two attempts: the memory guard killed the first
 after 32 minutes, while its two model files still compiled, and the second,
@@ -1200,8 +1202,8 @@ the report follows the last chain. By the coverage times above, measured at
 four jobs on a loaded machine (2,457 s to build and 1,349 s for
 ``red_widen_limits``), that chain alone comes to about 64 minutes. Eight build
 jobs and a quieter machine would shorten it, but by how much was not measured.
-The instrumented ev_red unit build (57 minutes before it was stopped) runs in
-the second chain beside it. A ``.ci/run`` with coverage was not run, so it has
+The instrumented ev_red unit build (57 minutes before it was stopped, in
+``make coverage``) runs in the second chain beside it. A ``.ci/run`` with coverage was not run, so it has
 not been shown to end within 60 minutes.
 
 The top-level tests are slow because the whole design simulates at about 250

@@ -478,12 +478,15 @@ stores used single-beat transfers, and it passes with the store bursts.
   top-level tests wait only for their own build and not for the unit tests,
   `make ci` runs half as many mutant copies as it has jobs, and every copy
   except those of ev_red is built at `-O0`, which cut ev_seq's unmutated run
-  from 16.4 to 4.7 minutes on the shared machine. ev_red's unit testbench is
-  the longest single build. Its unmutated run at `-Os` passed in 43.8 minutes on
-  the shared machine, inside the runner's one-hour limit, over two attempts,
-  because the memory guard killed the first during the compile. At `-O0` its
-  simulation is too slow (more than 14 minutes for one of its three seeds). With coverage, its
-  build took 57 minutes on a loaded machine before it was killed. With
+  from 16.4 to 4.7 minutes on the shared machine (`make mutants-ci`, then
+  `dv/mutants/run.py` with the flags that `make mutants-ci` now uses). ev_red's
+  unit testbench is the longest single build. Its unmutated run at `-Os`
+  passed in 43.8 minutes on the shared machine (`dv/mutants/run.py`), inside
+  the runner's one-hour limit, over two attempts, because the memory guard
+  killed the first during the compile. At `-O0` its simulation is too slow
+  (more than 14 minutes for one of its three seeds of `make -f
+  dv/unit/red/red.mk test-red`). With coverage, its build took 57 minutes
+  on a loaded machine before it was killed (`make coverage`). With
   `CI_COVERAGE=1`, the default, `make ci` runs every test once on
   instrumented testbenches and then the coverage report. Neither a whole
   `make ci` nor a `.ci/run` of this version was run, with or without
