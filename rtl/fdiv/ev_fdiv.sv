@@ -22,6 +22,7 @@ module ev_fdiv
     input  logic     [         7:0] in_active_i,
     input  tag_t                    in_tag_i,
     output logic                    out_valid_o,
+    output logic                    out_soon_o,
     input  logic                    out_ready_i,
     output logic     [        63:0] out_result_o,
     output logic     [FFLAGS_W-1:0] out_fflags_o,
@@ -361,7 +362,9 @@ module ev_fdiv
     end
   end
 
+  // The rounding step always leads to the result in the next cycle
   assign out_valid_o  = state_q == ST_DONE;
+  assign out_soon_o   = state_q == ST_ROUND;
   assign out_result_o = result_q;
   assign out_fflags_o = fflags_q;
   assign out_tag_o    = tag_q;

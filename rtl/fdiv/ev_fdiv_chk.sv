@@ -9,6 +9,7 @@ module ev_fdiv_chk
     input logic                in_valid_i,
     input logic                in_ready_o,
     input logic                out_valid_o,
+    input logic                out_soon_o,
     input logic                out_ready_i,
     input logic [        63:0] out_result_o,
     input logic [FFLAGS_W-1:0] out_fflags_o,
@@ -56,6 +57,13 @@ module ev_fdiv_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && in_ready_o |->
       ##[1:48] out_valid_o);
 
+  // The write arbiter of the lane claims a bank for the result on this warning
+  a_soon :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_soon_o |=> out_valid_o);
+
+  a_soon_not_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(out_soon_o && out_valid_o));
+
   a_step_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step |-> count_q != '0 && count_q <= 6'd33);
 
@@ -69,6 +77,7 @@ bind ev_fdiv ev_fdiv_chk #(
     .in_valid_i  (in_valid_i),
     .in_ready_o  (in_ready_o),
     .out_valid_o (out_valid_o),
+    .out_soon_o  (out_soon_o),
     .out_ready_i (out_ready_i),
     .out_result_o(out_result_o),
     .out_fflags_o(out_fflags_o),

@@ -45,9 +45,13 @@ package ev_lane_pkg;
   localparam int unsigned NUM_RD_REQ = 1 + NUM_SHARED_RD;
   localparam int unsigned RD_REQ_W = $clog2(NUM_RD_REQ);
 
-  // Shared write ports, served in the order LSU, ev_perm, ev_red and the divide
-  // result buffer last
+  // Shared write ports and the divide result buffer, in their order of priority
   localparam int unsigned NUM_SHARED_WR = 3;
+  localparam int unsigned WP_LSU = 0;
+  localparam int unsigned WP_PERM = 1;
+  localparam int unsigned WP_RED = 2;
+  localparam int unsigned WP_FDIV = 3;
+  localparam int unsigned NUM_WR_PORTS = NUM_SHARED_WR + 1;
 
   // Pipelined units that write into reserved slots: FMA, IALU and CVT
   localparam int unsigned NUM_WR_UNITS = 3;

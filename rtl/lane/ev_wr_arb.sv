@@ -1,9 +1,10 @@
 // Write arbiter of the two banks. A pipelined lane unit reserves its bank's write
 // port when its micro-op is granted a read, for the cycle its pipeline will deliver
-// the result, and the reservation calendar shifts down by one every cycle. The
-// shared write ports and then the divide result buffer take what the calendar
-// leaves free in this cycle, in fixed priority, so their ready comes from flops,
-// the rows and the valids of the ports ahead of them.
+// the result, and the reservation calendar shifts down by one every cycle. Each bank
+// and the v0 channel have a registered owner among the shared write ports and the
+// divide result buffer, chosen a cycle ahead from the calendar's next slot and the
+// claims of the ports. A port is ready when it owns the bank of its row (and v0 for
+// a v0 row), so its ready is a flop selected by its own row.
 module ev_wr_arb
   import ev_pkg::*;
   import ev_lane_pkg::*;
@@ -22,8 +23,10 @@ module ev_wr_arb
            ev_vrf_wr_if.lane                                          lsu_wr,
            ev_vrf_wr_if.lane                                          perm_wr,
            ev_vrf_wr_if.lane                                          red_wr,
+    input  logic             [    NUM_SHARED_WR-1:0]                  shared_wr_pend_i,
     input  logic             [        ROW_IDX_W-1:0]                  fdiv_row_i,
     output logic                                                      fdiv_ready_o,
+    input  logic                                                      fdiv_next_i,
     input  logic                                                      fdiv_go_i,
     input  unit_wr_t                                                  fdiv_wr_i,
     output logic             [        NUM_BANKS-1:0]                  wr_en_o,
@@ -39,15 +42,12 @@ module ev_wr_arb
   // Reservation calendar: slot k is k cycles from now
   logic [NUM_BANKS-1:0][CAL_SLOTS-1:0] busy_q;
   logic [CAL_SLOTS-1:0] v0_busy_q;
-  logic live_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       busy_q <= '0;
       v0_busy_q <= '0;
-      live_q <= 1'b0;
     end else begin
-      live_q <= 1'b1;
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         busy_q[b] <= busy_q[b] >> 1;
         if (res_valid_i && (res_row_i[0] == b[0])) busy_q[b][res_slot_i-1'b1] <= 1'b1;
@@ -60,59 +60,22 @@ module ev_wr_arb
   assign busy_o = busy_q;
   assign v0_busy_o = v0_busy_q;
 
-  // Shared ports in priority order, each taking a bank the calendar and the ports
-  // ahead of it leave free
-  logic lsu_bank;
-  logic perm_bank;
-  logic red_bank;
-  logic lsu_v0;
-  logic perm_v0;
-  logic red_v0;
-  logic lsu_fire;
-  logic perm_fire;
-  logic red_fire;
-  logic fdiv_bank;
-  logic fdiv_v0;
+  // Write ports in priority order
+  logic [NUM_WR_PORTS-1:0] fire;
+  logic [NUM_WR_PORTS-1:0][ROW_IDX_W-1:0] port_row;
+  logic [NUM_WR_PORTS-1:0][LANE_W-1:0] port_data;
+  logic [NUM_WR_PORTS-1:0][LANE_BYTES-1:0] port_be;
 
-  assign lsu_bank = lsu_wr.row[0];
-  assign perm_bank = perm_wr.row[0];
-  assign red_bank = red_wr.row[0];
-  assign fdiv_bank = fdiv_row_i[0];
-  assign lsu_v0 = is_v0_row(lsu_wr.row);
-  assign perm_v0 = is_v0_row(perm_wr.row);
-  assign red_v0 = is_v0_row(red_wr.row);
-  assign fdiv_v0 = is_v0_row(fdiv_row_i);
-
-  assign lsu_wr.ready = live_q & ~busy_q[lsu_bank][0] & ~(lsu_v0 & v0_busy_q[0]);
-  assign lsu_fire = lsu_wr.valid & lsu_wr.ready;
-
-  assign perm_wr.ready = live_q & ~busy_q[perm_bank][0] & ~(lsu_fire & (lsu_bank == perm_bank)) &
-      ~(perm_v0 & (v0_busy_q[0] | (lsu_fire & lsu_v0)));
-  assign perm_fire = perm_wr.valid & perm_wr.ready;
-
-  assign red_wr.ready = live_q & ~busy_q[red_bank][0] & ~(lsu_fire & (lsu_bank == red_bank)) &
-      ~(perm_fire & (perm_bank == red_bank)) &
-      ~(red_v0 & (v0_busy_q[0] | (lsu_fire & lsu_v0) | (perm_fire & perm_v0)));
-  assign red_fire = red_wr.valid & red_wr.ready;
-
-  assign fdiv_ready_o = live_q & ~busy_q[fdiv_bank][0] & ~(lsu_fire & (lsu_bank == fdiv_bank)) &
-      ~(perm_fire & (perm_bank == fdiv_bank)) & ~(red_fire & (red_bank == fdiv_bank)) &
-      ~(fdiv_v0 & (v0_busy_q[0] | (lsu_fire & lsu_v0) | (perm_fire & perm_v0) |
-                   (red_fire & red_v0)));
-
-  logic [NUM_SHARED_WR-1:0] sh_fire;
-  logic [NUM_SHARED_WR-1:0][ROW_IDX_W-1:0] sh_row;
-  logic [NUM_SHARED_WR-1:0][LANE_W-1:0] sh_data;
-  logic [NUM_SHARED_WR-1:0][LANE_BYTES-1:0] sh_be;
-
-  assign sh_fire = {red_fire, perm_fire, lsu_fire};
-  assign sh_row = {red_wr.row, perm_wr.row, lsu_wr.row};
-  assign sh_data = {
+  assign fire = {fdiv_go_i, red_wr.valid, perm_wr.valid, lsu_wr.valid};
+  assign port_row = {fdiv_row_i, red_wr.row, perm_wr.row, lsu_wr.row};
+  assign port_data = {
+    fdiv_wr_i.data,
     red_wr.data[LANE*LANE_W+:LANE_W],
     perm_wr.data[LANE*LANE_W+:LANE_W],
     lsu_wr.data[LANE*LANE_W+:LANE_W]
   };
-  assign sh_be = {
+  assign port_be = {
+    fdiv_wr_i.be,
     red_wr.be[LANE*LANE_BYTES+:LANE_BYTES],
     perm_wr.be[LANE*LANE_BYTES+:LANE_BYTES],
     lsu_wr.be[LANE*LANE_BYTES+:LANE_BYTES]
@@ -120,29 +83,114 @@ module ev_wr_arb
 
   // The IDs of shared writes and the completion fields are not needed for the write
   logic unused_wr;
-  assign unused_wr = ^{unit_wr_i, fdiv_wr_i.id, fdiv_wr_i.last, fdiv_wr_i.step, fdiv_wr_i.fflags,
-                       fdiv_wr_i.vxsat, lsu_wr.id, perm_wr.id, red_wr.id};
+  assign unused_wr = ^{unit_wr_i, fdiv_wr_i.row, fdiv_wr_i.id, fdiv_wr_i.last, fdiv_wr_i.step,
+                       fdiv_wr_i.fflags, fdiv_wr_i.vxsat, lsu_wr.id, perm_wr.id, red_wr.id};
 
-  // Bank write ports: the reserved unit write, else a shared port, else the divide
+  // Owners of the banks and of v0
+  logic [NUM_BANKS-1:0][NUM_WR_PORTS-1:0] own_q;
+  logic [NUM_WR_PORTS-1:0] v0_own_q;
+  logic [NUM_WR_PORTS-1:0] ready;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_WR_PORTS; p++) begin
+      ready[p] = own_q[port_row[p][0]][p] & (~is_v0_row(port_row[p]) | v0_own_q[p]);
+    end
+  end
+
+  assign lsu_wr.ready  = ready[WP_LSU];
+  assign perm_wr.ready = ready[WP_PERM];
+  assign red_wr.ready  = ready[WP_RED];
+  assign fdiv_ready_o  = ready[WP_FDIV];
+
+  // Claims on the next cycle. A port that is turned away waits on the bank of its
+  // row, and the divide buffer on that of a result every lane holds next cycle. A
+  // port that has just written is taken to go on with the next row.
+  logic [NUM_WR_PORTS-1:0] waits;
+  logic [NUM_WR_PORTS-1:0] moves;
+
+  assign waits = {fdiv_next_i, shared_wr_pend_i & ~fire[NUM_SHARED_WR-1:0]};
+  assign moves = {1'b0, fire[NUM_SHARED_WR-1:0]};
+
+  // A port that waits for a second cycle in a row goes ahead of the others, so the
+  // fixed order cannot keep one port waiting while two ahead of it take turns
+  logic [NUM_WR_PORTS-1:0] waits_q;
+  logic [NUM_WR_PORTS-1:0] aged;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      waits_q <= '0;
+    end else begin
+      waits_q <= waits;
+    end
+  end
+
+  assign aged = waits & waits_q;
+
+  // Each bank goes to the first aged port waiting on it, else to the first port
+  // waiting on it, else to the first port moving onto it, else it stays with the
+  // shared port that held it last
+  logic [NUM_BANKS-1:0][NUM_WR_PORTS-1:0] choice;
+  logic [NUM_WR_PORTS-1:0] v0_choice;
+  logic [NUM_BANKS-1:0][NUM_WR_PORTS-1:0] hold_q;
+  logic [NUM_WR_PORTS-1:0] v0_hold_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      choice[b] = hold_q[b];
+      for (int p = NUM_WR_PORTS - 1; p >= 0; p--) begin
+        if (moves[p] && (port_row[p][0] != b[0])) choice[b] = NUM_WR_PORTS'(1) << p;
+      end
+      for (int p = NUM_WR_PORTS - 1; p >= 0; p--) begin
+        if (waits[p] && (port_row[p][0] == b[0])) choice[b] = NUM_WR_PORTS'(1) << p;
+      end
+      for (int p = NUM_WR_PORTS - 1; p >= 0; p--) begin
+        if (aged[p] && (port_row[p][0] == b[0])) choice[b] = NUM_WR_PORTS'(1) << p;
+      end
+    end
+    v0_choice = v0_hold_q;
+    for (int p = NUM_WR_PORTS - 1; p >= 0; p--) begin
+      if (moves[p] && (port_row[p] == '0)) v0_choice = NUM_WR_PORTS'(1) << p;
+    end
+    for (int p = NUM_WR_PORTS - 1; p >= 0; p--) begin
+      if (waits[p] && is_v0_row(port_row[p])) v0_choice = NUM_WR_PORTS'(1) << p;
+    end
+    for (int p = NUM_WR_PORTS - 1; p >= 0; p--) begin
+      if (aged[p] && is_v0_row(port_row[p])) v0_choice = NUM_WR_PORTS'(1) << p;
+    end
+  end
+
+  // A bank the calendar reserves for the next cycle has no owner then. The hold
+  // skips the divide buffer, which writes one row per result.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      own_q <= '0;
+      v0_own_q <= '0;
+      for (int unsigned b = 0; b < NUM_BANKS; b++) hold_q[b] <= NUM_WR_PORTS'(1) << WP_LSU;
+      v0_hold_q <= NUM_WR_PORTS'(1) << WP_LSU;
+    end else begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        own_q[b] <= busy_q[b][1] ? '0 : choice[b];
+        if (!choice[b][WP_FDIV]) hold_q[b] <= choice[b];
+      end
+      v0_own_q <= v0_busy_q[1] ? '0 : v0_choice;
+      if (!v0_choice[WP_FDIV]) v0_hold_q <= v0_choice;
+    end
+  end
+
+  // Bank write ports: the reserved unit write, else the owner's row
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       wr_en_o[b]   = 1'b0;
       wr_addr_o[b] = '0;
       wr_data_o[b] = '0;
       wr_be_o[b]   = '0;
-      if (fdiv_go_i && (fdiv_wr_i.row[0] == b[0])) begin
-        wr_en_o[b]   = 1'b1;
-        wr_addr_o[b] = fdiv_wr_i.row[ROW_IDX_W-1:1];
-        wr_data_o[b] = fdiv_wr_i.data;
-        wr_be_o[b]   = fdiv_wr_i.be;
-      end
-      for (int s = NUM_SHARED_WR - 1; s >= 0; s--) begin
-        if (sh_fire[s] && (sh_row[s][0] == b[0])) begin
-          wr_en_o[b]   = 1'b1;
-          wr_addr_o[b] = sh_row[s][ROW_IDX_W-1:1];
-          wr_data_o[b] = sh_data[s];
-          wr_be_o[b]   = sh_be[s];
+      for (int unsigned p = 0; p < NUM_WR_PORTS; p++) begin
+        if (own_q[b][p]) begin
+          wr_addr_o[b] = port_row[p][ROW_IDX_W-1:1];
+          wr_data_o[b] = port_data[p];
+          wr_be_o[b]   = port_be[p];
         end
+        if (fire[p] && (port_row[p][0] == b[0])) wr_en_o[b] = 1'b1;
       end
       for (int unsigned u = 0; u < NUM_WR_UNITS; u++) begin
         if (unit_wr_valid_i[u] && (unit_wr_i[u].row[0] == b[0])) begin
@@ -161,19 +209,13 @@ module ev_wr_arb
     v0_row_o = 1'b0;
     v0_word_o = '0;
     v0_be_o = '0;
-    if (fdiv_go_i && is_v0_row(fdiv_wr_i.row)) begin
-      v0_valid_o = 1'b1;
-      v0_row_o = fdiv_wr_i.row[0];
-      v0_word_o = fdiv_wr_i.data;
-      v0_be_o = fdiv_wr_i.be;
-    end
-    for (int s = NUM_SHARED_WR - 1; s >= 0; s--) begin
-      if (sh_fire[s] && is_v0_row(sh_row[s])) begin
-        v0_valid_o = 1'b1;
-        v0_row_o = sh_row[s][0];
-        v0_word_o = sh_data[s];
-        v0_be_o = sh_be[s];
+    for (int unsigned p = 0; p < NUM_WR_PORTS; p++) begin
+      if (v0_own_q[p]) begin
+        v0_row_o  = port_row[p][0];
+        v0_word_o = port_data[p];
+        v0_be_o   = port_be[p];
       end
+      if (fire[p] && is_v0_row(port_row[p])) v0_valid_o = 1'b1;
     end
     for (int unsigned u = 0; u < NUM_WR_UNITS; u++) begin
       if (unit_wr_valid_i[u] && is_v0_row(unit_wr_i[u].row)) begin

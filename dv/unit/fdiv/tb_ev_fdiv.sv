@@ -53,6 +53,7 @@ module tb_ev_fdiv;
       .in_active_i (in_active),
       .in_tag_i    (in_tag),
       .out_valid_o (out_valid),
+      .out_soon_o  (),
       .out_ready_i (out_ready),
       .out_result_o(out_result),
       .out_fflags_o(out_fflags),

@@ -1,6 +1,5 @@
 // Four lanes wired as in ev_top (fan-out, exchange, v0 broadcast, divide lockstep) with
-// flat ports; the FMA's progress and completion leave on the flat ports, and the
-// shared writes of ev_perm and ev_red are tied off
+// flat ports; the FMA's progress and completion leave on the flat ports
 module ev_lane_quad
   import ev_pkg::*;
 (
@@ -15,6 +14,16 @@ module ev_lane_quad
     input  logic      [ROW_IDX_W-1:0]                 wr_row_i,
     input  logic      [    ROW_W-1:0]                 wr_data_i,
     input  logic      [ROW_BYTES-1:0]                 wr_be_i,
+    input  logic                                      perm_wr_valid_i,
+    output logic                                      perm_wr_ready_o,
+    input  logic      [ROW_IDX_W-1:0]                 perm_wr_row_i,
+    input  logic      [    ROW_W-1:0]                 perm_wr_data_i,
+    input  logic      [ROW_BYTES-1:0]                 perm_wr_be_i,
+    input  logic                                      red_wr_valid_i,
+    output logic                                      red_wr_ready_o,
+    input  logic      [ROW_IDX_W-1:0]                 red_wr_row_i,
+    input  logic      [    ROW_W-1:0]                 red_wr_data_i,
+    input  logic      [ROW_BYTES-1:0]                 red_wr_be_i,
     input  logic                                      rd_req_valid_i,
     output logic                                      rd_req_ready_o,
     input  logic      [     ID_W-1:0]                 rd_req_id_i,
@@ -89,10 +98,15 @@ module ev_lane_quad
 
   logic [NUM_LANES-1:0] fdiv_in_free;
   logic [NUM_LANES-1:0] fdiv_wr_valid;
+  logic [NUM_LANES-1:0] fdiv_wr_soon;
   logic [NUM_LANES-1:0] fdiv_wr_ready;
   logic fdiv_go;
+  logic fdiv_next;
+  logic [ev_lane_pkg::NUM_SHARED_WR-1:0] shared_wr_pend;
 
   assign fdiv_go = (&fdiv_wr_valid) & (&fdiv_wr_ready);
+  assign fdiv_next = ~fdiv_go & (&(fdiv_wr_valid | fdiv_wr_soon));
+  assign shared_wr_pend = {red_wr_valid_i, perm_wr_valid_i, wr_valid_i};
 
   logic [NUM_LANES-1:0] uop_ready;
   logic [NUM_LANES-1:0] wr_ready;
@@ -124,20 +138,20 @@ module ev_lane_quad
     assign lane_wr[l].data = wr_data_i;
     assign lane_wr[l].be = wr_be_i;
 
-    assign lane_perm_wr[l].valid = 1'b0;
+    assign lane_perm_wr[l].valid = perm_wr_valid_i & (&perm_wr_ready);
     assign lane_perm_wr[l].id = '0;
-    assign lane_perm_wr[l].row = '0;
-    assign lane_perm_wr[l].data = '0;
-    assign lane_perm_wr[l].be = '0;
+    assign lane_perm_wr[l].row = perm_wr_row_i;
+    assign lane_perm_wr[l].data = perm_wr_data_i;
+    assign lane_perm_wr[l].be = perm_wr_be_i;
     assign lane_perm_rd[l].req_valid = perm_rd_req_valid_i & (&perm_rd_ready);
     assign lane_perm_rd[l].req_id = '0;
     assign lane_perm_rd[l].req_row = perm_rd_req_row_i;
     assign perm_rd_word[l] = lane_perm_rd[l].resp_data[l*LANE_W+:LANE_W];
-    assign lane_red_wr[l].valid = 1'b0;
+    assign lane_red_wr[l].valid = red_wr_valid_i & (&red_wr_ready);
     assign lane_red_wr[l].id = '0;
-    assign lane_red_wr[l].row = '0;
-    assign lane_red_wr[l].data = '0;
-    assign lane_red_wr[l].be = '0;
+    assign lane_red_wr[l].row = red_wr_row_i;
+    assign lane_red_wr[l].data = red_wr_data_i;
+    assign lane_red_wr[l].be = red_wr_be_i;
     assign lane_red_rd[l].req_valid = red_rd_req_valid_i & (&red_rd_ready);
     assign lane_red_rd[l].req_id = '0;
     assign lane_red_rd[l].req_row = red_rd_req_row_i;
@@ -177,40 +191,45 @@ module ev_lane_quad
     ev_lane #(
         .LANE(l)
     ) u_lane (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .uop            (lane_uop[l]),
-        .lsu_wr         (lane_wr[l]),
-        .lsu_rd         (lane_rd[l]),
-        .perm_wr        (lane_perm_wr[l]),
-        .perm_rd        (lane_perm_rd[l]),
-        .red_wr         (lane_red_wr[l]),
-        .red_rd         (lane_red_rd[l]),
-        .red_lane       (red_lane[l]),
-        .v0_wr          (lane_v0[l]),
-        .v0_bcast       (v0_bcast),
-        .xchg_word_o    (xchg_words[l]),
-        .xchg_words_i   (xchg_words),
-        .fma_prog       (lane_prog[l]),
-        .ialu_prog      (ialu_prog[l]),
-        .cvt_prog       (cvt_prog[l]),
-        .fdiv_prog      (fdiv_prog[l]),
-        .fma_done       (lane_done[l]),
-        .ialu_done      (ialu_done[l]),
-        .cvt_done       (cvt_done[l]),
-        .fdiv_done      (fdiv_done[l]),
-        .ialu_mask      (ialu_mask[l]),
-        .cvt_mask       (cvt_mask[l]),
-        .fdiv_in_free_o (fdiv_in_free[l]),
-        .fdiv_issue_ok_i(&fdiv_in_free),
-        .fdiv_wr_valid_o(fdiv_wr_valid[l]),
-        .fdiv_wr_ready_o(fdiv_wr_ready[l]),
-        .fdiv_wr_go_i   (fdiv_go)
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .uop             (lane_uop[l]),
+        .lsu_wr          (lane_wr[l]),
+        .lsu_rd          (lane_rd[l]),
+        .perm_wr         (lane_perm_wr[l]),
+        .perm_rd         (lane_perm_rd[l]),
+        .red_wr          (lane_red_wr[l]),
+        .red_rd          (lane_red_rd[l]),
+        .shared_wr_pend_i(shared_wr_pend),
+        .red_lane        (red_lane[l]),
+        .v0_wr           (lane_v0[l]),
+        .v0_bcast        (v0_bcast),
+        .xchg_word_o     (xchg_words[l]),
+        .xchg_words_i    (xchg_words),
+        .fma_prog        (lane_prog[l]),
+        .ialu_prog       (ialu_prog[l]),
+        .cvt_prog        (cvt_prog[l]),
+        .fdiv_prog       (fdiv_prog[l]),
+        .fma_done        (lane_done[l]),
+        .ialu_done       (ialu_done[l]),
+        .cvt_done        (cvt_done[l]),
+        .fdiv_done       (fdiv_done[l]),
+        .ialu_mask       (ialu_mask[l]),
+        .cvt_mask        (cvt_mask[l]),
+        .fdiv_in_free_o  (fdiv_in_free[l]),
+        .fdiv_issue_ok_i (&fdiv_in_free),
+        .fdiv_wr_valid_o (fdiv_wr_valid[l]),
+        .fdiv_wr_soon_o  (fdiv_wr_soon[l]),
+        .fdiv_wr_ready_o (fdiv_wr_ready[l]),
+        .fdiv_wr_next_i  (fdiv_next),
+        .fdiv_wr_go_i    (fdiv_go)
     );
   end
 
   assign uop_ready_o = &uop_ready;
   assign wr_ready_o = &wr_ready;
+  assign perm_wr_ready_o = &perm_wr_ready;
+  assign red_wr_ready_o = &red_wr_ready;
   assign rd_req_ready_o = &rd_ready;
   assign rd_resp_valid_o = lane_rd[0].resp_valid;
   assign rd_resp_data_o = rd_word;

@@ -1,6 +1,6 @@
 // Self-checking testbench of four lanes with the operand exchange and the v0
 // broadcast. It plays sequencer and LSU: random FMA instructions as micro-ops,
-// shared-port writes and reads (the LSU's, and the reads of ev_perm and ev_red),
+// shared-port writes and reads (of the LSU, ev_perm and ev_red),
 // and checks register contents against a byte model, flags and progress per
 // micro-op, throughput and reset.
 module tb_ev_lane;
@@ -24,6 +24,16 @@ module tb_ev_lane;
   logic [ROW_IDX_W-1:0] wr_row;
   logic [ROW_W-1:0] wr_data;
   logic [ROW_BYTES-1:0] wr_be;
+  logic perm_wr_valid = 1'b0;
+  logic perm_wr_ready;
+  logic [ROW_IDX_W-1:0] perm_wr_row;
+  logic [ROW_W-1:0] perm_wr_data;
+  logic [ROW_BYTES-1:0] perm_wr_be;
+  logic red_wr_valid = 1'b0;
+  logic red_wr_ready;
+  logic [ROW_IDX_W-1:0] red_wr_row;
+  logic [ROW_W-1:0] red_wr_data;
+  logic [ROW_BYTES-1:0] red_wr_be;
   logic rd_valid = 1'b0;
   logic rd_ready;
   logic [ROW_IDX_W-1:0] rd_row;
@@ -87,6 +97,16 @@ module tb_ev_lane;
       .wr_row_i            (wr_row),
       .wr_data_i           (wr_data),
       .wr_be_i             (wr_be),
+      .perm_wr_valid_i     (perm_wr_valid),
+      .perm_wr_ready_o     (perm_wr_ready),
+      .perm_wr_row_i       (perm_wr_row),
+      .perm_wr_data_i      (perm_wr_data),
+      .perm_wr_be_i        (perm_wr_be),
+      .red_wr_valid_i      (red_wr_valid),
+      .red_wr_ready_o      (red_wr_ready),
+      .red_wr_row_i        (red_wr_row),
+      .red_wr_data_i       (red_wr_data),
+      .red_wr_be_i         (red_wr_be),
       .rd_req_valid_i      (rd_valid),
       .rd_req_ready_o      (rd_ready),
       .rd_req_id_i         ('0),
@@ -191,6 +211,14 @@ module tb_ev_lane;
   int unsigned red_rd_q[$];
   rd_exp_t perm_rd_exp_q[$];
   rd_exp_t red_rd_exp_q[$];
+
+  // Writes of the ev_perm and ev_red ports
+  wr_req_t perm_wr_q[$];
+  wr_req_t red_wr_q[$];
+  int unsigned perm_wrs_sent = 0;
+  int unsigned red_wrs_sent = 0;
+  bit perm_wr_taken = 1'b0;
+  bit red_wr_taken = 1'b0;
   int unsigned perm_rds_sent = 0;
   int unsigned red_rds_sent = 0;
   bit perm_rd_taken = 1'b0;
@@ -235,6 +263,18 @@ module tb_ev_lane;
         void'(rd_q.pop_front());
         rds_sent++;
       end
+      perm_wr_taken = perm_wr_valid && perm_wr_ready;
+      red_wr_taken  = red_wr_valid && red_wr_ready;
+      if (perm_wr_taken) begin
+        model_write(perm_wr_q[0].row, perm_wr_q[0].data, perm_wr_q[0].be);
+        void'(perm_wr_q.pop_front());
+        perm_wrs_sent++;
+      end
+      if (red_wr_taken) begin
+        model_write(red_wr_q[0].row, red_wr_q[0].data, red_wr_q[0].be);
+        void'(red_wr_q.pop_front());
+        red_wrs_sent++;
+      end
       perm_rd_taken = perm_rd_valid && perm_rd_ready;
       red_rd_taken  = red_rd_valid && red_rd_ready;
       if (perm_rd_taken) begin
@@ -258,7 +298,25 @@ module tb_ev_lane;
       rd_valid <= 1'b0;
       perm_rd_valid <= 1'b0;
       red_rd_valid <= 1'b0;
+      perm_wr_valid <= 1'b0;
+      red_wr_valid <= 1'b0;
     end else begin
+      if (!perm_wr_valid || perm_wr_taken) begin
+        perm_wr_valid <= (perm_wr_q.size() != 0) && (($urandom % 100) < wr_rate);
+        if (perm_wr_q.size() != 0) begin
+          perm_wr_row  <= perm_wr_q[0].row;
+          perm_wr_data <= perm_wr_q[0].data;
+          perm_wr_be   <= perm_wr_q[0].be;
+        end
+      end
+      if (!red_wr_valid || red_wr_taken) begin
+        red_wr_valid <= (red_wr_q.size() != 0) && (($urandom % 100) < wr_rate);
+        if (red_wr_q.size() != 0) begin
+          red_wr_row  <= red_wr_q[0].row;
+          red_wr_data <= red_wr_q[0].data;
+          red_wr_be   <= red_wr_q[0].be;
+        end
+      end
       if (!perm_rd_valid || perm_rd_taken) begin
         perm_rd_valid <= (perm_rd_q.size() != 0) && (($urandom % 100) < rd_rate);
         if (perm_rd_q.size() != 0) perm_rd_row <= ROW_IDX_W'(perm_rd_q[0]);
@@ -290,6 +348,8 @@ module tb_ev_lane;
     rd_taken = 1'b0;
     perm_rd_taken = 1'b0;
     red_rd_taken = 1'b0;
+    perm_wr_taken = 1'b0;
+    red_wr_taken = 1'b0;
   end
 
   // v0 as the broadcast shows it
@@ -401,7 +461,7 @@ module tb_ev_lane;
       if (uop_ready || wr_ready || rd_ready || rd_resp_valid || v0_valid || (|prog_rd_valid) ||
           (|prog_wr_valid) || (|done_valid) || (|uop_lane_ready) || (|wr_lane_ready) ||
           (|rd_lane_ready) || perm_rd_ready || red_rd_ready || perm_rd_resp_valid ||
-          red_rd_resp_valid) begin
+          red_rd_resp_valid || perm_wr_ready || red_wr_ready) begin
         fail($sformatf(
              "valid or ready output high in reset: %b",
              {
@@ -659,7 +719,8 @@ module tb_ev_lane;
     int unsigned start = cycle;
     while (uop_q.size() != 0 || wr_q.size() != 0 || rd_q.size() != 0 || rd_exp_q.size() != 0 ||
            done_q.size() != 0 || rd_prog_q.size() != 0 || perm_rd_q.size() != 0 ||
-           red_rd_q.size() != 0 || perm_rd_exp_q.size() != 0 || red_rd_exp_q.size() != 0) begin
+           red_rd_q.size() != 0 || perm_rd_exp_q.size() != 0 || red_rd_exp_q.size() != 0 ||
+           perm_wr_q.size() != 0 || red_wr_q.size() != 0) begin
       @(posedge clk);
       if (cycle - start > 20000) begin
         $fatal(
@@ -680,16 +741,22 @@ module tb_ev_lane;
     end
   endtask
 
-  task automatic random_write(int unsigned row);
+  // Port 0 is the LSU, 1 ev_perm, 2 ev_red, and 3 picks one of them at random
+  task automatic random_write(int unsigned row, int unsigned port = 0);
     logic [ROW_W-1:0] data;
     logic [ROW_BYTES-1:0] be;
     for (int unsigned w = 0; w < ROW_W / 32; w++) data[w*32+:32] = $urandom;
     be = {$urandom, $urandom} & {$urandom, $urandom};
-    wr_q.push_back('{row: ROW_IDX_W'(row), data: data, be: be});
+    if (port == 3) port = $urandom % 3;
+    case (port)
+      1: perm_wr_q.push_back('{row: ROW_IDX_W'(row), data: data, be: be});
+      2: red_wr_q.push_back('{row: ROW_IDX_W'(row), data: data, be: be});
+      default: wr_q.push_back('{row: ROW_IDX_W'(row), data: data, be: be});
+    endcase
   endtask
 
-  task automatic random_row_write(int unsigned reg_idx);
-    random_write(2 * reg_idx + $urandom % 2);
+  task automatic random_row_write(int unsigned reg_idx, int unsigned port = 0);
+    random_write(2 * reg_idx + $urandom % 2, port);
   endtask
 
   // One batch of independent instructions with shared-port traffic around them
@@ -767,9 +834,9 @@ module tb_ev_lane;
     end
     for (int i = 0; i < 24; i++) begin
       if (free_regs.size() != 0 && ($urandom % 2)) begin
-        random_row_write(free_regs[$urandom%free_regs.size()]);
+        random_row_write(free_regs[$urandom%free_regs.size()], 3);
       end
-      if (v0_dest && i % 4 == 0) random_write(1);
+      if (v0_dest && i % 4 == 0) random_write(1, 3);
       if (batch.size() != 0) rd_q.push_back(2 * batch[$urandom%batch.size()].vs2 + $urandom % 2);
     end
     wait_idle();
@@ -832,6 +899,62 @@ module tb_ev_lane;
     if (rds_sent - reads_before < 16) fail("shared reads starved beside vfmacc.vf");
     if (wrs_sent - writes_before < 8) fail("shared writes starved beside vfmacc.vf");
     wait_idle();
+    check_all_rows();
+  endtask
+
+  // Shared writes at full rate: each port alone on alternating banks, two ports in
+  // opposite banks, and all three on one bank and on random rows with v0. The
+  // owners are chosen a cycle ahead, so a port alone or two ports that alternate
+  // in step write one row per cycle each, and three ports on one bank share it
+  // without a lost cycle.
+  task automatic shared_write_cycles(int unsigned rounds, int unsigned ports, bit one_bank,
+                                     output int unsigned cycles);
+    int unsigned start;
+    int unsigned total;
+    total = 0;
+    for (int unsigned i = 0; i < rounds; i++) begin
+      for (int unsigned p = 0; p < 3; p++) begin
+        if (ports[p]) begin
+          random_write(one_bank ? 2 * (1 + (i + p) % 7) : 2 * (1 + 2 * p) + (i + p) % 2 +
+                       4 * ((i / 2) % 2), p);
+          total++;
+        end
+      end
+    end
+    @(negedge clk);
+    start = cycle;
+    while (wr_q.size() != 0 || perm_wr_q.size() != 0 || red_wr_q.size() != 0) @(posedge clk);
+    cycles = cycle - start;
+  endtask
+
+  task automatic shared_write_test();
+    int unsigned cycles;
+    string names[3] = '{"LSU", "ev_perm", "ev_red"};
+    $display("shared write test at cycle %0d", cycle);
+    wr_rate = 100;
+    for (int unsigned p = 0; p < 3; p++) begin
+      shared_write_cycles(32, 1 << p, 1'b0, cycles);
+      $display("shared writes: %s alone, 32 rows in %0d cycles", names[p], cycles);
+      if (cycles > 32 + 3) fail($sformatf("%s alone slower than one row per cycle", names[p]));
+      wait_idle();
+    end
+    shared_write_cycles(32, 3'b011, 1'b0, cycles);
+    $display("shared writes: LSU and ev_perm in opposite banks, 64 rows in %0d cycles", cycles);
+    if (cycles > 32 + 4) fail("two shared ports in opposite banks slower than a row each per cycle");
+    wait_idle();
+    shared_write_cycles(32, 3'b110, 1'b0, cycles);
+    $display("shared writes: ev_perm and ev_red in opposite banks, 64 rows in %0d cycles", cycles);
+    if (cycles > 32 + 4) fail("two shared ports in opposite banks slower than a row each per cycle");
+    wait_idle();
+    shared_write_cycles(32, 3'b111, 1'b1, cycles);
+    $display("shared writes: three ports on bank 0, 96 rows in %0d cycles", cycles);
+    if (cycles > 96 + 4) fail("three shared ports lose cycles on one bank");
+    wait_idle();
+    for (int i = 0; i < 96; i++) random_write($urandom % 16, $urandom % 3);
+    wr_rate = 60;
+    for (int i = 0; i < 96; i++) random_write($urandom % 16, $urandom % 3);
+    wait_idle();
+    wr_rate = 100;
     check_all_rows();
   endtask
 
@@ -1031,6 +1154,8 @@ module tb_ev_lane;
     void'(random_instr(ins));
     issue_instr(ins);
     for (int i = 0; i < 8; i++) random_row_write(1 + $urandom % 31);
+    for (int i = 0; i < 8; i++) random_row_write($urandom % 32, 1);
+    for (int i = 0; i < 8; i++) random_row_write($urandom % 32, 2);
     for (int i = 0; i < 8; i++) begin
       rd_q.push_back($urandom % NUM_ROWS);
       perm_rd_q.push_back($urandom % NUM_ROWS);
@@ -1050,12 +1175,16 @@ module tb_ev_lane;
     red_rd_q.delete();
     perm_rd_exp_q.delete();
     red_rd_exp_q.delete();
+    perm_wr_q.delete();
+    red_wr_q.delete();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;
     check_reads = 1'b1;
     wr_rate = 100;
     random_row_write(5);
+    random_row_write(6, 1);
+    random_row_write(7, 2);
     wait_idle();
     init_all();
     check_all_rows();
@@ -1159,6 +1288,13 @@ module tb_ev_lane;
     push_unit(UNIT_IALU, IALU_ADD, 1, 2, 28, 0, 20, 0, 0, 1, {8{8'h5a}});
     push_unit(UNIT_IALU, IALU_MSEQ, 2, 2, 1, 20, 21, 3);
     mask_seen_q.delete();
+
+    // ev_perm and ev_red write both banks and v0 at full rate while the divides
+    // run and their results wait for a bank
+    for (int i = 0; i < 40; i++) begin
+      random_write((i % 5 == 0) ? i % 2 : 2 * (i % 2 ? 29 : 15) + (i / 2) % 2, 1);
+      random_write((i % 7 == 0) ? (i + 1) % 2 : 2 * (i % 3 ? 31 : 15) + i % 2, 2);
+    end
 
     // expected values into the model
     for (int unsigned e = 0; e < 32; e++) begin
@@ -1386,6 +1522,7 @@ module tb_ev_lane;
     red_test();
     conflict_test();
     shared_read_test();
+    shared_write_test();
     v0_chain_test();
     for (int unsigned b = 0; b < batches; b++) begin
       run_batch(b % 5 == 3);
