@@ -29,6 +29,12 @@ by R21 to R29 and ``rev_pending_value`` (R20) pass on the design.
 expect. The fault was in the reference model, which gave the unmasked ``vmadc``
 and ``vmsbc`` a carry or borrow in from v0. Row R53 records a failure of
 ``seg_reset`` that was also traced to the reference model.
+The shared write ports were then given registered bank owners in each lane,
+which closes R44. A review of that grant, worked from the specification and
+the RTL, added R54 to R57. R56 changed the grant, so that a port that waits a
+second cycle goes ahead of the others. R54, R55 and R57 record cases the grant
+handles, and R55 added writes of every port around a reset to the lane
+testbench.
 
 .. list-table::
    :header-rows: 1
@@ -450,10 +456,19 @@ and ``vmsbc`` a carry or borrow in from v0. Row R53 records a failure of
        every one of its 16,384 failing endpoints is a bank flip-flop at the
        end of this chain, with −221.9 ps worst slack.
      - major
-     - Open. A registered grant per bank (an owner for each bank, chosen a
-       cycle ahead from the calendar's next slot) would remove it. The
-       whole-design miss is listed in the README's known issues.
-     - ``make synth`` (−221.9 ps, this path)
+     - Each lane holds a registered owner for each bank and for the v0
+       channel, chosen a cycle ahead from the calendar's next slot and the
+       ports' claims (microarchitecture, Write slots and the divide result
+       buffer). A port is ready when it owns the bank of its row, so no ready
+       depends on another port's fire or on another lane, and the fire reaches
+       only the bank write enables. The Yosys cone check of the lane's readies
+       finds only flip-flops and each port's own row in their cones. Whole
+       ``make synth`` was not run again, so the whole-design figure is still
+       that of the old chain.
+     - ``a_owner_one``, ``a_fire_written``, ``a_wait_served``
+       (``ev_wr_arb_chk``, in ``lane_unit`` and every top-level test),
+       ``lane_unit`` (shared write test), ``syn/ready_cone.tcl``,
+       ``make synth-lane``
    * - R45
      - The registered grant takes the micro-op's arbitration out of the
        shared readies, but not out of the shared responses. Each bank port's
@@ -467,7 +482,9 @@ and ``vmsbc`` a carry or borrow in from v0. Row R53 records a failure of
      - minor
      - Open. It meets 2.5 ns in one lane with +626.4 ps. Taking the divide's
        permission from a register, or the shared ports' addresses from their
-       own bank ports, would cut it.
+       own bank ports, would cut it. The first changes the collector's rule
+       for divides already picked and still on their way to the divide input,
+       so it was left with the write grant.
      - ``make synth-lane``
 
    * - R46
@@ -576,3 +593,65 @@ and ``vmsbc`` a carry or borrow in from v0. Row R53 records a failure of
        of bytes stored from unknown registers as unknown, and the segment
        buffer's checker asserts that a reset empties the buffer.
      - ``seg_reset``
+   * - R54
+     - ``vfdiv.vv`` at SEW 64 where lane 1's element divides by zero and
+       finishes early, so lane 1 holds its result while the other lanes
+       iterate. Had each lane claimed a bank from its own result, lane 1 alone
+       would give the result's bank to its divide buffer. The LSU, writing a
+       row of that bank, would then be ready in three lanes and turned away in
+       lane 1, and the four lanes would hold different owners.
+     - major
+     - The divide claims a bank only through ``fdiv_wr_next_i``, which
+       ``ev_top`` raises when every lane holds its result or is in the
+       rounding step. Every input of the owner choice is then the same in all
+       lanes, so a port is turned away in all four lanes or in none.
+     - ``a_shared_lockstep`` (``lane_unit``, unit test with zero and infinite
+       divisors, and every top-level test), ``a_soon`` (``ev_fdiv_chk``)
+   * - R55
+     - Reset while the LSU, ``ev_perm`` and ``ev_red`` each have a write
+       offered and one was taken in the cycle before the reset, and a write
+       of each port offered in the first cycle after it.
+     - major
+     - none. A shared row is written into its bank in the cycle it is taken,
+       so no half-done write is left. The owners are reset to none and the
+       held owner to the LSU, so no port is ready in reset or in the first
+       cycle after it, and a port that waits then owns its bank in the
+       second cycle. Register contents after reset are undefined
+       (specification, Clock and reset) and are written again before they
+       are checked.
+     - ``a_none_after_reset`` (``ev_wr_arb_chk``), ``lane_unit`` (reset test,
+       now with writes on all three ports), ``seg_reset``,
+       ``seg_reset_store``
+   * - R56
+     - Four back-to-back divides fill the divide operand queue, and their
+       results wait while ``ev_perm`` and ``ev_red`` write rows of both banks
+       and v0 at full rate. In the fixed order the divide buffer comes last,
+       and two ports ahead of it that are turned away in turn would take the
+       bank in every cycle.
+     - major
+     - A port that waits for a second cycle in a row goes ahead of the
+       others that wait, so after one lost cycle the divide buffer is beaten
+       only by ports that have also waited two cycles, and each of those is
+       taken before it can wait again. The buffer claims its bank in the cycle
+       before the result appears, so with no port waiting on that bank the
+       result is written at once. The bound on the wait that follows from
+       this is argued here and not proved. ``a_wait_served`` checks the
+       one-cycle rule itself.
+     - ``a_wait_served`` (``ev_wr_arb_chk``), ``lane_unit`` (unit test with
+       ``ev_perm`` and ``ev_red`` writing beside the divides, shared write
+       test with three ports on one bank)
+   * - R57
+     - ``vrgather.vv`` writes its rows through ``ev_perm`` while a
+       ``vle64.v`` at LMUL 8 writes a row per cycle through the LSU, both
+       stepping through consecutive rows. The owners are a cycle old, so can
+       either port lose its full rate, or can one of them be refused on every
+       row because the other always holds its bank?
+     - major
+     - none. A port that was taken claims the bank of its next row (row plus
+       one), and the bank it wrote stays with it unless another port claims
+       it. Two ports that step through rows in opposite banks both write in
+       every cycle, and two that collide on a bank take it in turns. A guess
+       that misses costs one cycle.
+     - ``lane_unit`` (shared write test, LSU and ``ev_perm`` in opposite
+       banks), ``vrgather_rate``, ``seg_rate``, ``gather``,
+       ``fma_loop_64``

@@ -226,7 +226,7 @@ Because the grant is a flop, a shared port's ready depends on no valid in the
 same cycle, and ``ev_top``'s AND of the four lanes' readies is an AND of flops.
 A request reaches the lanes only through that AND, so no lane's arbitration
 feeds the ready or valid of another read port or another lane. The shared
-write ports are not built this way yet (see below). We chose the
+write ports have registered owners in the same way (see below). We chose the
 registered grant over a skid buffer per lane because the lanes run in lockstep
 and grant identically. With skid buffers each lane could take a row in a cycle
 of its own, and the four words of a row would have to be buffered and joined
@@ -265,21 +265,62 @@ micro-op is granted per cycle, so two reservations never meet. Mask-producing
 micro-ops write no row and reserve nothing.
 
 The shared write ports (``ev_vrf_wr_if`` of ``ev_lsu``, ``ev_perm`` and
-``ev_red``) take a bank the calendar leaves free in this cycle, in the order
-LSU, ``ev_perm``, ``ev_red``. ``ev_fdiv`` is iterative and holds its result
-until it is taken, so it acts as the result buffer and comes last. A lane shows
-``fdiv_wr_valid_o`` (its result is there) and ``fdiv_wr_ready_o`` (the bank of
-its row is free), and ``ev_top`` writes the result in all four lanes with
-``fdiv_wr_go_i`` once every lane shows both. A divide result therefore never
-stalls a pipelined unit, and the lanes stay in lockstep.
+``ev_red``) and the divide result buffer take the bank writes the calendar
+leaves free. ``ev_fdiv`` is iterative and holds its result until it is taken,
+so it acts as the result buffer. In each lane every bank, and the v0 channel,
+has a registered owner, which is one of these four writers or none. A writer
+is ready when it owns the bank of its row, and for a v0 row the v0 channel as
+well, so its ready is an owner flop selected by its own row. A shared row is
+written in the cycle it is taken.
 
-The readies of the shared write ports are not registered. The ready of
-``ev_perm``'s port in a lane depends on whether the LSU's row is written there
-in the same cycle, and that is the LSU's valid ANDed in ``ev_top`` with the
-readies of all four lanes. So the LSU's valid passes through the ready logic
-of the four lanes and two ANDs of four readies before it reaches ``ev_red``'s
-ready, and a third before it reaches the divide buffer's ready, which
-``ev_top`` ANDs once more into ``fdiv_wr_go_i``.
+The owners of cycle ``t + 1`` are chosen in cycle ``t``. Reservations are made
+at least five slots ahead, so slot 1 of the calendar in ``t`` is exactly slot 0
+in ``t + 1``, and a bank reserved there gets no owner. Any other bank goes to
+the first of these that applies, where "first" means in the order LSU,
+``ev_perm``, ``ev_red``, divide buffer:
+
+1. the first writer that waits on the bank, where a writer that also waited in
+   ``t - 1`` goes ahead of those that did not. A shared port waits when its
+   valid is up in ``t``, it was not taken, and its row is in the bank. The
+   divide buffer waits when no result is written in ``t`` and every lane will
+   hold its result in ``t + 1``.
+2. the first shared port that was taken in ``t`` and whose next row (its row
+   plus one) is in the bank.
+3. the shared port that owned the bank last.
+
+The v0 channel is chosen in the same way, over the writers that wait on a v0
+row or were taken on row 0. ``ev_top`` hands every lane the shared ports' own
+valids (``shared_wr_pend_i``) and the divide claim ``fdiv_wr_next_i``. Each
+lane shows ``fdiv_wr_valid_o`` (its result is there), ``fdiv_wr_soon_o`` (its
+divide is in the rounding step, so the result is there in the next cycle) and
+``fdiv_wr_ready_o`` (it owns the bank of the result's row). ``ev_top`` raises
+``fdiv_wr_next_i`` when ``fdiv_wr_go_i`` is low and every lane shows a result
+or the rounding step, and writes the result in all four lanes with
+``fdiv_wr_go_i`` once every lane shows both valid and ready. Every input of the
+owner choice is the same in all four lanes, so the lanes choose the same owners
+and stay in lockstep. A divide result never stalls a pipelined unit.
+
+A port that writes alone owns both banks, because it keeps the bank it wrote
+and also takes the bank of its next row. So the LSU writes one row per cycle
+in any order of rows, whenever the calendar leaves the bank free. Two ports
+that step through rows in opposite banks own the bank of their next row in
+turn, and both write every cycle. A port that was turned away owns its bank in
+the next cycle unless a port ahead of it waits on the same bank or the calendar
+has it, so three ports on one bank take turns without losing a cycle. The
+second-cycle rule keeps the fixed order from starving the last of three
+ports (or the divide buffer) while two ports ahead of it are turned away in
+turn. A wrong
+guess costs one cycle. For example, the first row of ``ev_perm`` after a load
+falls in a bank that the LSU still owns, so ``ev_perm`` is turned away once and
+owns the bank in the next cycle. The divide buffer claims its bank in the
+cycle before its result appears, so the result is written as soon as it is
+there unless a shared port waits on that bank ahead of it.
+
+Because the owners are flops, a shared write's ready depends on its own row
+and on no valid, no fire and no other lane, and ``ev_top``'s AND of the four
+lanes' readies is an AND of owner flops. The valid ANDed with it reaches only
+the bank write enables, the v0 write and the ports' own state, because the
+bank write address, data and byte enables are selected by the owner flops.
 
 Every write to rows 0 and 1 also leaves the lane on ``v0_wr``, and
 ``ev_v0_bcast`` broadcasts it, registered, to the v0 copy of every lane and of

@@ -138,7 +138,7 @@ and wires.
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
-| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,508,338 cells (192,000 µm², 142,119 flip-flops, 21 fakeregfile macros), −221.9 ps worst slack and 16,384 failing endpoints (missed, second attempt; −969.5 ps and 18,779 endpoints in the first). Every failing endpoint is a register-file bank flip-flop in a lane. The worst path starts at ev_perm's mask writer and runs through the shared write ports' chain of design review R44 (the four-lane AND of the `perm_wr` readies, each lane's write arbitration, the AND of the `red_wr` readies, the divide buffer's ready and `fdiv_wr_go`) into a bank's write address. The read-port chain of the first run is gone. Run on the tree before the store interleave and the pick change of R38, in 2 h 04 min, at most 7.97 GB | `make synth` |
+| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,508,338 cells (192,000 µm², 142,119 flip-flops, 21 fakeregfile macros), −221.9 ps worst slack and 16,384 failing endpoints (missed, second attempt; −969.5 ps and 18,779 endpoints in the first). Every failing endpoint is a register-file bank flip-flop in a lane. The worst path starts at ev_perm's mask writer and runs through the shared write ports' chain of design review R44 (the four-lane AND of the `perm_wr` readies, each lane's write arbitration, the AND of the `red_wr` readies, the divide buffer's ready and `fdiv_wr_go`) into a bank's write address. The read-port chain of the first run is gone. Run on the tree before the store interleave, the pick change of R38 and the registered write owners of R44, in 2 h 04 min, at most 7.97 GB, and not run again since | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions, with the row pipeline split into its plan and pass stages | positive slack | 187,113 cells (18,317 flip-flops), +680.6 ps worst slack, from the engine's body flag to the value register | `make synth-perm` |
 | ev_lsu alone, same conditions, before the store interleave (not yet run after it) | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
@@ -431,15 +431,18 @@ stores used single-beat transfers, and it passes with the store bursts.
   ready in each lane depended on that lane's arbitration between the ports
   and was ANDed over the four lanes. Each lane now makes those ports ready
   from a flop, and none of the failing paths of the second run passes through
-  them. The shared write ports still have the old shape (design review, R44).
-  ev_perm's, ev_red's and the divide buffer's write ready in each lane follow
-  from the fires of the ports ahead of them, each fire is a valid ANDed with
-  the four lanes' readies, and the chain ends in `fdiv_wr_go` and the bank
-  write addresses. Every failing endpoint is a bank flip-flop of a lane's
-  register file. A registered owner per bank, chosen a cycle ahead, would cut
-  the chain as the read grant did. It is not built, and the second run
-  measured the tree before the store interleave and the pick change of R38.
-  Outside the lanes' banks the worst slack is +280.1 ps.
+  them. Every failing endpoint of the second run is a bank flip-flop of a
+  lane's register file at the end of the shared write ports' chain (design
+  review, R44), in which ev_perm's, ev_red's and the divide buffer's write
+  readies followed from the fires of the ports ahead of them, each fire a
+  valid ANDed with the four lanes' readies. Each lane now holds a registered
+  owner for each bank and for v0, chosen a cycle ahead, so a write port's
+  ready is an owner flop selected by its own row and a fire reaches only the
+  bank write enables. `make synth` of the whole design was not run again
+  after this change, so −221.9 ps is the figure of the old chain, and whether
+  the whole design now meets 2.5 ns is not known. The second run measured
+  the tree before the store interleave and the pick change of R38. Outside
+  the lanes' banks its worst slack is +280.1 ps.
 - `make netlist-sim` and `make netlist-xreset` have no result on the whole
   netlist (1,508,338 cells, 853 MB of Verilog written by `make synth`). The
   first step of `make netlist-sim`, in which Yosys flattens the netlist and
