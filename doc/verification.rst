@@ -237,10 +237,16 @@ that the comparison refuses a span put together from two elements.
 
 Register contents are undefined after a reset, so the model marks every
 register byte unknown there. A store of an unknown register byte may leave any
-value in memory, which the AXI write check and the final memory comparison
-accept. The model also keeps such a memory byte unknown until a store of a
-known byte or a scalar store writes it again, and a load of it gives an unknown
-register byte. For example, in the second round of ``seg_reset`` the reads of
+value in memory. The final memory comparison and the check of a scalar load
+accept any value for such a byte as long as that store is the latest in program
+order to write it. A later store of a known byte or a scalar store makes the
+byte known again, and from then on it is compared. The AXI write check accepts
+any value on a byte that such a store wrote until the next reset, because the
+store's beat can reach the port after the model has already executed a younger
+store to the same byte. A load of a byte whose latest store wrote an unknown
+byte gives an unknown register byte. ``wild_overwrite`` checks the model's
+bookkeeping for a unit-stride and a segment store of known bytes over part of
+two such spans. For example, in the second round of ``seg_reset`` the reads of
 ``vlseg2e64.v v8`` are cut off by the reset, so v8 keeps whatever it held, the
 ``vsseg8e64.v v8`` after the reset stores those bytes, and the
 ``vlseg3e8.v v24`` behind it loads some of them back into v24.

@@ -19,14 +19,35 @@ package ev_ref_model_pkg;
   bit last_is_store;
   int unsigned executed = 0;
 
-  // Bytes written by a store of unknown register contents
+  // Bytes whose latest store took its value from an unknown register byte. The final memory
+  // comparison and scalar loads accept any value there.
   bit wild_bytes[longint unsigned];
+
+  // Bytes that any store since the last reset took from an unknown register byte. The AXI write
+  // check accepts any value on them, because such a store's beat can reach the port after the
+  // model has already executed a younger store of a known byte to the same address.
+  bit wild_writes[longint unsigned];
 
   function automatic void reset_state();
     vtype = 64'h8000_0000_0000_0000;
     vl = 0;
     vstart = 0;
     foreach (vrf_known[r, b]) vrf_known[r][b] = 0;
+  endfunction
+
+  // A store of one byte decides whether the byte is known again
+  function automatic void mark_stored(longint unsigned pa, bit known);
+    if (known) begin
+      wild_bytes.delete(pa);
+      return;
+    end
+    wild_bytes[pa] = 1;
+    wild_writes[pa] = 1;
+  endfunction
+
+  function automatic void clear_wild();
+    wild_bytes.delete();
+    wild_writes.delete();
   endfunction
 
   function automatic void clear_flags();
@@ -420,10 +441,8 @@ package ev_ref_model_pkg;
         longint unsigned pa = translate(address + longint'(k), store, cause);
         if (store) begin
           model_write(pa, group_byte(vd, i * eb + k));
-          if (!group_known(vd, i * eb + k)) begin
-            wild_bytes[pa] = 1;
-            unknown_bytes[pa] = 1;
-          end
+          mark_stored(pa, group_known(vd, i * eb + k));
+          if (!group_known(vd, i * eb + k)) unknown_bytes[pa] = 1;
         end else begin
           set_group_byte(vd, i * eb + k, model_read(pa),
                          !undecided.exists(pa) && !unknown_bytes.exists(pa));
@@ -581,6 +600,7 @@ package ev_ref_model_pkg;
             if (!group_known(group, i * data_eb + k)) writes_wild[pa] = 1;
             if (!unordered) begin
               model_write(pa, group_byte(group, i * data_eb + k));
+              mark_stored(pa, group_known(group, i * data_eb + k));
               if (!group_known(group, i * data_eb + k)) unknown_bytes[pa] = 1;
             end
           end else begin
@@ -595,8 +615,8 @@ package ev_ref_model_pkg;
     if (store) begin
       foreach (writes[pa]) begin
         byte unsigned values[$];
-        if (writes_wild.exists(pa)) wild_bytes[pa] = 1;
         if (!unordered) continue;
+        mark_stored(pa, !writes_wild.exists(pa));
         foreach (writes[pa][w]) begin
           bit seen = 0;
           model_write(pa, writes[pa][w]);

@@ -246,7 +246,7 @@ module ev_axi_slave_bfm
               tb_error($sformatf({"AXI W: byte 0x%0h written with 0x%02h over a scalar store of",
                                   " 0x%02h that no younger vector store writes"}, pa, value,
                                  scalar_guard[pa]));
-            if (ev_ref_model_pkg::wild_bytes.exists(pa)) ok = 1;
+            if (ev_ref_model_pkg::wild_writes.exists(pa)) ok = 1;
             else if (expected_writes.exists(pa)) ok = expected_writes[pa][value];
             if (!ok && writes_before_reset.exists(pa) && writes_before_reset[pa][value])
               tb_error($sformatf({"AXI W: byte 0x%0h written with 0x%02h, which only a store",

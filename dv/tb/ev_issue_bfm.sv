@@ -287,6 +287,7 @@ module ev_issue_bfm
       if (store) begin
         scalar_write(pa, data[8*k+:8]);
         ev_ref_model_pkg::wild_bytes.delete(pa);
+        ev_ref_model_pkg::wild_writes.delete(pa);
         continue;
       end
       seen = bus_read(pa);

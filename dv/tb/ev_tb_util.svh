@@ -199,7 +199,7 @@
     u_issue.reset_state();
     u_mmu.reset_state();
     ev_ref_model_pkg::reset_state();
-    ev_ref_model_pkg::wild_bytes.delete();
+    ev_ref_model_pkg::clear_wild();
     memory_after_reset();
     u_issue.fflags_seen = 0;
     u_issue.vxsat_seen = 0;
