@@ -636,6 +636,47 @@ scalar_mem_busy         vector stores (unit-stride, whole-register, strided, at 
                         a scalar store on its bytes, a younger vector store over
                         half of them, a scalar load of both halves and a vector
                         load of the scalar store's bytes
+wrport_load_perm        at every SEW and LMUL (fractional included), under all four
+                        tail and mask policies in turn, each kind of load
+                        (unit-stride, strided, unordered and ordered indexed,
+                        segment, strided segment, fault-only-first) followed with no
+                        gap by a slide, ``vrgather``, ``vcompress``, mask logic,
+                        ``vcpop``/``vfirst``, a compare, ``viota``, ``vid``,
+                        ``vmv.s.x`` or ``vmv<nr>r.v``, so that ev_perm and the mask
+                        writer write while the load data come in; then a
+                        ``vslide1down`` and a ``vslideup`` into the load
+                        destination group itself. The bus is quiet, at the
+                        40-cycle latency, or noisy with up to 60 cycles, by turns
+wrport_red_load         at every SEW and LMUL, integer, unordered and ordered FP
+                        reductions (widening ones included) between loads and a
+                        ``vfmacc`` or ``vadd`` stream, so that ``vd[0]`` is written
+                        while load data and lane results take the banks; flags are
+                        compared after each vtype
+wrport_div              ``vfdiv`` and ``vfsqrt`` at FP16, FP32 and FP64 and LMUL 8, 4,
+                        1 and 1/2, with loads of every kind, permutations,
+                        reductions, ``vfmul`` and, at LMUL 1 and below, ``vfrdiv``
+                        issued behind them at LMUL 1 or 1/2 outside their groups, so
+                        that the divide results leave while all of them write; then
+                        a divide of the other width and a ``vdivu`` behind a load
+wrport_reset            five rounds with a ``vfdiv`` at FP64 LMUL 8, loads, a slide,
+                        a ``vfredosum``, a store of the slide result, a segment load
+                        and a compare in flight; reset 3 to 260 cycles after the
+                        last acceptance (the unit must not be drained yet), a
+                        ``vl8re64.v`` offered in reset and taken in the first cycle
+                        after it, then a divide, loads, a gather and a reduction
+                        that must match the model
+wild_overwrite          stores of registers that are undefined after reset
+                        (unit-stride and segment), then stores of known bytes over
+                        part of each span; the model must keep exactly the bytes no
+                        known store covered as wild, and a scalar load and the
+                        final memory comparison check the rest
+random_wrport_*         random streams (back-to-back and memory-wait, 500
+                        instructions) weighted to loads of every kind (30%),
+                        permutations, mask and compare instructions (18%),
+                        reductions (10%) and divides (6%), with FMAs, other lane
+                        instructions, stores, vset* at every SEW and LMUL with
+                        random policies, vstart writes and a bus timing redrawn
+                        every 60 instructions
 trace                   replay of ``+TRACE=<file>``
 trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace
@@ -707,33 +748,42 @@ Cover points
 
 The testbench collects these covergroups (``ev_tb_cov``):
 
-============== ===================================== ====================================
-covergroup     sampled                               points and crosses
-============== ===================================== ====================================
-``cg_insn``    every accepted instruction, with the   class (vset, CSR, multiply-add,
-               vtype and vstart in force before it    widening multiply-add, add/sub/mul,
-                                                      widening add/sub/mul, each load and
-                                                      store kind with the indexed and
-                                                      segment kinds, other) x SEW x LMUL,
-                                                      class x masked, class x vstart
-                                                      above 0
-``cg_fp``      every accepted FP instruction          operation x ``.vv``/``.vf`` form,
-                                                      frm (five modes and reserved)
-``cg_resp``    every response taken                   kind x issue mode, fault cause x
-                                                      faulting element 0 or later
-``cg_axi``     every R beat and B response            direction x OKAY, SLVERR, DECERR
-``cg_mmu``     every MMU answer                       page size x no fault, page fault,
-                                                      access fault
-``cg_segidx``  every indexed and segment access       kind (unit-stride, strided,
-               accepted with a legal vtype            unordered and ordered indexed,
-                                                      fault-only-first) x load or store
-                                                      x nf 1 to 8, and indexed kind x
-                                                      load or store x index EEW
-``cg_plan``    the scenarios of the plan below,       one bin per scenario
-               from the accepted instructions, the
-               model state, the answers and the
-               ports
-============== ===================================== ====================================
+==================== ===================================== ====================================
+covergroup           sampled                               points and crosses
+==================== ===================================== ====================================
+``cg_insn``          every accepted instruction, with the   class (vset, CSR, multiply-add,
+                     vtype and vstart in force before it    widening multiply-add, add/sub/mul,
+                                                            widening add/sub/mul, each load and
+                                                            store kind with the indexed and
+                                                            segment kinds, other) x SEW x LMUL,
+                                                            class x masked, class x vstart
+                                                            above 0
+``cg_fp``            every accepted FP instruction          operation x ``.vv``/``.vf`` form,
+                                                            frm (five modes and reserved)
+``cg_resp``          every response taken                   kind x issue mode, fault cause x
+                                                            faulting element 0 or later
+``cg_axi``           every R beat and B response            direction x OKAY, SLVERR, DECERR
+``cg_mmu``           every MMU answer                       page size x no fault, page fault,
+                                                            access fault
+``cg_segidx``        every indexed and segment access       kind (unit-stride, strided,
+                     accepted with a legal vtype            unordered and ordered indexed,
+                                                            fault-only-first) x load or store
+                                                            x nf 1 to 8, and indexed kind x
+                                                            load or store x index EEW
+``cg_plan``          the scenarios of the plan below,       one bin per scenario
+                     from the accepted instructions, the
+                     model state, the answers and the
+                     ports
+``cg_wrport``        every cycle in which two or more of    for each pair of the LSU, ev_perm,
+                     the shared write ports (``lsu_wr``,    ev_red and the divide result, both
+                     ``perm_wr``, ``red_wr`` and the        writing, or one held off (valid
+                     divide result) are valid               without ready) and the other
+                                                            writing or held off
+``cg_wrport_lane``   every cycle in which a lane's divide   lane 0 to 3 x the writer in that
+                     result waits for its bank              cycle (LSU, ev_perm, ev_red, or the
+                                                            lane's own pipelines when no shared
+                                                            port writes)
+==================== ===================================== ====================================
 
 The scenarios of ``cg_plan`` are these. An answer is matched to its instruction
 by order, because every accepted instruction gets exactly one response.
@@ -809,6 +859,8 @@ test rows                           cover points
                                     ``cg_plan.scatter_ordered_overlap``
 ``random_segidx_*``                 ``cg_segidx``
 ``red_osum_nan``                    ``cg_plan.osum_nan_middle``, ``cg_plan.osum_vl_zero``
+``wrport_*``, ``random_wrport_*``   ``cg_wrport``, ``cg_wrport_lane``
+``wrport_reset``                    ``cg_plan.reset_busy``, ``cg_plan.accept_after_reset``
 =================================== ======================================================
 
 The testbench is always built with ``--coverage-user``, and a run writes its

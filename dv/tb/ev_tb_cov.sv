@@ -315,6 +315,40 @@ module ev_tb_cov
     }
   endgroup
 
+  // Shared register write ports in one cycle: each writer idle, writing (fire) or held off
+  // (valid without ready), sampled when two or more are not idle
+  localparam int WR_IDLE = 0;
+  localparam int WR_FIRE = 1;
+  localparam int WR_HELD = 2;
+
+  covergroup cg_wrport with function sample (int lsu, int perm, int red, int div);
+    cp_lsu: coverpoint lsu {bins fire = {WR_FIRE}; bins held = {WR_HELD};}
+    cp_perm: coverpoint perm {bins fire = {WR_FIRE}; bins held = {WR_HELD};}
+    cp_red: coverpoint red {bins fire = {WR_FIRE}; bins held = {WR_HELD};}
+    cp_div: coverpoint div {bins fire = {WR_FIRE}; bins held = {WR_HELD};}
+    x_lsu_perm: cross cp_lsu, cp_perm;
+    x_lsu_red: cross cp_lsu, cp_red;
+    x_lsu_div: cross cp_lsu, cp_div;
+    x_perm_red: cross cp_perm, cp_red;
+    x_perm_div: cross cp_perm, cp_div;
+    x_red_div: cross cp_red, cp_div;
+  endgroup
+
+  // A lane's divide result held because its bank is taken, by the writer that takes it (the
+  // lane's own pipelines when no shared port writes)
+  localparam int WB_LSU = 0;
+  localparam int WB_PERM = 1;
+  localparam int WB_RED = 2;
+  localparam int WB_OWN = 3;
+
+  covergroup cg_wrport_lane with function sample (int lane, int taker);
+    cp_lane: coverpoint lane {bins lane[] = {[0 : 3]};}
+    cp_taker: coverpoint taker {
+      bins lsu = {WB_LSU}; bins perm = {WB_PERM}; bins red = {WB_RED}; bins own = {WB_OWN};
+    }
+    x_lane_taker: cross cp_lane, cp_taker;
+  endgroup
+
   cg_insn insn_cov = new;
   cg_segidx segidx_cov = new;
   cg_fp   fp_cov = new;
@@ -322,6 +356,8 @@ module ev_tb_cov
   cg_axi  axi_cov = new;
   cg_mmu  mmu_cov = new;
   cg_plan plan_cov = new;
+  cg_wrport wrport_cov = new;
+  cg_wrport_lane wrport_lane_cov = new;
 
   // Classes of the accepted instructions whose response is still due, oldest first
   int resp_class_q[$];
@@ -442,8 +478,38 @@ module ev_tb_cov
     end
   endfunction
 
+  function automatic int wr_state(logic valid, logic ready);
+    return !valid ? WR_IDLE : ready ? WR_FIRE : WR_HELD;
+  endfunction
+
+  // The ports as ev_top connects them; the divide result goes in all lanes at once
+  logic [3:0] div_valid;
+  logic [3:0] div_ready;
+  logic div_go;
+  assign div_valid = {ev_tb_top.u_dut.g_lane[3].u_lane.fdiv_wr_valid_o,
+                      ev_tb_top.u_dut.g_lane[2].u_lane.fdiv_wr_valid_o,
+                      ev_tb_top.u_dut.g_lane[1].u_lane.fdiv_wr_valid_o,
+                      ev_tb_top.u_dut.g_lane[0].u_lane.fdiv_wr_valid_o};
+  assign div_ready = {ev_tb_top.u_dut.g_lane[3].u_lane.fdiv_wr_ready_o,
+                      ev_tb_top.u_dut.g_lane[2].u_lane.fdiv_wr_ready_o,
+                      ev_tb_top.u_dut.g_lane[1].u_lane.fdiv_wr_ready_o,
+                      ev_tb_top.u_dut.g_lane[0].u_lane.fdiv_wr_ready_o};
+  assign div_go = ev_tb_top.u_dut.g_lane[0].u_lane.fdiv_wr_go_i;
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      automatic int lsu = wr_state(ev_tb_top.u_dut.lsu_wr.valid, ev_tb_top.u_dut.lsu_wr.ready);
+      automatic int perm = wr_state(ev_tb_top.u_dut.perm_wr.valid, ev_tb_top.u_dut.perm_wr.ready);
+      automatic int red = wr_state(ev_tb_top.u_dut.red_wr.valid, ev_tb_top.u_dut.red_wr.ready);
+      automatic int div = wr_state(div_valid != 0, div_go);
+      if (int'(lsu != WR_IDLE) + int'(perm != WR_IDLE) + int'(red != WR_IDLE) +
+          int'(div != WR_IDLE) >= 2)
+        wrport_cov.sample(lsu, perm, red, div);
+      for (int l = 0; l < 4; l++) begin
+        if (div_valid[l] && !div_ready[l])
+          wrport_lane_cov.sample(l, lsu == WR_FIRE ? WB_LSU : perm == WR_FIRE ? WB_PERM :
+                                 red == WR_FIRE ? WB_RED : WB_OWN);
+      end
       if (resp_valid && resp_ready) begin
         resp_cov.sample(
             int'(resp_kind), int'(ev_tb_top.u_issue.mode),

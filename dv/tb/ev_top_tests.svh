@@ -1085,6 +1085,7 @@
   `include "ev_seg_check_tests.svh"
   `include "ev_decode_tests.svh"
   `include "ev_sweep_tests.svh"
+  `include "ev_wrport_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
