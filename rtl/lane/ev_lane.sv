@@ -3,8 +3,8 @@
 // reads its rows, crosses the operand exchange and enters its unit from flops two
 // cycles after its read. FMA, IALU and CVT results are written in the cycle they
 // leave the unit, into the write slot reserved when the read was granted. Divide
-// results wait in ev_fdiv until every lane has its result and a write port is free,
-// so the four lanes write them in the same cycle.
+// results wait in ev_fdiv until every lane has its result and owns the bank of its
+// row, so the four lanes write them in the same cycle.
 module ev_lane
   import ev_pkg::*;
   import ev_lane_pkg::*;
