@@ -10,7 +10,13 @@ LANE_SYN_DIR ?= $(BUILD)/syn/lane
 RED_SYN_DIR ?= $(BUILD)/syn/red
 LSU_SYN_DIR ?= $(BUILD)/syn/lsu
 
-.PHONY: synth synth-sb synth-fma synth-fdiv synth-perm synth-red synth-lane synth-lsu
+.PHONY: synth synth-sb synth-fma synth-fdiv synth-perm synth-red synth-lane synth-lsu ready-cone
+
+# Input cones of one lane's shared port readies, which may hold only flops and the
+# port's own row
+ready-cone:
+	mkdir -p $(BUILD)/cone
+	yosys -q -l $(BUILD)/cone/cone.log -c syn/ready_cone.tcl
 
 # ev_top at 2.5 ns before placement, cells per unit in stat.txt, worst paths in timing.rpt
 synth:
