@@ -143,7 +143,7 @@ and wires.
 | ev_perm alone, same conditions, with the row pipeline split into its plan and pass stages | positive slack | 187,113 cells (18,317 flip-flops), +680.6 ps worst slack, from the engine's body flag to the value register | `make synth-perm` |
 | ev_lsu alone, same conditions, before the store interleave (not yet run after it) | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
-| One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and before the pick change of design review R38 | positive slack | 222,132 cells, +626.4 ps worst slack, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_red and ev_perm (223,512 cells and +502.1 ps before the registered grant) | `make synth-lane` |
+| One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and the registered owners of the shared write ports | positive slack | 223,837 cells (20,652 flip-flops), +755.4 ps worst slack and no failing endpoint, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_perm and ev_red (design review R45). Every bank flip-flop has more than 1 ns of slack. The run before the write owners, also before the pick change of R38, gave 222,132 cells and +626.4 ps on the same path (223,512 cells and +502.1 ps before the registered read grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
 | lint, elaboration and tests in CI, 8 cores | about 10 minutes | 71 minutes for a `.ci/run` of this version before its last changes (missed), on a machine that a layout, a unit synthesis and another testbench build shared with it throughout. The top-level testbench took 53 minutes to build, lint 38 and elaboration 57 minutes. 122 checks passed and one failed: lint, elaboration, the proofs, the documentation build, every unit test and every top-level test passed (`seg_reset_store`, then still listed as a known failure, among them), and the mutant stage failed because its unmutated ev_red run passed the runner's 30-minute limit (see Known issues). The two tests added after it (`class_sweep`, `large_page_faults`) passed on a testbench of the final version. The final version was not run through a whole `.ci/run` | `.ci/run` |
 | RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests | `make coverage` |
