@@ -462,12 +462,14 @@ testbench.
        buffer). A port is ready when it owns the bank of its row, so no ready
        depends on another port's fire or on another lane, and the fire reaches
        only the bank write enables. The Yosys cone check of the lane's readies
-       finds only flip-flops and each port's own row in their cones. Whole
-       ``make synth`` was not run again, so the whole-design figure is still
-       that of the old chain.
+       finds only flip-flops and each port's own row in their cones
+       (``make ready-cone``). One lane meets 2.5 ns with +755.4 ps, and no
+       bank flip-flop has less than 1 ns of slack (``make synth-lane``).
+       Whole ``make synth`` was not run again, so the whole-design figure is
+       still that of the old chain.
      - ``a_owner_one``, ``a_fire_written``, ``a_wait_served``
        (``ev_wr_arb_chk``, in ``lane_unit`` and every top-level test),
-       ``lane_unit`` (shared write test), ``syn/ready_cone.tcl``,
+       ``lane_unit`` (shared write test), ``make ready-cone``,
        ``make synth-lane``
    * - R45
      - The registered grant takes the micro-op's arbitration out of the
@@ -480,7 +482,8 @@ testbench.
        registers of ``ev_red`` and ``ev_perm``. It is a path through the four
        lanes into a response register, of the kind the grant was to remove.
      - minor
-     - Open. It meets 2.5 ns in one lane with +626.4 ps. Taking the divide's
+     - Open. It meets 2.5 ns in one lane with +755.4 ps, the lane's worst
+       path after the write owners (+626.4 ps before them). Taking the divide's
        permission from a register, or the shared ports' addresses from their
        own bank ports, would cut it. The first changes the collector's rule
        for divides already picked and still on their way to the divide input,
