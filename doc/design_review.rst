@@ -34,7 +34,10 @@ which closes R44. A review of that grant, worked from the specification and
 the RTL, added R54 to R57. R56 changed the grant, so that a port that waits a
 second cycle goes ahead of the others. R54, R55 and R57 record cases the grant
 handles, and R55 added writes of every port around a reset to the lane
-testbench.
+testbench. Of the tests these rows and R44 name, ``lane_unit`` (seven seeds),
+the checkers inside it, ``make ready-cone`` and ``make synth-lane`` were run
+on the new grant and pass. The top-level tests they name have not yet been
+run on it, because its top-level testbench had not finished building.
 
 .. list-table::
    :header-rows: 1

@@ -439,7 +439,9 @@ stores used single-beat transfers, and it passes with the store bursts.
   valid ANDed with the four lanes' readies. Each lane now holds a registered
   owner for each bank and for v0, chosen a cycle ahead, so a write port's
   ready is an owner flop selected by its own row and a fire reaches only the
-  bank write enables. `make synth` of the whole design was not run again
+  bank write enables. The lane unit test, the cone check (`make ready-cone`)
+  and `make synth-lane` were run on it and pass. The top-level tests have not
+  been run on it yet. `make synth` of the whole design was not run again
   after this change, so −221.9 ps is the figure of the old chain, and whether
   the whole design now meets 2.5 ns is not known. The second run measured
   the tree before the store interleave and the pick change of R38. Outside
