@@ -110,7 +110,8 @@ limits. `make ci CI_COVERAGE=0` runs the tests plain and leaves the report
 out. `.ci/run` installs what the run needs and calls `make ci` with one job
 per core. Other targets are `make synth` and the
 single-unit runs `make synth-sb`, `synth-fma`, `synth-fdiv`, `synth-perm`,
-`synth-red`, `synth-lane` and `synth-lsu`, `make netlist-sim` and
+`synth-red`, `synth-lane` and `synth-lsu`, `make ready-cone` (the input cones of one
+lane's shared port readies in Yosys), `make netlist-sim` and
 `make netlist-xreset` on the netlist of `make synth`, `make pnr`,
 `make coverage` (the tests of `make test` and the coverage report alone),
 `make accuracy`, `make traces` and `make test-top-long`.
@@ -142,12 +143,12 @@ and wires.
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
 | ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
-| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,508,338 cells (192,000 µm², 142,119 flip-flops, 21 fakeregfile macros), −221.9 ps worst slack and 16,384 failing endpoints (missed, second attempt; −969.5 ps and 18,779 endpoints in the first). Every failing endpoint is a register-file bank flip-flop in a lane. The worst path starts at ev_perm's mask writer and runs through the shared write ports' chain of design review R44 (the four-lane AND of the `perm_wr` readies, each lane's write arbitration, the AND of the `red_wr` readies, the divide buffer's ready and `fdiv_wr_go`) into a bank's write address. The read-port chain of the first run is gone. Run on the tree before the store interleave and the pick change of R38, in 2 h 04 min, at most 7.97 GB | `make synth` |
+| Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,508,338 cells (192,000 µm², 142,119 flip-flops, 21 fakeregfile macros), −221.9 ps worst slack and 16,384 failing endpoints (missed, second attempt; −969.5 ps and 18,779 endpoints in the first). Every failing endpoint is a register-file bank flip-flop in a lane. The worst path starts at ev_perm's mask writer and runs through the shared write ports' chain of design review R44 (the four-lane AND of the `perm_wr` readies, each lane's write arbitration, the AND of the `red_wr` readies, the divide buffer's ready and `fdiv_wr_go`) into a bank's write address. The read-port chain of the first run is gone. Run on the tree before the store interleave, the pick change of R38 and the registered write owners of R44, in 2 h 04 min, at most 7.97 GB, and not run again since | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions, with the row pipeline split into its plan and pass stages | positive slack | 187,113 cells (18,317 flip-flops), +680.6 ps worst slack, from the engine's body flag to the value register | `make synth-perm` |
 | ev_lsu alone, same conditions, before the store interleave (not yet run after it) | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
-| One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and before the pick change of design review R38 | positive slack | 222,132 cells, +626.4 ps worst slack, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_red and ev_perm (223,512 cells and +502.1 ps before the registered grant) | `make synth-lane` |
+| One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and the registered owners of the shared write ports | positive slack | 223,837 cells (20,652 flip-flops), +755.4 ps worst slack and no failing endpoint, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_perm and ev_red (design review R45). Every bank flip-flop has more than 1 ns of slack. The run before the write owners, also before the pick change of R38, gave 222,132 cells and +626.4 ps on the same path (223,512 cells and +502.1 ps before the registered read grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
 | CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | 4,283 s for the `.ci/run` of the previous version, on a clean clone and eight otherwise idle cores, without coverage (missed). Every check passed except the mutant stage, 37 of its 41 rows passed: M045 and M046 had no outcome because the unmutated ev_red run passed the runner's 30-minute limit, and two rows among M001 to M033 that the output does not name failed. This version, whose `make ci` also runs coverage, was not run through a whole `.ci/run`. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
 | RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests | `make coverage` |
@@ -435,15 +436,20 @@ stores used single-beat transfers, and it passes with the store bursts.
   ready in each lane depended on that lane's arbitration between the ports
   and was ANDed over the four lanes. Each lane now makes those ports ready
   from a flop, and none of the failing paths of the second run passes through
-  them. The shared write ports still have the old shape (design review, R44).
-  ev_perm's, ev_red's and the divide buffer's write ready in each lane follow
-  from the fires of the ports ahead of them, each fire is a valid ANDed with
-  the four lanes' readies, and the chain ends in `fdiv_wr_go` and the bank
-  write addresses. Every failing endpoint is a bank flip-flop of a lane's
-  register file. A registered owner per bank, chosen a cycle ahead, would cut
-  the chain as the read grant did. It is not built, and the second run
-  measured the tree before the store interleave and the pick change of R38.
-  Outside the lanes' banks the worst slack is +280.1 ps.
+  them. Every failing endpoint of the second run is a bank flip-flop of a
+  lane's register file at the end of the shared write ports' chain (design
+  review, R44), in which ev_perm's, ev_red's and the divide buffer's write
+  readies followed from the fires of the ports ahead of them, each fire a
+  valid ANDed with the four lanes' readies. Each lane now holds a registered
+  owner for each bank and for v0, chosen a cycle ahead, so a write port's
+  ready is an owner flop selected by its own row and a fire reaches only the
+  bank write enables. The lane unit test, the cone check (`make ready-cone`)
+  and `make synth-lane` were run on it and pass. The top-level tests have not
+  been run on it yet. `make synth` of the whole design was not run again
+  after this change, so −221.9 ps is the figure of the old chain, and whether
+  the whole design now meets 2.5 ns is not known. The second run measured
+  the tree before the store interleave and the pick change of R38. Outside
+  the lanes' banks its worst slack is +280.1 ps.
 - `make netlist-sim` and `make netlist-xreset` have no result on the whole
   netlist (1,508,338 cells, 853 MB of Verilog written by `make synth`). The
   first step of `make netlist-sim`, in which Yosys flattens the netlist and
