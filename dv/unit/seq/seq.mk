@@ -21,7 +21,8 @@ $(SEQ_SIM): $(COV_MODE) dv/unit/seq/tb.f $(SEQ_TB) $(wildcard rtl/seq/*) rtl/ev_
 	  > $(SEQ_DIR)/build.log 2>&1 || { tail -40 $(SEQ_DIR)/build.log; exit 1; }
 
 # each run is seed:backpressure percent:free delay; the sweep runs give every answer to random
-# encodings against the reference model
+# encodings against the reference model. The first failing run ends the test, because a run
+# that fails often goes on to the cycle watchdog, which makes a mutant's kill cost every run.
 test-seq: $(SEQ_SIM)
 	@status=0; for run in $(SEQ_RUNS) $(addprefix sweep:,$(SEQ_SWEEP_RUNS)); do \
 	  sweep=; case $$run in sweep:*) sweep=+sweep=$(SEQ_SWEEP_INSNS); run=$${run#sweep:};; esac; \
@@ -30,5 +31,5 @@ test-seq: $(SEQ_SIM)
 	  $(SEQ_SIM) $(COV_RUN) $$sweep +seed=$$1 +backpressure=$$2 +free_delay=$$3 > $$log 2>&1 \
 	    && grep -q '^PASSED' $$log \
 	    || { echo "ev_seq run $$run $$sweep failed"; grep ERROR $$log | head -5; tail -3 $$log; \
-	         status=1; }; \
+	         status=1; break; }; \
 	done; [ $$status = 0 ] && echo "ev_seq: all runs passed"; exit $$status
