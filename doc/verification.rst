@@ -660,7 +660,7 @@ wrport_div              ``vfdiv`` and ``vfsqrt`` at FP16, FP32 and FP64 and LMUL
                         a divide of the other width and a ``vdivu`` behind a load
 wrport_reset            five rounds with a ``vfdiv`` at FP64 LMUL 8, loads, a slide,
                         a ``vfredosum``, a store of the slide result, a segment load
-                        and a compare in flight; reset 3 to 260 cycles after the
+                        and a compare in flight; reset 3 to 220 cycles after the
                         last acceptance (the unit must not be drained yet), a
                         ``vl8re64.v`` offered in reset and taken in the first cycle
                         after it, then a divide, loads, a gather and a reduction

@@ -87,7 +87,8 @@
     int s = ev_ref_model_pkg::sew();
     int vl = int'(ev_ref_model_pkg::vl);
     bit vm = !rnd_pct(30);
-    int md = rnd_range(4, 7);
+    // mask results go to v0 a fifth of the time, so the v0 copies are written as well
+    int md = rnd_pct(20) ? 0 : rnd_range(4, 7);
     case (name)
       "vslideup": op_vx(name, vd, WR_SRC, 64'(rnd_range(0, vl + 2)), vm);
       "vslidedown": op_vi(name, vd, rnd_pct(50) ? vd : WR_SRC, rnd_range(0, 31), vm);
@@ -282,15 +283,17 @@
   // A reset with divides, load data, a permutation, a reduction and a store in flight, and a
   // whole-register load in the first cycle after it. Each round resets at another depth.
   task automatic test_wrport_reset();
-    int depths[5] = '{3, 17, 45, 120, 260};
+    int depths[5] = '{3, 17, 45, 120, 220};
     foreach (depths[r]) begin
       longint rise;
       bit rising = 0;
       wr_prologue();
       wr_bus(r % 3);
       u_issue.mode = MODE_B2B;
-      wr_set(64, 3, r);
-      wr_div("vfdiv", WR_PERM_VD);
+      // every element of the divide active and with a normal dividend, so it runs about 600
+      // cycles and outlasts the deepest reset point
+      vsetvli(64, 3, -1);
+      op_vv("vfdiv", WR_PERM_VD, WR_PERM_VD, WR_SRC);
       vsetvli(32, 1, -1);
       wr_load(0, WR_LOAD_VD);
       wr_perm("vslideup", WR_LOAD_VD + 4);
@@ -387,7 +390,7 @@
       if (n % 60 == 0) wr_bus(rnd_range(0, 2));
       if (ev_ref_model_pkg::vill() && p < 70) random_vset();
       else if (p < 8) random_vset();
-      else if (p < 38) wr_load();
+      else if (p < 38) wr_load(-1, rnd_pct(10) ? 0 : WR_LOAD_VD);
       else if (p < 56) wr_perm_any();
       else if (p < 66) wr_red_any();
       else if (p < 72) wr_div(wr_div_names[rnd_range(0, wr_div_names.size() - 1)],
