@@ -736,6 +736,15 @@ while segment stores used single-beat transfers, because no round could cut a
 write burst between its beats. With the store bursts, two of its four rounds
 cut a burst after its first beat, and it passes (seed 95).
 
+The ``wrport_*``, ``random_wrport_*`` and ``wild_overwrite`` tests have been
+checked by a slang elaboration of the testbench on the design with the
+combinational write readies and on the design with the registered write owners,
+but they have not been run on either design yet, so they are not known to pass.
+The bins of ``cg_wrport`` and ``cg_wrport_lane`` have not been measured, and
+some of them (an LSU write held off, which needs a lane's own result in its
+bank) may turn out to be unreachable and need an entry with its reason in the
+exclusion list.
+
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are
 outstanding, ``drained_o`` low while any AXI transfer is outstanding, and the
