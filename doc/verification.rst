@@ -660,7 +660,7 @@ wrport_div              ``vfdiv`` and ``vfsqrt`` at FP16, FP32 and FP64 and LMUL
                         a divide of the other width and a ``vdivu`` behind a load
 wrport_reset            five rounds with a ``vfdiv`` at FP64 LMUL 8, loads, a slide,
                         a ``vfredosum``, a store of the slide result, a segment load
-                        and a compare in flight; reset 3 to 260 cycles after the
+                        and a compare in flight; reset 3 to 220 cycles after the
                         last acceptance (the unit must not be drained yet), a
                         ``vl8re64.v`` offered in reset and taken in the first cycle
                         after it, then a divide, loads, a gather and a reduction
@@ -735,6 +735,15 @@ now treats them as unknown (see the reference model above).
 while segment stores used single-beat transfers, because no round could cut a
 write burst between its beats. With the store bursts, two of its four rounds
 cut a burst after its first beat, and it passes (seed 95).
+
+The ``wrport_*``, ``random_wrport_*`` and ``wild_overwrite`` tests have been
+checked by a slang elaboration of the testbench on the design with the
+combinational write readies and on the design with the registered write owners,
+but they have not been run on either design yet, so they are not known to pass.
+The bins of ``cg_wrport`` and ``cg_wrport_lane`` have not been measured, and
+some of them (an LSU write held off, which needs a lane's own result in its
+bank) may turn out to be unreachable and need an entry with its reason in the
+exclusion list.
 
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are
