@@ -72,6 +72,9 @@ for line in endpoints.splitlines():
     fields = line.split()
     if len(fields) == 5 and re.fullmatch(r"-?[\d.]+", fields[4]):
         ends.append((float(fields[4]), fields[0], fields[2]))
+    elif line.strip() == "No paths found.":
+        # every endpoint has more than 1 ns of slack
+        continue
     elif line.strip() and not line.startswith(("Startpoint", "---")):
         sys.exit(f"unparsed endpoint line: {line}")
 

@@ -9,8 +9,10 @@ PERM_SYN_DIR ?= $(BUILD)/syn/perm
 LANE_SYN_DIR ?= $(BUILD)/syn/lane
 RED_SYN_DIR ?= $(BUILD)/syn/red
 LSU_SYN_DIR ?= $(BUILD)/syn/lsu
+SEQ_SYN_DIR ?= $(BUILD)/syn/seq
+CMT_SYN_DIR ?= $(BUILD)/syn/cmt
 
-.PHONY: synth synth-sb synth-fma synth-fdiv synth-perm synth-red synth-lane synth-lsu
+.PHONY: synth synth-sb synth-fma synth-fdiv synth-perm synth-red synth-lane synth-lsu synth-seq synth-cmt
 
 # ev_top at 2.5 ns before placement, cells per unit in stat.txt, worst paths in timing.rpt
 synth:
@@ -44,6 +46,22 @@ synth-sb:
 	SYN_TOP=ev_sb_core SYN_DIR=$(SB_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(SB_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(SB_SYN_DIR)
 
+# ev_seq alone, with the mask credits of ev_perm as in ev_top
+synth-seq:
+	mkdir -p $(SEQ_SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_seq SYN_F=syn/seq.f SYN_PARAMS="MASK_CREDITS=2" SYN_DIR=$(SEQ_SYN_DIR) \
+	  yosys -q -l $(SEQ_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_seq SYN_DIR=$(SEQ_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(SEQ_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(SEQ_SYN_DIR)
+
+# ev_cmt alone
+synth-cmt:
+	mkdir -p $(CMT_SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_cmt SYN_F=syn/cmt.f SYN_DIR=$(CMT_SYN_DIR) \
+	  yosys -q -l $(CMT_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_cmt SYN_DIR=$(CMT_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(CMT_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(CMT_SYN_DIR)
+
 # ev_fma at 2.5 ns, worst path in $(FMA_SYN_DIR)/timing.rpt
 synth-fma:
 	mkdir -p $(FMA_SYN_DIR)
@@ -74,11 +92,70 @@ synth-red:
 	SYN_TOP=ev_red_syn SYN_DIR=$(RED_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(RED_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(RED_SYN_DIR)
 
-# Netlist checks outside CI, on the netlist that make synth wrote
+# Netlist checks outside CI. Without UNIT they take the netlist that make synth
+# wrote. With UNIT they take the netlist of that unit's synth target, and
+# netlist-sim builds the top-level testbench with the unit's RTL replaced by it.
 NETLIST_DIR ?= $(BUILD)/netlist
 ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_MODELS = $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v
+NETLIST_UNITS := seq sb cmt lane perm red lsu
+UNIT ?=
 
-.PHONY: netlist-sim netlist-xreset
+# Per unit: synth folder, netlist top, the RTL module it replaces and that
+# module's file, the checkers bound inside it, and a hand-written wrapper where
+# the netlist top has other ports than the module
+NET_SYN_seq := $(SEQ_SYN_DIR)
+NET_TOP_seq := ev_seq
+NET_MODULE_seq := ev_seq
+NET_RTL_seq := rtl/seq/ev_seq.sv
+NET_DROP_seq := rtl/seq/ev_seq_chk.sv rtl/seq/ev_seq_lu_chk.sv rtl/seq/ev_seq_iq_chk.sv
+
+NET_SYN_sb := $(SB_SYN_DIR)
+NET_TOP_sb := ev_sb_core
+NET_MODULE_sb := ev_sb_core
+NET_RTL_sb := rtl/sb/ev_sb_core.sv
+NET_DROP_sb := rtl/sb/ev_sb_chk.sv
+
+NET_SYN_cmt := $(CMT_SYN_DIR)
+NET_TOP_cmt := ev_cmt
+NET_MODULE_cmt := ev_cmt
+NET_RTL_cmt := rtl/cmt/ev_cmt.sv
+NET_DROP_cmt := rtl/cmt/ev_cmt_chk.sv
+
+# Lanes 1 to 3 stay RTL, without their checkers. The testbench's FMA counter
+# reads a lane's internal signal, so the lane build gives only the overall rate.
+NET_SYN_lane := $(LANE_SYN_DIR)
+NET_TOP_lane := ev_lane
+NET_MODULE_lane := ev_lane
+NET_RTL_lane := rtl/lane/ev_lane.sv
+NET_DROP_lane := rtl/lane/ev_lane_chk.sv rtl/lane/ev_lane_lockstep_chk.sv \
+  rtl/lane/ev_lane_lockstep_bind.sv rtl/top/ev_top_war_chk.sv rtl/top/ev_top_raw_chk.sv
+NET_LANE_lane := LANE
+NET_DEFINES_lane := -DEV_NETLIST
+
+NET_SYN_perm := $(PERM_SYN_DIR)
+NET_TOP_perm := ev_perm_syn
+NET_MODULE_perm := ev_perm
+NET_RTL_perm := rtl/perm/ev_perm.sv
+NET_DROP_perm := rtl/perm/ev_perm_chk.sv
+NET_WRAP_perm := syn/netlist/ev_perm_net.sv
+
+NET_SYN_red := $(RED_SYN_DIR)
+NET_TOP_red := ev_red_syn
+NET_MODULE_red := ev_red
+NET_RTL_red := rtl/red/ev_red.sv
+NET_DROP_red := rtl/red/ev_red_chk.sv
+NET_WRAP_red := syn/netlist/ev_red_net.sv
+
+NET_SYN_lsu := $(LSU_SYN_DIR)
+NET_TOP_lsu := ev_lsu
+NET_MODULE_lsu := ev_lsu
+NET_RTL_lsu := rtl/lsu/ev_lsu.sv
+NET_DROP_lsu := rtl/lsu/ev_lsu_axi_chk.sv
+
+.PHONY: netlist-sim netlist-xreset netlist-units
+
+ifeq ($(UNIT),)
 
 $(SYN_DIR)/netlist.v:
 	@echo "no netlist in $(SYN_DIR): run make synth first"; exit 1
@@ -99,11 +176,71 @@ netlist-xreset: $(SYN_DIR)/netlist.v
 	mkdir -p $(NETLIST_DIR)
 	iverilog -g2012 -o $(NETLIST_DIR)/xreset.vvp -s ev_xreset_tb \
 	  dv/netlist/ev_xreset_tb.v $(SYN_DIR)/netlist.v syn/netlist/fakeregfile_128x64.sv \
-	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v > $(NETLIST_DIR)/xreset.log 2>&1 \
+	  $(ASAP7_MODELS) > $(NETLIST_DIR)/xreset.log 2>&1 \
 	  || { tail -40 $(NETLIST_DIR)/xreset.log; exit 1; }
 	vvp -n $(NETLIST_DIR)/xreset.vvp | tee -a $(NETLIST_DIR)/xreset.log | grep -q "^xreset: PASS" \
 	  || { grep "^xreset" $(NETLIST_DIR)/xreset.log; exit 1; }
 	grep "^xreset" $(NETLIST_DIR)/xreset.log
+
+else
+
+ifeq ($(filter $(UNIT),$(NETLIST_UNITS)),)
+$(error UNIT must be one of $(NETLIST_UNITS))
+endif
+
+UNIT_SYN := $(NET_SYN_$(UNIT))
+UNIT_TOP := $(NET_TOP_$(UNIT))
+UNIT_DIR := $(NETLIST_DIR)/$(UNIT)
+
+$(UNIT_SYN)/netlist.v:
+	@echo "no netlist in $(UNIT_SYN): run make synth-$(UNIT) first"; exit 1
+
+# The testbench's own list of tests for the unit, run on the swapped build
+netlist-sim: $(UNIT_SYN)/netlist.v
+	mkdir -p $(UNIT_DIR)
+	SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) NETLIST_NAME=$(UNIT_TOP)_netlist \
+	  NETLIST_OUT=$(UNIT_DIR)/netlist_sim.v \
+	  yosys -q -l $(UNIT_DIR)/yosys.log -c syn/netlist/sim_netlist.tcl
+	$(if $(NET_WRAP_$(UNIT)),cp $(NET_WRAP_$(UNIT)) $(UNIT_DIR)/wrap.sv,python3 syn/netlist/unit_wrap.py \
+	  --rtl $(NET_RTL_$(UNIT)) --module $(NET_MODULE_$(UNIT)) --netlist $(UNIT_DIR)/netlist_sim.v \
+	  --netlist-top $(UNIT_TOP)_netlist --out $(UNIT_DIR)/wrap.sv \
+	  $(if $(NET_LANE_$(UNIT)),--lane-param $(NET_LANE_$(UNIT)) --rtl-copy $(UNIT_DIR)/rtl_copy.sv))
+	python3 syn/netlist/unit_files.py $(DVTOP_FLISTS) --drop $(NET_RTL_$(UNIT)) $(NET_DROP_$(UNIT)) \
+	  --add $(UNIT_DIR)/netlist_sim.v syn/netlist/fakeregfile_128x64.sv $(UNIT_DIR)/wrap.sv \
+	  $(if $(NET_LANE_$(UNIT)),$(UNIT_DIR)/rtl_copy.sv) > $(UNIT_DIR)/files.f
+	/usr/bin/time -v -o $(UNIT_DIR)/build.time $(VERILATOR) $(DVTOP_FLAGS) $(NET_DEFINES_$(UNIT)) \
+	  -Mdir $(UNIT_DIR)/obj -o ev_tb_netlist -f $(UNIT_DIR)/files.f $(DVTOP_TB) \
+	  > $(UNIT_DIR)/build.log 2>&1 || { tail -40 $(UNIT_DIR)/build.log; exit 1; }
+	grep -E "Elapsed|Maximum resident" $(UNIT_DIR)/build.time
+	DVTOP_BIN=$(UNIT_DIR)/obj/ev_tb_netlist python3 dv/run_tests.py dv/netlist/$(UNIT).list \
+	  --known /dev/null --jobs 2 --logdir $(UNIT_DIR)/logs
+
+# Reset from X of the unit netlist alone, outputs listed in dv/netlist/xreset_outputs.list
+netlist-xreset: $(UNIT_SYN)/netlist.v
+	mkdir -p $(UNIT_DIR)
+	python3 dv/netlist/xreset_tb.py --unit $(UNIT) --netlist $(UNIT_SYN)/netlist.v \
+	  --top $(UNIT_TOP) --out $(UNIT_DIR)/xreset_tb.v > $(UNIT_DIR)/xreset.log 2>&1 \
+	  || { cat $(UNIT_DIR)/xreset.log; exit 1; }
+	iverilog -g2012 -o $(UNIT_DIR)/xreset.vvp -s ev_xreset_unit_tb $(UNIT_DIR)/xreset_tb.v \
+	  $(UNIT_SYN)/netlist.v syn/netlist/fakeregfile_128x64.sv $(ASAP7_MODELS) \
+	  >> $(UNIT_DIR)/xreset.log 2>&1 || { tail -40 $(UNIT_DIR)/xreset.log; exit 1; }
+	vvp -n $(UNIT_DIR)/xreset.vvp | tee -a $(UNIT_DIR)/xreset.log | grep -q "^xreset: PASS" \
+	  || { grep "^xreset" $(UNIT_DIR)/xreset.log; exit 1; }
+	grep "^xreset" $(UNIT_DIR)/xreset.log
+
+endif
+
+# Both checks on every unit whose synth target has written a netlist. A unit
+# without one is reported as not run and fails the target, as a failing check does.
+netlist-units:
+	@mkdir -p $(NETLIST_DIR); status=0; for unit in $(NETLIST_UNITS); do \
+	  for check in netlist-xreset netlist-sim; do \
+	    if $(MAKE) --no-print-directory $$check UNIT=$$unit > $(NETLIST_DIR)/$$unit-$$check.log 2>&1; \
+	    then result=PASS; else result=FAIL; status=1; fi; \
+	    grep -q "run make synth-$$unit first" $(NETLIST_DIR)/$$unit-$$check.log && result="NOT RUN (no netlist)"; \
+	    echo "netlist-units: $$unit $$check $$result"; \
+	  done; \
+	done; exit $$status
 
 # Layout of every block with the OpenROAD flow in $(FLOW_HOME), outside CI.
 # The blocks and their sizes are in syn/pnr/config.mk. A block that is placed

@@ -17,4 +17,7 @@ read_verilog $syn_dir/netlist.v
 hierarchy -check -top $top
 flatten
 opt_clean
+if {[info exists ::env(NETLIST_NAME)]} {
+  yosys rename $top $::env(NETLIST_NAME)
+}
 write_verilog -noattr $out
