@@ -12,6 +12,7 @@ parser.add_argument("--netlist", required=True, help="flattened netlist from sim
 parser.add_argument("--netlist-top", required=True, help="module name of the netlist")
 parser.add_argument("--lane-param", help="parameter that selects the netlist when 0, RTL otherwise")
 parser.add_argument("--rtl-copy", help="where to write the RTL renamed for the other instances")
+parser.add_argument("--interfaces", default="rtl/if", help="folder of the interface sources")
 parser.add_argument("--out", required=True)
 args = parser.parse_args()
 
@@ -27,11 +28,26 @@ module = re.search(rf"^module \\?{re.escape(args.netlist_top)}\s*\((.*?)\);", ne
 if not module:
     sys.exit(f"no module {args.netlist_top} in {args.netlist}")
 body = netlist[module.end():]
+body = body[: body.index("endmodule")]
 ports = []
-for match in re.finditer(r"^\s*(input|output|inout)\s+(?:\[[^\]]+\]\s+)?(\\\S+|\w+)\s*;", body, re.M):
-    ports.append(match.group(2))
-    if "endmodule" in body[: match.start()]:
-        break
+widths = {}
+directions = {}
+for match in re.finditer(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", body, re.M):
+    direction, high, low, port = match.groups()
+    ports.append(port)
+    widths[port] = abs(int(high) - int(low)) + 1 if high else 1
+    directions[port] = direction
+
+# Interface members that are unpacked arrays come out as one vector with element 0
+# in the top bits, which is the order of a left-to-right stream
+unpacked = set()
+for source in pathlib.Path(args.interfaces).glob("*.sv"):
+    text = source.read_text()
+    for block in re.finditer(r"^interface (\w+);(.*?)^endinterface", text, re.S | re.M):
+        for member in re.finditer(r"^\s*logic\b[^;]*?\b(\w+)\s*\[[^\]]+\]\s*;", block.group(2), re.M):
+            unpacked.add((block.group(1), member.group(1)))
+port_types = dict((name, kind) for kind, name in
+                  re.findall(r"^\s*(ev_\w+_if)\.\w+\s+(\w+)\s*,?\s*$", header.group(0), re.M))
 if not ports:
     sys.exit(f"no ports in {args.netlist_top}")
 unmapped = [port for port in ports if not re.fullmatch(r"\\?[A-Za-z_]\w*(\[\d+\])?(\.\w+)*", port)]
@@ -40,15 +56,22 @@ if unmapped:
 
 width = max(len(port) for port in ports)
 lines = []
+streams = []
 for index, port in enumerate(ports):
     target = port.lstrip("\\")
+    if "." in target and (port_types.get(target.split(".")[0]), target.split(".")[1]) in unpacked:
+        if directions[port] != "input":
+            sys.exit(f"unpacked interface member {target} is an output of the netlist")
+        flat = re.sub(r"\W", "_", target) + "_flat"
+        streams.append(f"  logic [{widths[port] - 1}:0] {flat};\n  assign {flat} = {{>>{{{target}}}}};\n")
+        target = flat
     name = port + " " if port.startswith("\\") else port
     comma = "," if index < len(ports) - 1 else ""
     lines.append(f"      .{name:<{width + 1}}({target}){comma}")
 instance = f"  {args.netlist_top} u_netlist (\n" + "\n".join(lines) + "\n  );\n"
 
 out = [f"// {args.module} replaced by its netlist, written by syn/netlist/unit_wrap.py\n",
-       header.group(0), "\n"]
+       header.group(0), "\n"] + streams + (["\n"] if streams else [])
 if args.lane_param:
     # Only the instance with the parameter at 0 was synthesized; the others stay RTL
     if not args.rtl_copy:
