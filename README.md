@@ -105,9 +105,11 @@ mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
 copies only, see `doc/mutants.rst`), all in one run that ends with one
 `N passed, N failed` line. `.ci/run` installs what the run needs and calls
 `make ci` with one job per core. Other targets are `make synth` and the
-single-unit runs `make synth-sb`, `synth-fma`, `synth-fdiv`, `synth-perm`,
-`synth-red`, `synth-lane` and `synth-lsu`, `make netlist-sim` and
-`make netlist-xreset` on the netlist of `make synth`, `make pnr`,
+single-unit runs `make synth-seq`, `synth-sb`, `synth-cmt`, `synth-fma`,
+`synth-fdiv`, `synth-perm`, `synth-red`, `synth-lane` and `synth-lsu`,
+`make netlist-sim` and `make netlist-xreset` on the netlist of `make synth`
+or, with `UNIT=<unit>`, on one unit's netlist (`make netlist-units` runs both
+on every unit), `make pnr`,
 `make coverage` (the tests of `make test` and the coverage report alone),
 `make accuracy`, `make traces` and `make test-top-long`.
 
