@@ -178,6 +178,43 @@ Inside the lanes, the endpoints of ev_fdiv have +378.5 ps and the lane's own
 logic +280.1 ps at worst, both on paths from the same start. ev_fma, ev_ialu
 and ev_cvt have more than 1 ns at every endpoint.
 
+### Netlist checks by unit
+
+The whole netlist of `make synth` is too large for either netlist check on
+this machine (see Known issues), so both run on the netlist of one unit at a
+time. `make netlist-sim UNIT=<unit>` turns the netlist of the unit's synth
+target into plain Verilog with every cell replaced by its Liberty function,
+wraps it in a module with the unit's RTL ports, and builds the top-level
+testbench with that module in place of the unit. Every other unit stays RTL
+with its bound checkers, and only the replaced unit's checkers are left out.
+It then runs `smoke` and one test that works the unit, from
+`dv/netlist/<unit>.list`. `make netlist-xreset UNIT=<unit>` compiles the
+unit netlist in Icarus with the platform's cell models, so every flip-flop
+starts at X. It holds `rst_ni` low for one rising edge, the shortest reset
+the specification allows, with every other input at 0, then releases it. The
+unit's control outputs listed in `dv/netlist/xreset_outputs.list` must be 0 or
+1 after that edge and in each of the 16 cycles after release. A listed output
+that the netlist lacks fails the check, and the log prints every checked
+output. `make netlist-units` runs both checks on every unit.
+
+The netlists below were synthesized from the RTL of commit 06b6e67, one
+synthesis at a time on a machine shared with other builds. The sb netlist is
+ev_sb_core with the eight progress ports of `make synth-sb`, which replaces
+ev_sb_core inside ev_sb. The perm and red netlists are those of the flat-port
+synthesis wrappers, and `syn/netlist/ev_perm_net.sv` and `ev_red_net.sv` map
+them back onto the units' interfaces. The lane netlist is lane 0, and lanes 1
+to 3 stay RTL.
+
+| unit | netlist (cells, flip-flops, worst slack) | synthesis time, peak memory | netlist-sim tests | netlist-sim result | xreset outputs checked | xreset result | make targets |
+|---|---|---|---|---|---|---|---|
+| ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 28 s, 0.16 GB | `smoke`, `flags` | NETSIM_CMT | 8: `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
+| ev_seq | 56,455 cells, 9,356 flip-flops, +624.8 ps | 18 min 20 s, 6.35 GB | `smoke`, `hazards` | NETSIM_SEQ | 13: `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
+| ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 15 min 9 s, 0.86 GB | `smoke`, `chaining` | NETSIM_SB | 2: every bit of `src_lim_o` and `dst_lim_o` | fail: `src_lim_o[147]` (ID 5, source slot 1, bit 0) is X after the reset edge and known from the second edge on | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
+| ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 16 min 51 s, 0.90 GB | `smoke`, `trace_reductions` | NETSIM_RED | 8: `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
+| ev_perm | PERM_SYN | PERM_TIME | `smoke`, `perm` | not run | 10, listed | PERM_XRESET | `make synth-perm`, `make netlist-sim UNIT=perm`, `make netlist-xreset UNIT=perm` |
+| ev_lane (lane 0) | not synthesized here | not run | `smoke`, `fma_loop_64` | not run | 31, listed | not run | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
+| ev_lsu | not synthesized here | not run | `smoke`, `seg_access` | not run | 21, listed | not run | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
+
 ### Code coverage
 
 The figures below are of the runs of `make coverage` (`--coverage-line`,
@@ -448,11 +485,19 @@ stores used single-beat transfers, and it passes with the store bursts.
   replaces every cell by its Liberty function for Verilator, reached 17.4 GB
   in 7 minutes and was stopped before the 23 GB machine ran out. Icarus
   Verilog, compiling the netlist with the platform's cell models for
-  `make netlist-xreset`, was stopped twice: once when memory ran out beside
-  that Yosys run, and once alone at 14.6 GB after 5 minutes, still growing.
-  So `make netlist-xreset` has had two attempts and `make netlist-sim` one.
-  Running both on the netlists of single units, which is the fallback for a
-  netlist this machine cannot take, is not built yet.
+  `make netlist-xreset`, was stopped twice, once when memory ran out beside
+  that Yosys run and once alone at 14.6 GB after 5 minutes, still growing.
+  Both checks therefore run on the netlists of single units (`UNIT=<unit>`,
+  see Netlist checks by unit). That checks each unit's gates, but the wiring
+  between units stays RTL in every build, and a unit netlist is synthesized on
+  its own, with ideal port timing.
+- Of the seven units, NOTRUN_SUMMARY
+- The reset check of the ev_sb_core netlist fails (`make netlist-xreset
+  UNIT=sb`). After the one reset edge, bit 147 of `src_lim_o` (ID 5, source
+  slot 1, bit 0) is X, and every bit is known from the second edge on, which
+  a two-edge reset showed. With the shortest reset the specification allows,
+  that row limit is unknown in the first cycle after reset. The cause has not
+  been traced. The RTL testbenches run two-state and cannot show it.
 - ev_lsu is 206,216 cells (`make synth-lsu`), 55,082 more than before the
   segment buffer. Most of that is the buffer's read-out network, which picks
   every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
