@@ -207,10 +207,10 @@ to 3 stay RTL.
 
 | unit | netlist (cells, flip-flops, worst slack) | synthesis time, peak memory | netlist-sim tests | netlist-sim result | xreset outputs checked | xreset result | make targets |
 |---|---|---|---|---|---|---|---|
-| ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 28 s, 0.16 GB | `smoke`, `flags` | NETSIM_CMT | 8: `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
-| ev_seq | 56,455 cells, 9,356 flip-flops, +624.8 ps | 18 min 20 s, 6.35 GB | `smoke`, `hazards` | NETSIM_SEQ | 13: `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
-| ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 15 min 9 s, 0.86 GB | `smoke`, `chaining` | NETSIM_SB | 2: every bit of `src_lim_o` and `dst_lim_o` | fail: `src_lim_o[147]` (ID 5, source slot 1, bit 0) is X after the reset edge and known from the second edge on | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
-| ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 16 min 51 s, 0.90 GB | `smoke`, `trace_reductions` | NETSIM_RED | 8: `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
+| ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 28 s, 0.16 GB | `smoke`, `flags` | not run | 8: `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
+| ev_seq | 56,455 cells, 9,356 flip-flops, +624.8 ps | 18 min 20 s, 6.35 GB | `smoke`, `hazards` | not run | 13: `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
+| ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 15 min 9 s, 0.86 GB | `smoke`, `chaining` | not run | 2: every bit of `src_lim_o` and `dst_lim_o` | fail: `src_lim_o[147]` (ID 5, source slot 1, bit 0) is X after the reset edge and known from the second edge on | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
+| ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 16 min 51 s, 0.90 GB | `smoke`, `trace_reductions` | not run | 8: `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
 | ev_perm | PERM_SYN | PERM_TIME | `smoke`, `perm` | not run | 10, listed | PERM_XRESET | `make synth-perm`, `make netlist-sim UNIT=perm`, `make netlist-xreset UNIT=perm` |
 | ev_lane (lane 0) | not synthesized here | not run | `smoke`, `fma_loop_64` | not run | 31, listed | not run | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
 | ev_lsu | not synthesized here | not run | `smoke`, `seg_access` | not run | 21, listed | not run | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
@@ -491,7 +491,19 @@ stores used single-beat transfers, and it passes with the store bursts.
   see Netlist checks by unit). That checks each unit's gates, but the wiring
   between units stays RTL in every build, and a unit netlist is synthesized on
   its own, with ideal port timing.
-- Of the seven units, NOTRUN_SUMMARY
+- `make netlist-sim` has no result on any unit yet. No testbench build with
+  a unit netlist has finished. The one that started (ev_cmt) had read and
+  linked every source with warnings only (missing timescales) when the
+  machine's memory guard stopped it, and the machine's two testbench-build
+  slots then stayed taken by other builds. The generated wrappers of ev_cmt
+  and ev_seq were read, and the order in which the unpacked row limits are
+  streamed into a netlist port was checked against Yosys in a small Verilator
+  run. The hand-written wrappers of ev_perm and ev_red have not been compiled. The lane's wrapper, which keeps
+  lanes 1 to 3 as RTL through a renamed copy of ev_lane, has not been run at
+  all. `make netlist-xreset` has passed on ev_cmt, ev_seq and ev_red and
+  fails on ev_sb (below). ev_lane and ev_lsu were not synthesized, because a
+  unit synthesis runs one at a time here and each of these takes about an
+  hour.
 - The reset check of the ev_sb_core netlist fails (`make netlist-xreset
   UNIT=sb`). After the one reset edge, bit 147 of `src_lim_o` (ID 5, source
   slot 1, bit 0) is X, and every bit is known from the second edge on, which
