@@ -492,9 +492,9 @@ stores used single-beat transfers, and it passes with the store bursts.
   between units stays RTL in every build, and a unit netlist is synthesized on
   its own, with ideal port timing.
 - `make netlist-sim` has no result on any unit yet. No testbench build with
-  a unit netlist has finished. The one that started (ev_cmt) had read and
-  linked every source with warnings only (missing timescales) when the
-  machine's memory guard stopped it, and the machine's two testbench-build
+  a unit netlist has finished. The one that started (ev_cmt) had parsed
+  every source without an error (its only warnings were missing timescales)
+  when the machine's memory guard stopped it, and the machine's two testbench-build
   slots then stayed taken by other builds. The generated wrappers of ev_cmt
   and ev_seq were read, and the order in which the unpacked row limits are
   streamed into a netlist port was checked against Yosys in a small Verilator
