@@ -211,7 +211,7 @@ to 3 stay RTL.
 | ev_seq | 56,455 cells, 9,356 flip-flops, +624.8 ps | 18 min 20 s, 6.35 GB | `smoke`, `hazards` | not run | 13: `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
 | ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 15 min 9 s, 0.86 GB | `smoke`, `chaining` | not run | 2: every bit of `src_lim_o` and `dst_lim_o` | fail: `src_lim_o[147]` (ID 5, source slot 1, bit 0) is X after the reset edge and known from the second edge on | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
 | ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 16 min 51 s, 0.90 GB | `smoke`, `trace_reductions` | not run | 8: `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
-| ev_perm | PERM_SYN | PERM_TIME | `smoke`, `perm` | not run | 10, listed | PERM_XRESET | `make synth-perm`, `make netlist-sim UNIT=perm`, `make netlist-xreset UNIT=perm` |
+| ev_perm | 187,113 cells, 18,317 flip-flops, +680.6 ps | 35 min 26 s, 1.60 GB | `smoke`, `perm` | not run | 10: `instr_ready_o`, `busy_o`, both credits, and the valids of the read request, write, both progress ports, done and value | pass | `make synth-perm`, `make netlist-sim UNIT=perm`, `make netlist-xreset UNIT=perm` |
 | ev_lane (lane 0) | not synthesized here | not run | `smoke`, `fma_loop_64` | not run | 31, listed | not run | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
 | ev_lsu | not synthesized here | not run | `smoke`, `seg_access` | not run | 21, listed | not run | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
 
@@ -500,8 +500,8 @@ stores used single-beat transfers, and it passes with the store bursts.
   streamed into a netlist port was checked against Yosys in a small Verilator
   run. The hand-written wrappers of ev_perm and ev_red have not been compiled. The lane's wrapper, which keeps
   lanes 1 to 3 as RTL through a renamed copy of ev_lane, has not been run at
-  all. `make netlist-xreset` has passed on ev_cmt, ev_seq and ev_red and
-  fails on ev_sb (below). ev_lane and ev_lsu were not synthesized, because a
+  all. `make netlist-xreset` has passed on ev_cmt, ev_seq, ev_perm and ev_red
+  and fails on ev_sb (below). ev_lane and ev_lsu were not synthesized, because a
   unit synthesis runs one at a time here and each of these takes about an
   hour.
 - The reset check of the ev_sb_core netlist fails (`make netlist-xreset
