@@ -109,10 +109,12 @@ run ends with the coverage report of `make coverage`, which fails below its
 limits. `make ci CI_COVERAGE=0` runs the tests plain and leaves the report
 out. `.ci/run` installs what the run needs and calls `make ci` with one job
 per core. Other targets are `make synth` and the
-single-unit runs `make synth-sb`, `synth-fma`, `synth-fdiv`, `synth-perm`,
-`synth-red`, `synth-lane` and `synth-lsu`, `make ready-cone` (the input cones of one
-lane's shared port readies in Yosys), `make netlist-sim` and
-`make netlist-xreset` on the netlist of `make synth`, `make pnr`,
+single-unit runs `make synth-seq`, `synth-sb`, `synth-cmt`, `synth-fma`,
+`synth-fdiv`, `synth-perm`, `synth-red`, `synth-lane` and `synth-lsu`,
+`make ready-cone` (the input cones of one lane's shared port readies in
+Yosys), `make netlist-sim` and `make netlist-xreset` on the netlist of
+`make synth` or, with `UNIT=<unit>`, on one unit's netlist
+(`make netlist-units` runs both on every unit), `make pnr`,
 `make coverage` (the tests of `make test` and the coverage report alone),
 `make accuracy`, `make traces` and `make test-top-long`.
 
@@ -180,6 +182,43 @@ have more than 1 ns of slack show ">1,000".
 Inside the lanes, the endpoints of ev_fdiv have +378.5 ps and the lane's own
 logic +280.1 ps at worst, both on paths from the same start. ev_fma, ev_ialu
 and ev_cvt have more than 1 ns at every endpoint.
+
+### Netlist checks by unit
+
+The whole netlist of `make synth` is too large for either netlist check on
+this machine (see Known issues), so both run on the netlist of one unit at a
+time. `make netlist-sim UNIT=<unit>` turns the netlist of the unit's synth
+target into plain Verilog with every cell replaced by its Liberty function,
+wraps it in a module with the unit's RTL ports, and builds the top-level
+testbench with that module in place of the unit. Every other unit stays RTL
+with its bound checkers, and only the replaced unit's checkers are left out.
+It then runs `smoke` and one test that works the unit, from
+`dv/netlist/<unit>.list`. `make netlist-xreset UNIT=<unit>` compiles the
+unit netlist in Icarus with the platform's cell models, so every flip-flop
+starts at X. It holds `rst_ni` low for one rising edge, the shortest reset
+the specification allows, with every other input at 0, then releases it. The
+unit's control outputs listed in `dv/netlist/xreset_outputs.list` must be 0 or
+1 after that edge and in each of the 16 cycles after release. A listed output
+that the netlist lacks fails the check, and the log prints every checked
+output. `make netlist-units` runs both checks on every unit.
+
+The netlists below were synthesized from the RTL of commit 06b6e67, one
+synthesis at a time on a machine shared with other builds. The sb netlist is
+ev_sb_core with the eight progress ports of `make synth-sb`, which replaces
+ev_sb_core inside ev_sb. The perm and red netlists are those of the flat-port
+synthesis wrappers, and `syn/netlist/ev_perm_net.sv` and `ev_red_net.sv` map
+them back onto the units' interfaces. The lane netlist is lane 0, and lanes 1
+to 3 stay RTL.
+
+| unit | netlist (cells, flip-flops, worst slack) | synthesis time, peak memory | netlist-sim tests | netlist-sim result | xreset outputs checked | xreset result | make targets |
+|---|---|---|---|---|---|---|---|
+| ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 28 s, 0.16 GB | `smoke`, `flags` | not run | 8: `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
+| ev_seq | 56,455 cells, 9,356 flip-flops, +624.8 ps | 18 min 20 s, 6.35 GB | `smoke`, `hazards` | not run | 13: `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
+| ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 15 min 9 s, 0.86 GB | `smoke`, `chaining` | not run | 2: every bit of `src_lim_o` and `dst_lim_o` | fail: `src_lim_o[147]` (ID 5, source slot 1, bit 0) is X after the reset edge and known from the second edge on | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
+| ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 16 min 51 s, 0.90 GB | `smoke`, `trace_reductions` | not run | 8: `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
+| ev_perm | 187,113 cells, 18,317 flip-flops, +680.6 ps | 35 min 26 s, 1.60 GB | `smoke`, `perm` | not run | 10: `instr_ready_o`, `busy_o`, both credits, and the valids of the read request, write, both progress ports, done and value | pass | `make synth-perm`, `make netlist-sim UNIT=perm`, `make netlist-xreset UNIT=perm` |
+| ev_lane (lane 0) | not synthesized here | not run | `smoke`, `fma_loop_64` | not run | 31, listed | not run | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
+| ev_lsu | not synthesized here | not run | `smoke`, `seg_access` | not run | 21, listed | not run | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
 
 ### Code coverage
 
@@ -456,11 +495,31 @@ stores used single-beat transfers, and it passes with the store bursts.
   replaces every cell by its Liberty function for Verilator, reached 17.4 GB
   in 7 minutes and was stopped before the 23 GB machine ran out. Icarus
   Verilog, compiling the netlist with the platform's cell models for
-  `make netlist-xreset`, was stopped twice: once when memory ran out beside
-  that Yosys run, and once alone at 14.6 GB after 5 minutes, still growing.
-  So `make netlist-xreset` has had two attempts and `make netlist-sim` one.
-  Running both on the netlists of single units, which is the fallback for a
-  netlist this machine cannot take, is not built yet.
+  `make netlist-xreset`, was stopped twice, once when memory ran out beside
+  that Yosys run and once alone at 14.6 GB after 5 minutes, still growing.
+  Both checks therefore run on the netlists of single units (`UNIT=<unit>`,
+  see Netlist checks by unit). That checks each unit's gates, but the wiring
+  between units stays RTL in every build, and a unit netlist is synthesized on
+  its own, with ideal port timing.
+- `make netlist-sim` has no result on any unit yet. No testbench build with
+  a unit netlist has finished. The one that started (ev_cmt) had parsed
+  every source without an error (its only warnings were missing timescales)
+  when the machine's memory guard stopped it, and the machine's two testbench-build
+  slots then stayed taken by other builds. The generated wrappers of ev_cmt
+  and ev_seq were read, and the order in which the unpacked row limits are
+  streamed into a netlist port was checked against Yosys in a small Verilator
+  run. The hand-written wrappers of ev_perm and ev_red have not been compiled. The lane's wrapper, which keeps
+  lanes 1 to 3 as RTL through a renamed copy of ev_lane, has not been run at
+  all. `make netlist-xreset` has passed on ev_cmt, ev_seq, ev_perm and ev_red
+  and fails on ev_sb (below). ev_lane and ev_lsu were not synthesized, because a
+  unit synthesis runs one at a time here and each of these takes about an
+  hour.
+- The reset check of the ev_sb_core netlist fails (`make netlist-xreset
+  UNIT=sb`). After the one reset edge, bit 147 of `src_lim_o` (ID 5, source
+  slot 1, bit 0) is X, and every bit is known from the second edge on, which
+  a two-edge reset showed. With the shortest reset the specification allows,
+  that row limit is unknown in the first cycle after reset. The cause has not
+  been traced. The RTL testbenches run two-state and cannot show it.
 - ev_lsu is 206,216 cells (`make synth-lsu`), 55,082 more than before the
   segment buffer. Most of that is the buffer's read-out network, which picks
   every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
