@@ -28,12 +28,14 @@ module ev_ialu_alu
   // Rounding increment of a value shifted right, from its new lsb, the last
   // bit shifted out and the OR of the bits below that
   function automatic logic round_up(logic [1:0] vxrm, logic lsb, logic round, logic sticky);
+    logic up;
     case (vxrm)
-      2'd0: return round;
-      2'd1: return round & (sticky | lsb);
-      2'd2: return 1'b0;
-      default: return ~lsb & (round | sticky);
+      2'd0: up = round;
+      2'd1: up = round & (sticky | lsb);
+      2'd2: up = 1'b0;
+      default: up = ~lsb & (round | sticky);
     endcase
+    return up;
   endfunction
 
   // Stage 1: adder operands and carries

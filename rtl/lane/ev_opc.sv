@@ -37,11 +37,13 @@ module ev_opc
   localparam int unsigned SLOT_W = $clog2(CAL_SLOTS);
 
   function automatic logic [SLOT_W-1:0] unit_slot(logic [LANE_UNIT_W-1:0] unit);
+    logic [SLOT_W-1:0] slot;
     case (unit)
-      LANE_UNIT_W'(LU_FMA): return SLOT_W'(WR_SLOT_FMA);
-      LANE_UNIT_W'(LU_IALU): return SLOT_W'(WR_SLOT_IALU);
-      default: return SLOT_W'(WR_SLOT_CVT);
+      LANE_UNIT_W'(LU_FMA): slot = SLOT_W'(WR_SLOT_FMA);
+      LANE_UNIT_W'(LU_IALU): slot = SLOT_W'(WR_SLOT_IALU);
+      default: slot = SLOT_W'(WR_SLOT_CVT);
     endcase
+    return slot;
   endfunction
 
   // Operand queues, one per lane unit

@@ -135,8 +135,10 @@ module ev_lsu_chk
   endfunction
 
   function automatic logic [CAUSE_W-1:0] fault_cause(logic store, logic access);
-    if (store) return access ? CAUSE_STORE_ACCESS : CAUSE_STORE_PAGE;
-    return access ? CAUSE_LOAD_ACCESS : CAUSE_LOAD_PAGE;
+    logic [CAUSE_W-1:0] cause;
+    if (store) cause = access ? CAUSE_STORE_ACCESS : CAUSE_STORE_PAGE;
+    else cause = access ? CAUSE_LOAD_ACCESS : CAUSE_LOAD_PAGE;
+    return cause;
   endfunction
 
   // Interface signals

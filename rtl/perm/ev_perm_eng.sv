@@ -139,9 +139,11 @@ module ev_perm_eng
   // Rows of the vrgatherei16 index group, EMUL = 16 / SEW * LMUL
   function automatic logic [STEP_CNT_W-1:0] ei16_rows(vsew_e sew, vlmul_e lmul);
     logic signed [4:0] emul_log;
+    logic [STEP_CNT_W-1:0] rows;
     emul_log = 5'(signed'({lmul[2], lmul})) + 5'sd1 - 5'(signed'({3'b000, sew[1:0]}));
-    if (emul_log <= 0) return STEP_CNT_W'(ROWS_PER_REG);
-    return STEP_CNT_W'(ROWS_PER_REG) << emul_log[1:0];
+    if (emul_log <= 0) rows = STEP_CNT_W'(ROWS_PER_REG);
+    else rows = STEP_CNT_W'(ROWS_PER_REG) << emul_log[1:0];
+    return rows;
   endfunction
 
   function automatic range_t [NUM_RANGES-1:0] plan_ranges(perm_instr_t in);

@@ -69,12 +69,14 @@ module ev_perm_rows_plan
   end
 
   function automatic logic [ELEN-1:0] sew_elem(logic [ROW_W-1:0] row, vsew_e sew, int k);
+    logic [ELEN-1:0] elem;
     unique case (sew)
-      SEW_8:   return ELEN'(row[8*(k%32)+:8]);
-      SEW_16:  return ELEN'(row[16*(k%16)+:16]);
-      SEW_32:  return ELEN'(row[32*(k%8)+:32]);
-      default: return row[64*(k%4)+:64];
+      SEW_8:   elem = ELEN'(row[8*(k%32)+:8]);
+      SEW_16:  elem = ELEN'(row[16*(k%16)+:16]);
+      SEW_32:  elem = ELEN'(row[32*(k%8)+:32]);
+      default: elem = row[64*(k%4)+:64];
     endcase
+    return elem;
   endfunction
 
   // viota counts the set source bits of the active elements below

@@ -39,9 +39,11 @@ module ev_seq_dec
 
   function automatic logic [VL_W-1:0] vlmax(logic [1:0] sew, vlmul_e lmul);
     logic [VL_W-1:0] per_reg;
+    logic [VL_W-1:0] elems;
     per_reg = VL_W'(VLENB) >> sew;
-    if (lmul[2]) return per_reg >> (3'd0 - lmul);
-    return per_reg << lmul[1:0];
+    if (lmul[2]) elems = per_reg >> (3'd0 - lmul);
+    else elems = per_reg << lmul[1:0];
+    return elems;
   endfunction
 
   // SEW and LMUL that the unit supports
