@@ -925,15 +925,13 @@ all RTL    5,725 / 5,739 (99.8%)  2,655 / 2,682 (99.0%)
 The line and branch limits of 90% are met for the whole RTL and for every
 unit. Of the 14 lines and 27 branches not hit, there are three kinds:
 
-* Arms whose body is a ``return`` inside a function (11 lines and 14
+* Arms whose body was a ``return`` inside a function (11 lines and 14
   branches in ``ev_ialu_alu``, ``ev_opc``, ``ev_perm_rows_plan``,
   ``ev_seq_dec``, ``ev_lsu_chk`` and ``ev_perm_eng``). Verilator 5.052 runs
-  them but never counts them. A small module with one function written with
-  ``return`` in each ``case`` arm and one written with an assignment in each
-  arm, run over every input, counted 0 for every ``return`` arm and the true
-  count for every assignment arm. These arms are reachable, so they stay in
-  the figures as not hit and are not excluded. Rewriting the functions with a
-  result variable would count them.
+  such an arm but never counts it. These six functions now assign their
+  result in every arm and return it once at the end, with the same
+  behaviour, so their arms are counted. The table is of the RTL before that
+  change (see After the function change below).
 * Wait arms of state machines that the tests never hold, for example the
   implied ``else`` of the drain and done states of ``ev_perm_eng``, which
   only a held ``report_grant_i`` or a pending write takes.
@@ -962,6 +960,38 @@ pages, three ``cg_segidx`` bins of indexed segment stores at nf 5 and 6,
 checked one by one, so whether each is reachable, and which test would hit it,
 is still open. Until they are hit or listed with a reason, ``make coverage``
 fails on them, and ``make ci`` does not run the report.
+
+After the function change
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The unit tests of the units that hold the six functions were run again with
+``COVERAGE=1`` on the changed RTL. ``perm_unit``, ``ialu_unit``,
+``lsu_chk_unit`` and ``lane_unit`` passed, and ``lsu_unit`` and ``seq_unit``
+were still building when these figures were written, so ``vlmax`` of
+ev_seq_dec has not yet run in its unit test after the change. The arms of the
+other five functions are hit in these runs. In ``ialu_unit`` every line and
+branch of ev_ialu is now hit (367 of 367 lines and 167 of 167 branches,
+against 361 of 365 and 163 of 167 in the table above, which also counts the
+top-level tests), and in ``perm_unit`` every line of ev_perm (523 of 523). We
+also compiled each function in its old and its new form into one small module,
+which was not kept, and ran both over every input (2,000 random rows for
+``sew_elem``). The two forms agreed on all 256,104 inputs, and with
+``--coverage-line`` every ``return`` arm counted 0 while every assigned arm
+got its true count. The change moved the ``default`` arm of the ev_perm_eng
+state down by two lines, and its exclusion moved with it.
+
+A whole ``make coverage`` on the changed RTL was started but has not finished.
+At a load of 19 to 26 on the eight cores, with layouts, syntheses, mutant runs
+and other testbench builds beside it, the memory guard stopped the
+instrumented top-level build twice, once while it verilated and once while it
+compiled. At the second stop the build's processes held 3.4 GB, of which 2.6
+GB belonged to the Verilator process waiting for its compile. The third
+attempt compiled the verilated model in its object folder directly, at two
+jobs, and had built 14 of the model's 47 compile units about 50 minutes later,
+when these figures were written. So no top-level test has run on an
+instrumented testbench of this RTL. ``class_sweep`` and ``large_page_faults``
+have still not run instrumented, and which of the open bins they hit is not
+known.
 
 ev_seq's own unit test has 163 legality cases, with their answers from the RVV
 specification and the interface specification, and a random sweep of
@@ -1102,6 +1132,31 @@ against 320 s and 370 s, so the tests ran about three times slower. Part of
 that is the load, and part the ``-O1`` model and the counters, which these
 runs do not separate. The report itself (``cov_report.py`` over 125
 data files, 72 MB) took about a minute.
+
+On the RTL with the rewritten functions (see After the function change), at a
+load of 19 to 26, the instrumented top-level testbench (``make dvtop-build
+COVERAGE=1 DVTOP_JOBS=2``) verilated in 19 minutes into 339 MB of C++, with
+the Verilator process at 2.6 GB at most. Its compile then built about one of
+its 47 compile units every three and a half minutes. At that rate the compile
+alone would take close to three hours, less if the units of slow code compile
+faster (an estimate), so its total wall time and peak memory are not known.
+The unit tests of the changed units took the wall times below with coverage,
+build included. The first three ran one at a time, and ``lane_unit`` ran
+beside them with ``seq_unit`` in a second run. ``lsu_unit`` and ``seq_unit``
+had not finished building.
+
+==================== =========
+unit test            wall time
+==================== =========
+``perm_unit``        389 s
+``ialu_unit``        517 s
+``lsu_chk_unit``     799 s
+``lane_unit``        1,176 s
+==================== =========
+
+The slowdown of the top-level tests with coverage on an idle core is still
+not measured. The plain testbench that it needs was stopped to give its
+build slot to the instrumented one, and neither build finished.
 
 By these figures, and about 2,000 s for the unit tests (an estimate, not
 measured), the whole ``make ci`` needs about 16,000 s of CPU, so it cannot end

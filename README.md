@@ -146,7 +146,7 @@ and wires.
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and before the pick change of design review R38 | positive slack | 222,132 cells, +626.4 ps worst slack, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_red and ev_perm (223,512 cells and +502.1 ps before the registered grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
 | lint, elaboration and tests in CI, 8 cores | about 10 minutes | 71 minutes for a `.ci/run` of this version before its last changes (missed), on a machine that a layout, a unit synthesis and another testbench build shared with it throughout. The top-level testbench took 53 minutes to build, lint 38 and elaboration 57 minutes. 122 checks passed and one failed: lint, elaboration, the proofs, the documentation build, every unit test and every top-level test passed (`seg_reset_store`, then still listed as a known failure, among them), and the mutant stage failed because its unmutated ev_red run passed the runner's 30-minute limit (see Known issues). The two tests added after it (`class_sweep`, `large_page_faults`) passed on a testbench of the final version. The final version was not run through a whole `.ci/run` | `.ci/run` |
-| RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests | `make coverage` |
+| RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests, on the RTL before the functions with a `return` in each arm were rewritten (not yet measured again) | `make coverage` |
 | RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
@@ -187,6 +187,16 @@ tests that had finished, because a whole run did not fit the time. A line is
 hit when any point that spans it was hit, and a branch is one arm of an `if`, `case` or `?:`. The excluded code and
 bins are in `dv/coverage_exclusions.txt`, each with its reason, and the
 Code coverage section of `doc/verification.rst` explains what is missed.
+
+The table is of the RTL before six functions with a `return` in each arm were
+rewritten with a result variable, because Verilator 5.052 never counts such an
+arm. On the rewritten RTL, `perm_unit`, `ialu_unit`, `lsu_chk_unit` and
+`lane_unit` passed with `COVERAGE=1` (the unit part of `make coverage`) and
+hit the arms of five of the six functions. In them ev_ialu has 367 of 367
+lines and 167 of 167 branches hit and ev_perm 523 of 523 lines. `lsu_unit` and
+`seq_unit` had not finished building. The whole table has not been measured
+again, because the instrumented top-level testbench of the rewritten RTL has
+not finished building.
 
 | unit | lines hit | branches hit | make target |
 |---|---|---|---|
@@ -481,18 +491,24 @@ stores used single-beat transfers, and it passes with the store bursts.
   streams).
 - `make coverage` builds every testbench with line coverage and fails below
   90% of the RTL's lines or branches or on a test-plan cover bin that is
-  neither hit nor listed in `dv/coverage_exclusions.txt`. The figures per unit
-  are under Code coverage in Measured results. The line and branch limits are
-  met, but 128 cover bins were neither hit nor listed, so the report fails
-  until they are hit or shown unreachable, and `make ci` does not run coverage
-  yet. Some belong to top-level tests that had not finished. Verilator 5.052
+  neither hit nor listed in `dv/coverage_exclusions.txt`. The figures per
+  unit are under Code coverage in Measured results. The line and branch
+  limits are met, but 128 cover bins were neither hit nor listed, so the
+  report fails until they are hit or shown unreachable, and `make ci` does
+  not run coverage yet. Some belong to top-level tests that had not
+  finished, and `class_sweep` and `large_page_faults`, which were written
+  for most of them, have not yet run on an instrumented testbench. Two
+  builds of that testbench were stopped by the machine's memory guard, and a
+  third was still compiling when these figures were written. Verilator 5.052
   never counts a `case` or `if` arm whose body is a `return` inside a
-  function, so 14 reachable branch arms show as not hit. They are not
-  excluded. With coverage the top-level tests ran about three times slower
-  than the times in `doc/verification.rst` without it (`trace_int_fixed` 1,288
-  s, `red_widen_limits` 1,349 s, on a machine loaded to about twice its
-  cores), so a `.ci/run` with coverage has not been shown to end within 60
-  minutes. It was not run.
+  function, so the six functions written that way now assign a result
+  variable and return it at the end. Their 14 arms are counted from now on,
+  but the figures are of the RTL before the change. With coverage the
+  top-level tests ran about three times slower than the times in
+  `doc/verification.rst` without it (`trace_int_fixed` 1,288 s,
+  `red_widen_limits` 1,349 s, on a machine loaded to about twice its cores),
+  so a `.ci/run` with coverage has not been shown to end within 60 minutes.
+  It was not run, and the slowdown on an idle core has not been measured.
 - Mutant row M042 survives and is waived as equivalent. eqy cannot prove it,
   because it matches registers by name and the mutated reset value makes the
   walk state differ. A miter of the two address generators from reset was
