@@ -966,19 +966,19 @@ After the function change
 
 The unit tests of the units that hold the six functions were run again with
 ``COVERAGE=1`` on the changed RTL. ``perm_unit``, ``ialu_unit``,
-``lsu_chk_unit`` and ``lane_unit`` passed, and ``lsu_unit`` and ``seq_unit``
-were still building when these figures were written, so ``vlmax`` of
-ev_seq_dec has not yet run in its unit test after the change. The arms of the
-other five functions are hit in these runs. In ``ialu_unit`` every line and
-branch of ev_ialu is now hit (367 of 367 lines and 167 of 167 branches,
-against 361 of 365 and 163 of 167 in the table above, which also counts the
-top-level tests), and in ``perm_unit`` every line of ev_perm (523 of 523). We
-also compiled each function in its old and its new form into one small module,
-which was not kept, and ran both over every input (2,000 random rows for
-``sew_elem``). The two forms agreed on all 256,104 inputs, and with
-``--coverage-line`` every ``return`` arm counted 0 while every assigned arm
-got its true count. The change moved the ``default`` arm of the ev_perm_eng
-state down by two lines, and its exclusion moved with it.
+``lsu_chk_unit``, ``lsu_unit`` and ``lane_unit`` passed, and ``seq_unit`` was
+still building when these figures were written, so ``vlmax`` of ev_seq_dec has
+not yet run in its unit test after the change. The arms of the other five
+functions are hit in these runs. In ``ialu_unit`` every line and branch of
+ev_ialu is now hit (367 of 367 lines and 167 of 167 branches, against 361 of
+365 and 163 of 167 in the table above, which also counts the top-level tests),
+and in ``perm_unit`` every line of ev_perm (523 of 523). We also compiled each
+function in its old and its new form into one small module, which was not
+kept, and ran both over every input (2,000 random rows for ``sew_elem``). The
+two forms agreed on all 256,104 inputs, and with ``--coverage-line`` every
+``return`` arm counted 0 while every assigned arm got its true count. The
+change moved the ``default`` arm of the ev_perm_eng state down by two lines,
+and its exclusion moved with it.
 
 A whole ``make coverage`` on the changed RTL was started but has not finished.
 At a load of 19 to 26 on the eight cores, with layouts, syntheses, mutant runs
@@ -987,11 +987,11 @@ instrumented top-level build twice, once while it verilated and once while it
 compiled. At the second stop the build's processes held 3.4 GB, of which 2.6
 GB belonged to the Verilator process waiting for its compile. The third
 attempt compiled the verilated model in its object folder directly, at two
-jobs, and had built 14 of the model's 47 compile units about 50 minutes later,
-when these figures were written. So no top-level test has run on an
-instrumented testbench of this RTL. ``class_sweep`` and ``large_page_faults``
-have still not run instrumented, and which of the open bins they hit is not
-known.
+jobs, and had built 22 of the model's 47 compile units (22 of the 24 of fast
+code, none of slow code) when it was stopped after 63 minutes to free its
+build slot for other builds. So no top-level test has run on an instrumented
+testbench of this RTL. ``class_sweep`` and ``large_page_faults`` have still
+not run instrumented, and which of the open bins they hit is not known.
 
 ev_seq's own unit test has 163 legality cases, with their answers from the RVV
 specification and the interface specification, and a random sweep of
@@ -1137,13 +1137,12 @@ On the RTL with the rewritten functions (see After the function change), at a
 load of 19 to 26, the instrumented top-level testbench (``make dvtop-build
 COVERAGE=1 DVTOP_JOBS=2``) verilated in 19 minutes into 339 MB of C++, with
 the Verilator process at 2.6 GB at most. Its compile then built about one of
-its 47 compile units every three and a half minutes. At that rate the compile
-alone would take close to three hours, less if the units of slow code compile
-faster (an estimate), so its total wall time and peak memory are not known.
-The unit tests of the changed units took the wall times below with coverage,
-build included. The first three ran one at a time, and ``lane_unit`` ran
-beside them with ``seq_unit`` in a second run. ``lsu_unit`` and ``seq_unit``
-had not finished building.
+its 47 compile units every three minutes. At that rate the compile alone would
+take over two hours, less if the units of slow code compile faster (an
+estimate), so its total wall time and peak memory are not known. The unit
+tests of the changed units took the wall times below with coverage, build
+included. The first four ran one at a time, and ``lane_unit`` ran beside them
+with ``seq_unit`` in a second run. ``seq_unit`` had not finished building.
 
 ==================== =========
 unit test            wall time
@@ -1151,6 +1150,7 @@ unit test            wall time
 ``perm_unit``        389 s
 ``ialu_unit``        517 s
 ``lsu_chk_unit``     799 s
+``lsu_unit``         1,233 s
 ``lane_unit``        1,176 s
 ==================== =========
 

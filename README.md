@@ -190,13 +190,13 @@ Code coverage section of `doc/verification.rst` explains what is missed.
 
 The table is of the RTL before six functions with a `return` in each arm were
 rewritten with a result variable, because Verilator 5.052 never counts such an
-arm. On the rewritten RTL, `perm_unit`, `ialu_unit`, `lsu_chk_unit` and
-`lane_unit` passed with `COVERAGE=1` (the unit part of `make coverage`) and
-hit the arms of five of the six functions. In them ev_ialu has 367 of 367
-lines and 167 of 167 branches hit and ev_perm 523 of 523 lines. `lsu_unit` and
+arm. On the rewritten RTL, `perm_unit`, `ialu_unit`, `lsu_chk_unit`,
+`lsu_unit` and `lane_unit` passed with `COVERAGE=1` (the unit part of `make
+coverage`) and hit the arms of five of the six functions. In them ev_ialu has
+367 of 367 lines and 167 of 167 branches hit and ev_perm 523 of 523 lines.
 `seq_unit` had not finished building. The whole table has not been measured
 again, because the instrumented top-level testbench of the rewritten RTL has
-not finished building.
+not been built.
 
 | unit | lines hit | branches hit | make target |
 |---|---|---|---|
@@ -499,7 +499,7 @@ stores used single-beat transfers, and it passes with the store bursts.
   finished, and `class_sweep` and `large_page_faults`, which were written
   for most of them, have not yet run on an instrumented testbench. Two
   builds of that testbench were stopped by the machine's memory guard, and a
-  third was still compiling when these figures were written. Verilator 5.052
+  third was stopped half compiled to free its build slot. Verilator 5.052
   never counts a `case` or `if` arm whose body is a `return` inside a
   function, so the six functions written that way now assign a result
   variable and return it at the end. Their 14 arms are counted from now on,
