@@ -965,14 +965,14 @@ After the function change
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The unit tests of the units that hold the six functions were run again with
-``COVERAGE=1`` on the changed RTL. ``perm_unit``, ``ialu_unit``,
-``lsu_chk_unit``, ``lsu_unit`` and ``lane_unit`` passed, and ``seq_unit`` was
-still building when these figures were written, so ``vlmax`` of ev_seq_dec has
-not yet run in its unit test after the change. The arms of the other five
-functions are hit in these runs. In ``ialu_unit`` every line and branch of
-ev_ialu is now hit (367 of 367 lines and 167 of 167 branches, against 361 of
-365 and 163 of 167 in the table above, which also counts the top-level tests),
-and in ``perm_unit`` every line of ev_perm (523 of 523). We also compiled each
+``COVERAGE=1`` on the changed RTL. All six passed (``perm_unit``,
+``ialu_unit``, ``lsu_chk_unit``, ``lsu_unit``, ``lane_unit`` and
+``seq_unit``), and the arms of all six functions are hit in these runs. In
+``ialu_unit`` every line and branch of ev_ialu is now hit (367 of 367 lines
+and 167 of 167 branches, against 361 of 365 and 163 of 167 in the table above,
+which also counts the top-level tests), in ``seq_unit`` every line and branch
+of ev_seq (977 of 977 and 635 of 635, against 975 of 975 and 634 of 635), and
+in ``perm_unit`` every line of ev_perm (523 of 523). We also compiled each
 function in its old and its new form into one small module, which was not
 kept, and ran both over every input (2,000 random rows for ``sew_elem``). The
 two forms agreed on all 256,104 inputs, and with ``--coverage-line`` every
@@ -1142,7 +1142,7 @@ take over two hours, less if the units of slow code compile faster (an
 estimate), so its total wall time and peak memory are not known. The unit
 tests of the changed units took the wall times below with coverage, build
 included. The first four ran one at a time, and ``lane_unit`` ran beside them
-with ``seq_unit`` in a second run. ``seq_unit`` had not finished building.
+with ``seq_unit`` in a second run.
 
 ==================== =========
 unit test            wall time
@@ -1152,6 +1152,7 @@ unit test            wall time
 ``lsu_chk_unit``     799 s
 ``lsu_unit``         1,233 s
 ``lane_unit``        1,176 s
+``seq_unit``         2,084 s
 ==================== =========
 
 The slowdown of the top-level tests with coverage on an idle core is still

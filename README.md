@@ -191,10 +191,10 @@ Code coverage section of `doc/verification.rst` explains what is missed.
 The table is of the RTL before six functions with a `return` in each arm were
 rewritten with a result variable, because Verilator 5.052 never counts such an
 arm. On the rewritten RTL, `perm_unit`, `ialu_unit`, `lsu_chk_unit`,
-`lsu_unit` and `lane_unit` passed with `COVERAGE=1` (the unit part of `make
-coverage`) and hit the arms of five of the six functions. In them ev_ialu has
-367 of 367 lines and 167 of 167 branches hit and ev_perm 523 of 523 lines.
-`seq_unit` had not finished building. The whole table has not been measured
+`lsu_unit`, `lane_unit` and `seq_unit` passed with `COVERAGE=1` (the unit part
+of `make coverage`) and hit the arms of all six functions. In them ev_ialu has
+367 of 367 lines and 167 of 167 branches hit, ev_seq 977 of 977 and 635 of
+635, and ev_perm 523 of 523 lines. The whole table has not been measured
 again, because the instrumented top-level testbench of the rewritten RTL has
 not been built.
 
