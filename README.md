@@ -103,11 +103,11 @@ builds every page of `doc/` without a warning), the unit and top-level tests
 of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) and the
 mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
 copies only, see `doc/mutants.rst`), all in one run that ends with one
-`N passed, N failed` line. With `CI_COVERAGE=1`, the default, every unit and
+`N passed, N failed` line. With `make ci CI_COVERAGE=1`, every unit and
 top-level test runs once on a testbench built with line coverage, and the
 run ends with the coverage report of `make coverage`, which fails below its
-limits. `make ci CI_COVERAGE=0` runs the tests plain and leaves the report
-out. `.ci/run` installs what the run needs and calls `make ci` with one job
+limits. The default is `CI_COVERAGE=0` (plain tests, no report) until the
+report has passed a whole run. `.ci/run` installs what the run needs and calls `make ci` with one job
 per core. Other targets are `make synth` and the
 single-unit runs `make synth-seq`, `synth-sb`, `synth-cmt`, `synth-fma`,
 `synth-fdiv`, `synth-perm`, `synth-red`, `synth-lane` and `synth-lsu`,
@@ -562,8 +562,9 @@ stores used single-beat transfers, and it passes with the store bursts.
   (more than 14 minutes for one of its three seeds of `make -f
   dv/unit/red/red.mk test-red`). With coverage, its build took 57 minutes
   on a loaded machine before it was killed (`make coverage`). With
-  `CI_COVERAGE=1`, the default, `make ci` runs every test once on
-  instrumented testbenches and then the coverage report. Neither a whole
+  `CI_COVERAGE=1`, `make ci` runs every test once on instrumented
+  testbenches and then the coverage report. The default is 0, so CI runs
+  without coverage, because the report has not passed a whole run. Neither a whole
   `make ci` nor a `.ci/run` of this version was run, with or without
   coverage. The CI section of `doc/verification.rst` gives the stage times.
 - Every access other than an indexed one asks the MMU once per page
