@@ -1,14 +1,13 @@
 // Page checker of the LSU. Each memory instruction is split at entry into steps
 // of at most two 4 KiB pages (the whole access for unit-stride, one element or
-// segment otherwise), and both pages of a step are looked up in the micro-TLB in
-// one cycle, with the MMU asked on a miss. The first faulting element in element
-// order gives the answer, which for a masked instruction waits for v0. Page
-// visits below the fault go to the buffer of the instruction's pipe, followed by
-// the element limit. An indexed access waits until it heads its pipe's dispatch
-// queue, which gives its ID, reads its index rows as the scoreboard allows and
-// walks its elements like a strided one, passing every element address on.
+// segment otherwise) by the step generator, and both pages of a step are looked
+// up in the micro-TLB in one cycle, with the MMU asked on a miss. The first
+// faulting element in element order gives the answer, which for a masked
+// instruction waits for v0. Page visits below the fault go to the buffer of the
+// instruction's pipe, followed by the element limit.
 module ev_lsu_chk
   import ev_pkg::*;
+  import ev_lsu_chk_pkg::*;
 (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -38,48 +37,6 @@ module ev_lsu_chk
     input  logic                          st_addr_ready_i
 );
 
-  localparam int unsigned PAGE_W = VADDR_W - PAGE_OFFSET_W;
-  localparam int unsigned ELEM_W = VSTART_W;
-  localparam int unsigned UTLB_IDX_W = $clog2(UTLB_ENTRIES);
-  localparam int unsigned OFFSET_W = 14;
-  localparam int unsigned SEG_W = 7;
-  localparam int unsigned SV39_TOP = 38;
-  localparam int unsigned LEVEL_W = 9;
-  localparam int unsigned PAGE_A = 0;
-  localparam int unsigned PAGE_B = 1;
-  localparam int unsigned IDX_ROW_W = 4;
-  localparam int unsigned BEAT_OFF_W = $clog2(ROW_BYTES);
-  localparam int unsigned IDX_BYTE_W = 12;
-  localparam int unsigned ROWQ_DEPTH = 2;
-  localparam int unsigned ROWQ_CNT_W = $clog2(ROWQ_DEPTH + 1);
-  localparam int unsigned QUOT_IN_W = 10;
-  localparam int unsigned RECIP_W = 14;
-  localparam int unsigned RECIP_SHIFT = 13;
-
-  typedef struct packed {
-    logic                store;
-    logic                indexed;
-    logic                fof;
-    logic                vm;
-    vsew_e               eew;
-    logic [2:0]          nf;
-    logic [VSTART_W-1:0] vstart;
-    logic [VL_W-1:0]     evl;
-  } ctx_t;
-
-  typedef struct packed {
-    ctx_t                ctx;
-    logic                one_element;
-    logic                first;
-    logic                last;
-    logic                empty;
-    logic                answered;
-    logic [VADDR_W-1:0]  lo;
-    logic [VADDR_W-1:0]  hi;
-    logic [OFFSET_W-1:0] base_low;
-    logic [ELEM_W-1:0]   elem;
-  } step_t;
-
   typedef enum logic [3:0] {
     PH_RESOLVE,
     PH_CHECK,
@@ -93,352 +50,77 @@ module ev_lsu_chk
     PH_END
   } phase_e;
 
-  typedef enum logic [2:0] {
-    GEN_IDLE,
-    GEN_SCALE,
-    GEN_RUN,
-    GEN_WAIT,
-    GEN_INDEX
-  } gen_e;
-
-  // Page helpers
-  function automatic logic canonical(logic [VADDR_W-1:SV39_TOP] top);
-    return (&top) | ~(|top);
-  endfunction
-
-  function automatic logic same_page(logic [PAGE_W-1:0] a, logic [PAGE_W-1:0] b,
-                                     logic [PGSIZE_W-1:0] size);
-    logic [PAGE_W-1:0] mask;
-    mask = '1;
-    if (size == PGSIZE_2M) mask[LEVEL_W-1:0] = '0;
-    if (size == PGSIZE_1G) mask[2*LEVEL_W-1:0] = '0;
-    return ((a ^ b) & mask) == '0;
-  endfunction
-
-  // Segment of a byte offset: x / (nf + 1) for x below 1024, by a multiply with
-  // ceil(2^13 / (nf + 1)), which is exact over that range
-  function automatic logic [QUOT_IN_W-1:0] per_segment(logic [QUOT_IN_W-1:0] x, logic [2:0] nf);
-    logic [RECIP_W-1:0] recip;
-    logic [QUOT_IN_W+RECIP_W-1:0] product;
-    unique case (nf)
-      3'd0: recip = RECIP_W'(8192);
-      3'd1: recip = RECIP_W'(4096);
-      3'd2: recip = RECIP_W'(2731);
-      3'd3: recip = RECIP_W'(2048);
-      3'd4: recip = RECIP_W'(1639);
-      3'd5: recip = RECIP_W'(1366);
-      3'd6: recip = RECIP_W'(1171);
-      default: recip = RECIP_W'(1024);
-    endcase
-    product = (QUOT_IN_W + RECIP_W)'(x) * (QUOT_IN_W + RECIP_W)'(recip);
-    return QUOT_IN_W'(product >> RECIP_SHIFT);
-  endfunction
-
-  function automatic logic [CAUSE_W-1:0] fault_cause(logic store, logic access);
-    if (store) return access ? CAUSE_STORE_ACCESS : CAUSE_STORE_PAGE;
-    return access ? CAUSE_LOAD_ACCESS : CAUSE_LOAD_PAGE;
-  endfunction
-
   // Interface signals
-  logic                    chk_fire;
-  logic                    ans_valid_q;
-  mem_ans_t                ans_q;
-  logic                    pending_q;
-  logic                    flush_ack_q;
-  logic                    flush_done_q;
+  logic                   chk_fire;
+  logic                   ans_valid_q;
+  mem_ans_t               ans_q;
+  logic                   pending_q;
+  logic                   flush_ack_q;
+  logic                   flush_done_q;
 
-  logic                    s1_valid_q;
-  step_t                   s1_q;
-  logic                    s1_advance;
-  logic                    s1_load;
-  step_t                   s1_next;
+  logic                   s1_valid_q;
+  ctx_t                   s1_ctx;
+  logic                   s1_first;
+  logic                   s1_last;
+  logic                   s1_answered;
+  logic     [VADDR_W-1:0] s1_lo;
+  logic                   s1_advance;
+  logic                   s1_load;
+  step_t                  s1_next;
+  logic                   s1_answer;
 
-  gen_e                    gen_state_q;
-  ctx_t                    gen_ctx_q;
-  logic     [ VADDR_W-1:0] gen_addr_q;
-  logic     [    XLEN-1:0] gen_stride_q;
-  logic     [   SEG_W-1:0] gen_bytes_q;
-  logic     [    XLEN-1:0] gen_scale_q;
-  logic     [VSTART_W-1:0] gen_bits_q;
-  logic     [  ELEM_W-1:0] gen_elem_q;
+  logic                   gen_idle;
+  logic                   idx_idle;
 
-  logic                    s2_valid_q;
-  logic                    s2_done;
+  logic                   s2_valid_q;
+  logic                   s2_done;
 
   // Last faulting page of the instruction being checked
-  logic                    known_valid_q;
-  logic     [  PAGE_W-1:0] known_page_q;
-  logic                    known_access_q;
-  logic                    kill;
+  logic                   known_valid_q;
+  logic     [ PAGE_W-1:0] known_page_q;
+  logic                   known_access_q;
+  logic                   kill;
 
   // Entry
-  assign chk.ready = rst_ni & !mmu.flush_req & !(pending_q & !ans_valid_q) &
-      (gen_state_q == GEN_IDLE) & !s1_valid_q;
+  assign chk.ready = rst_ni & !mmu.flush_req & !(pending_q & !ans_valid_q) & gen_idle & !s1_valid_q;
   assign chk_fire = chk.valid & chk.ready;
 
-  ctx_t                 in_ctx;
-  logic                 in_indexed;
-  vsew_e                in_data_eew;
-  logic                 in_unit;
-  logic                 in_empty;
-  logic                 in_segment;
-  logic  [   SEG_W-1:0] in_bytes;
-  logic  [         3:0] in_fields;
-  logic  [OFFSET_W-1:0] in_off_lo;
-  logic  [OFFSET_W-1:0] in_off_hi;
+  // Steps
+  logic ld_res_taken;
+  logic st_res_taken;
 
-  always_comb begin
-    in_indexed = (chk.instr.mode == MEM_IDX_UNO) | (chk.instr.mode == MEM_IDX_ORD);
-    in_data_eew = in_indexed ? chk.instr.sew : chk.instr.eew;
-    in_ctx.store = chk.instr.store;
-    in_ctx.indexed = in_indexed;
-    in_ctx.fof = (chk.instr.mode == MEM_FOF);
-    in_ctx.vm = chk.instr.vm;
-    in_ctx.eew = in_data_eew;
-    in_ctx.nf = '0;
-    in_ctx.vstart = chk.instr.vstart;
-    in_ctx.evl = chk.instr.evl;
-    // A unit-stride segment access is checked in one step with its segments as
-    // elements, strided and indexed ones one segment per step
-    in_segment = (chk.instr.nf != '0) & (chk.instr.mode != MEM_WHOLE);
-    in_fields = in_segment ? {1'b0, chk.instr.nf} + 4'd1 : 4'd1;
-    in_bytes = SEG_W'(in_fields) << in_data_eew;
-    in_unit = (chk.instr.mode != MEM_STRIDED) & !in_indexed;
-    if (in_unit & in_segment) in_ctx.nf = chk.instr.nf;
-    in_empty = (VL_W'(chk.instr.vstart) >= chk.instr.evl);
-    in_off_lo = (OFFSET_W'(chk.instr.vstart) << chk.instr.eew) * OFFSET_W'(in_fields);
-    in_off_hi = ((OFFSET_W'(chk.instr.evl) << chk.instr.eew) * OFFSET_W'(in_fields)) - 1'b1;
-  end
-
-  // Element walk of strided and segment accesses
-  logic gen_emit;
-  logic gen_last;
-
-  assign gen_emit = (gen_state_q == GEN_RUN) & (!s1_valid_q | s1_advance) & !kill;
-  assign gen_last = (VL_W'(gen_elem_q) == gen_ctx_q.evl - 1'b1);
-
-  // Index rows of an indexed access. The instruction takes its ID from the head
-  // of its pipe's dispatch queue once every older check result of that pipe has
-  // been taken, because the head is then this instruction.
-  logic                   idx_store_q;
-  vsew_e                  idx_eew_q;
-  logic  [ REG_IDX_W-1:0] idx_vs2_q;
-  logic  [      ID_W-1:0] idx_id_q;
-  logic  [ IDX_ROW_W-1:0] idx_req_row_q;
-  logic  [ IDX_ROW_W-1:0] idx_last_row_q;
-  logic                   idx_req_more_q;
-  logic  [ROWQ_CNT_W-1:0] idx_inflight_q;
-  logic                   head_ok;
-  logic                   idx_req;
-  logic                   idx_req_fire;
-  logic  [ ROW_IDX_W-1:0] idx_abs_row;
-  logic                   ld_res_taken;
-  logic                   st_res_taken;
-
-  assign head_ok = !s1_valid_q & !s2_valid_q & (idx_inflight_q == '0) &
-      (idx_store_q ? (st_head_valid_i & st_res_taken) : (ld_head_valid_i & ld_res_taken));
-  assign idx_abs_row = ROW_IDX_W'({idx_vs2_q, 1'b0}) + ROW_IDX_W'(idx_req_row_q);
-
-  logic                  rowq_valid;
-  logic [     ROW_W-1:0] rowq_head;
-  logic                  rowq_pop;
-  logic [ROWQ_CNT_W-1:0] rowq_count;
-  logic                  rowq_unused_ready;
-
-  assign idx_req = (gen_state_q == GEN_INDEX) & idx_req_more_q & !kill &
-      (ROW_LIM_W'(idx_abs_row) < sb.src_lim[idx_id_q][SRC_VS2]) &
-      ((rowq_count + idx_inflight_q) < ROWQ_CNT_W'(ROWQ_DEPTH));
-  assign idx_rd.req_valid = rst_ni & idx_req;
-  assign idx_rd.req_id = idx_id_q;
-  assign idx_rd.req_row = idx_abs_row;
-  assign idx_req_fire = idx_rd.req_valid & idx_rd.req_ready;
-
-  // Responses of a walk that a fault has ended are dropped
-  ev_fifo #(
-      .DEPTH (ROWQ_DEPTH),
-      .data_t(logic [ROW_W-1:0])
-  ) u_rowq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (kill),
-      .push_valid_i(idx_rd.resp_valid & (gen_state_q == GEN_INDEX) & !kill),
-      .push_ready_o(rowq_unused_ready),
-      .push_data_i (idx_rd.resp_data),
-      .pop_valid_o (rowq_valid),
-      .pop_ready_i (rowq_pop),
-      .pop_data_o  (rowq_head),
-      .count_o     (rowq_count)
+  ev_lsu_chk_gen u_gen (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (chk_fire),
+      .instr_store_i  (chk.instr.store),
+      .instr_mode_i   (chk.instr.mode),
+      .instr_nf_i     (chk.instr.nf),
+      .instr_eew_i    (chk.instr.eew),
+      .instr_sew_i    (chk.instr.sew),
+      .instr_vs2_i    (chk.instr.vs2),
+      .instr_vm_i     (chk.instr.vm),
+      .instr_evl_i    (chk.instr.evl),
+      .instr_vstart_i (chk.instr.vstart),
+      .instr_base_i   (chk.instr.base),
+      .instr_stride_i (chk.instr.stride),
+      .s1_valid_i     (s1_valid_q),
+      .s1_advance_i   (s1_advance),
+      .s2_valid_i     (s2_valid_q),
+      .kill_i         (kill),
+      .ld_head_valid_i(ld_head_valid_i),
+      .ld_head_id_i   (ld_head_id_i),
+      .st_head_valid_i(st_head_valid_i),
+      .st_head_id_i   (st_head_id_i),
+      .ld_res_taken_i (ld_res_taken),
+      .st_res_taken_i (st_res_taken),
+      .sb             (sb),
+      .idx_rd         (idx_rd),
+      .step_valid_o   (s1_load),
+      .step_o         (s1_next),
+      .idle_o         (gen_idle),
+      .idx_idle_o     (idx_idle)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      idx_inflight_q <= '0;
-      idx_req_more_q <= 1'b0;
-      idx_req_row_q  <= '0;
-    end else begin
-      idx_inflight_q <= idx_inflight_q + ROWQ_CNT_W'(idx_req_fire) - ROWQ_CNT_W'(idx_rd.resp_valid);
-      if (kill) begin
-        idx_req_more_q <= 1'b0;
-      end else if (chk_fire) begin
-        idx_req_more_q <= 1'b1;
-        idx_req_row_q <= IDX_ROW_W'((IDX_BYTE_W'(chk.instr.vstart) << chk.instr.eew) >> BEAT_OFF_W);
-      end else if (idx_req_fire) begin
-        idx_req_row_q <= idx_req_row_q + 1'b1;
-        if (idx_req_row_q == idx_last_row_q) idx_req_more_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (chk_fire) begin
-      idx_store_q <= chk.instr.store;
-      idx_eew_q <= chk.instr.eew;
-      idx_vs2_q <= chk.instr.vs2;
-      idx_last_row_q <= IDX_ROW_W'(((IDX_BYTE_W'(chk.instr.evl) << chk.instr.eew) - 1'b1) >>
-                                   BEAT_OFF_W);
-    end
-    if (gen_state_q == GEN_WAIT) idx_id_q <= idx_store_q ? st_head_id_i : ld_head_id_i;
-  end
-
-  // Index pick: one element per cycle out of the head row, zero-extended, with
-  // the offset of its last byte added ahead of the base
-  logic                  pick_valid_q;
-  logic [    ELEM_W-1:0] pick_elem_q;
-  logic [      XLEN-1:0] pick_lo_q;
-  logic [      XLEN-1:0] pick_hi_q;
-  logic [    ELEM_W-1:0] walk_elem_q;
-  logic                  walk_more_q;
-  logic                  pick_take;
-  logic                  idx_emit;
-  logic                  idx_last;
-  logic [BEAT_OFF_W-1:0] walk_byte;
-  logic [BEAT_OFF_W-1:0] walk_next_byte;
-  logic [      XLEN-1:0] pick_value;
-  logic                  walk_last;
-
-  assign idx_emit = (gen_state_q == GEN_INDEX) & pick_valid_q & (!s1_valid_q | s1_advance) & !kill;
-  assign idx_last = (VL_W'(pick_elem_q) == gen_ctx_q.evl - 1'b1);
-  assign walk_byte = BEAT_OFF_W'(walk_elem_q) << idx_eew_q;
-  assign walk_next_byte = walk_byte + (BEAT_OFF_W'(1) << idx_eew_q);
-  assign walk_last = (VL_W'(walk_elem_q) == gen_ctx_q.evl - 1'b1);
-  assign pick_take = (gen_state_q == GEN_INDEX) & walk_more_q & rowq_valid & !kill &
-      (!pick_valid_q | idx_emit);
-  assign rowq_pop = pick_take & (walk_last | (walk_next_byte == '0));
-
-  always_comb begin
-    logic [XLEN-1:0] word;
-    word = XLEN'(rowq_head >> {walk_byte, 3'b000});
-    unique case (idx_eew_q)
-      SEW_8:   pick_value = XLEN'(word[7:0]);
-      SEW_16:  pick_value = XLEN'(word[15:0]);
-      SEW_32:  pick_value = XLEN'(word[31:0]);
-      default: pick_value = word;
-    endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      walk_more_q  <= 1'b0;
-    end else if (kill) begin
-      pick_valid_q <= 1'b0;
-      walk_more_q  <= 1'b0;
-    end else begin
-      if (chk_fire) walk_more_q <= in_indexed & !in_empty;
-      else if (pick_take && walk_last) walk_more_q <= 1'b0;
-      if (pick_take) pick_valid_q <= 1'b1;
-      else if (idx_emit) pick_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (chk_fire) walk_elem_q <= chk.instr.vstart;
-    else if (pick_take) walk_elem_q <= walk_elem_q + 1'b1;
-    if (pick_take) begin
-      pick_elem_q <= walk_elem_q;
-      pick_lo_q   <= pick_value;
-      pick_hi_q   <= pick_value + XLEN'(gen_bytes_q - 1'b1);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      gen_state_q <= GEN_IDLE;
-    end else if (kill) begin
-      gen_state_q <= GEN_IDLE;
-    end else if (chk_fire) begin
-      if (!in_unit && !in_empty) begin
-        if (in_indexed) gen_state_q <= GEN_WAIT;
-        else gen_state_q <= (chk.instr.vstart != '0) ? GEN_SCALE : GEN_RUN;
-      end
-    end else if (gen_state_q == GEN_SCALE) begin
-      if ((gen_bits_q >> 1) == '0) gen_state_q <= GEN_RUN;
-    end else if (gen_state_q == GEN_WAIT) begin
-      if (head_ok) gen_state_q <= GEN_INDEX;
-    end else if (idx_emit && idx_last) begin
-      gen_state_q <= GEN_IDLE;
-    end else if (gen_emit && gen_last) begin
-      gen_state_q <= GEN_IDLE;
-    end
-  end
-
-  // The start address base + vstart * stride is built by shift and add, one
-  // bit of vstart per cycle, because a resumed strided access is rare
-  always_ff @(posedge clk_i) begin
-    if (chk_fire) begin
-      gen_ctx_q <= in_ctx;
-      gen_addr_q <= chk.instr.base;
-      gen_stride_q <= (chk.instr.mode == MEM_STRIDED) ? chk.instr.stride : XLEN'(in_bytes);
-      gen_scale_q <= (chk.instr.mode == MEM_STRIDED) ? chk.instr.stride : XLEN'(in_bytes);
-      gen_bytes_q <= in_bytes;
-      gen_bits_q <= chk.instr.vstart;
-      gen_elem_q <= chk.instr.vstart;
-    end else if (gen_state_q == GEN_SCALE) begin
-      if (gen_bits_q[0]) gen_addr_q <= gen_addr_q + gen_scale_q;
-      gen_scale_q <= gen_scale_q << 1;
-      gen_bits_q  <= gen_bits_q >> 1;
-    end else if (gen_emit) begin
-      gen_addr_q <= gen_addr_q + gen_stride_q;
-      gen_elem_q <= gen_elem_q + 1'b1;
-    end
-  end
-
-  // Step register
-  always_comb begin
-    s1_next = '0;
-    s1_load = 1'b0;
-    if (chk_fire && (in_unit || in_empty)) begin
-      s1_load = 1'b1;
-      s1_next.ctx = in_ctx;
-      s1_next.first = 1'b1;
-      s1_next.last = 1'b1;
-      s1_next.empty = in_empty;
-      s1_next.lo = chk.instr.base + VADDR_W'(in_off_lo);
-      s1_next.hi = chk.instr.base + VADDR_W'(in_off_hi);
-      s1_next.base_low = chk.instr.base[OFFSET_W-1:0];
-      s1_next.elem = chk.instr.vstart;
-    end else if (gen_emit) begin
-      s1_load = 1'b1;
-      s1_next.ctx = gen_ctx_q;
-      s1_next.one_element = 1'b1;
-      s1_next.first = (gen_elem_q == gen_ctx_q.vstart);
-      s1_next.last = gen_last;
-      s1_next.lo = gen_addr_q;
-      s1_next.hi = gen_addr_q + VADDR_W'(gen_bytes_q - 1'b1);
-      s1_next.base_low = gen_addr_q[OFFSET_W-1:0];
-      s1_next.elem = gen_elem_q;
-    end else if (idx_emit) begin
-      s1_load = 1'b1;
-      s1_next.ctx = gen_ctx_q;
-      s1_next.one_element = 1'b1;
-      s1_next.first = (pick_elem_q == gen_ctx_q.vstart);
-      s1_next.last = idx_last;
-      s1_next.lo = gen_addr_q + pick_lo_q;
-      s1_next.hi = gen_addr_q + pick_hi_q;
-      s1_next.base_low = s1_next.lo[OFFSET_W-1:0];
-      s1_next.elem = pick_elem_q;
-    end
-  end
 
   // Resolve stage
   phase_e                                  phase_q;
@@ -473,14 +155,6 @@ module ev_lsu_chk
   logic                                    req_wait_q;
   logic                                    req_page_q;
 
-  // Lookup of both pages of the step
-  logic   [           1:0][     VPN_W-1:0] tlb_vpn;
-  logic   [           1:0]                 tlb_hit;
-  logic   [           1:0][UTLB_IDX_W-1:0] tlb_hit_idx;
-  logic   [           1:0][     PPN_W-1:0] tlb_ppn;
-  logic   [           1:0][  PGSIZE_W-1:0] tlb_size;
-  logic   [           1:0]                 tlb_read;
-  logic   [           1:0]                 tlb_write;
 
   logic                                    tlb_fill;
   logic                                    tlb_fill_replace;
@@ -488,105 +162,67 @@ module ev_lsu_chk
   logic   [     VPN_W-1:0]                 tlb_fill_vpn;
   logic                                    tlb_flush;
 
+  // Lookup of both pages of the step
   logic   [           1:0][    PAGE_W-1:0] s1_page;
   logic   [           1:0]                 s1_need;
   logic   [           1:0]                 s1_canon;
-  logic   [           1:0]                 s1_perm;
-  logic   [           1:0]                 s1_ok;
-  logic                                    s1_all_ok;
-  logic   [    ELEM_W-1:0]                 s1_ea_lo;
-  logic   [    ELEM_W-1:0]                 s1_ea_hi;
-  logic   [    ELEM_W-1:0]                 s1_eb_lo;
-  logic   [    ELEM_W-1:0]                 s1_eb_hi;
   logic   [           1:0]                 s1_known;
   logic   [           1:0]                 s1_known_access;
   logic   [           1:0]                 s1_ask;
   logic   [           1:0]                 s1_reuse;
-  logic   [           1:0]                 s1_recent_fault;
-  logic   [           1:0]                 s1_recent_access;
   logic   [           1:0][     PPN_W-1:0] s1_recent_ppn;
   logic   [           1:0][  PGSIZE_W-1:0] s1_recent_size;
+  logic   [           1:0]                 tlb_hit;
+  logic   [           1:0][UTLB_IDX_W-1:0] tlb_hit_idx;
+  logic   [           1:0][     PPN_W-1:0] tlb_ppn;
+  logic   [           1:0][  PGSIZE_W-1:0] tlb_size;
+  logic   [    ELEM_W-1:0]                 s1_ea_lo;
+  logic   [    ELEM_W-1:0]                 s1_ea_hi;
+  logic   [    ELEM_W-1:0]                 s1_eb_lo;
+  logic   [    ELEM_W-1:0]                 s1_eb_hi;
 
-  assign s1_page[PAGE_A] = s1_q.lo[VADDR_W-1:PAGE_OFFSET_W];
-  assign s1_page[PAGE_B] = s1_q.hi[VADDR_W-1:PAGE_OFFSET_W];
-  assign tlb_vpn[PAGE_A] = s1_page[PAGE_A][VPN_W-1:0];
-  assign tlb_vpn[PAGE_B] = s1_page[PAGE_B][VPN_W-1:0];
-
-  always_comb begin
-    logic [OFFSET_W-1:0] distance;
-    logic [OFFSET_W-1:0] below;
-
-    below = '0;
-
-    s1_need[PAGE_A]  = !s1_q.empty;
-    s1_need[PAGE_B]  = !s1_q.empty & (s1_page[PAGE_A] != s1_page[PAGE_B]);
-    s1_canon[PAGE_A] = canonical(s1_q.lo[VADDR_W-1:SV39_TOP]);
-    s1_canon[PAGE_B] = canonical(s1_q.hi[VADDR_W-1:SV39_TOP]);
-
-    // The resolve stage still holds the outcome of the step before, which the
-    // micro-TLB may since have evicted. A walk that is not indexed touches a
-    // page only in consecutive steps, so taking the outcome from there asks
-    // the MMU once per page of the instruction.
-    for (int p = 0; p < 2; p++) begin
-      s1_reuse[p] = 1'b0;
-      s1_recent_fault[p] = 1'b0;
-      s1_recent_access[p] = 1'b0;
-      s1_recent_ppn[p] = '0;
-      s1_recent_size[p] = PGSIZE_4K;
-      for (int r = 0; r < 2; r++) begin
-        if (!s1_q.first && s2_need_q[r] && same_page(s1_page[p], s2_page_q[r], size_q[r])) begin
-          s1_reuse[p] = 1'b1;
-          s1_recent_fault[p] = fault_q[r];
-          s1_recent_access[p] = access_q[r];
-          s1_recent_ppn[p] = ppn_q[r];
-          s1_recent_size[p] = size_q[r];
-        end
-      end
-    end
-
-    for (int p = 0; p < 2; p++) begin
-      s1_perm[p] = s1_q.ctx.store ? tlb_write[p] : tlb_read[p];
-      s1_ok[p]   = s1_canon[p] & (s1_reuse[p] ? !s1_recent_fault[p] : tlb_hit[p] & s1_perm[p]);
-    end
-    s1_all_ok = (!s1_need[PAGE_A] | s1_ok[PAGE_A]) & (!s1_need[PAGE_B] | s1_ok[PAGE_B]);
-
-    // A page that already faulted for this instruction is not asked for again
-    for (int p = 0; p < 2; p++) begin
-      s1_known[p] = s1_need[p] & s1_canon[p] & !s1_ok[p] &
-          (s1_reuse[p] | (known_valid_q & (s1_page[p] == known_page_q)));
-      s1_known_access[p] = s1_reuse[p] ? s1_recent_access[p] : known_access_q;
-      s1_ask[p] = s1_need[p] & s1_canon[p] & !s1_ok[p] & !s1_known[p];
-    end
-
-    // Elements on each page. The page boundary lies at most 512 bytes above the base.
-    distance = {s1_q.hi[PAGE_OFFSET_W+1:PAGE_OFFSET_W], PAGE_OFFSET_W'(0)} - s1_q.base_low;
-    if (s1_q.one_element) begin
-      s1_ea_lo = s1_q.elem;
-      s1_ea_hi = s1_q.elem;
-      s1_eb_lo = s1_q.elem;
-      s1_eb_hi = s1_q.elem;
-    end else begin
-      s1_ea_lo = s1_q.ctx.vstart;
-      s1_eb_hi = ELEM_W'(s1_q.ctx.evl - 1'b1);
-      below = distance - 1'b1;
-      s1_ea_hi = s1_need[PAGE_B] ?
-          ELEM_W'(per_segment(QUOT_IN_W'(below >> s1_q.ctx.eew), s1_q.ctx.nf)) : s1_eb_hi;
-      s1_eb_lo = ELEM_W'(per_segment(QUOT_IN_W'(distance >> s1_q.ctx.eew), s1_q.ctx.nf));
-    end
-  end
-
-  ev_utlb #(
-      .PORTS(2)
-  ) u_utlb (
+  ev_lsu_chk_look u_look (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .lookup_vpn_i  (tlb_vpn),
+      .load_i        (s1_load),
+      .next_i        (s1_next),
+      .kill_i        (kill),
+      .s2_valid_i    (s2_valid_q),
+      .s2_done_i     (s2_done),
+      .valid_o       (s1_valid_q),
+      .ctx_o         (s1_ctx),
+      .first_o       (s1_first),
+      .last_o        (s1_last),
+      .answered_o    (s1_answered),
+      .lo_o          (s1_lo),
+      .advance_o     (s1_advance),
+      .answer_o      (s1_answer),
+      .prev_need_i   (s2_need_q),
+      .prev_page_i   (s2_page_q),
+      .prev_size_i   (size_q),
+      .prev_fault_i  (fault_q),
+      .prev_access_i (access_q),
+      .prev_ppn_i    (ppn_q),
+      .known_valid_i (known_valid_q),
+      .known_page_i  (known_page_q),
+      .known_access_i(known_access_q),
+      .page_o        (s1_page),
+      .need_o        (s1_need),
+      .canon_o       (s1_canon),
+      .known_o       (s1_known),
+      .known_access_o(s1_known_access),
+      .ask_o         (s1_ask),
+      .reuse_o       (s1_reuse),
+      .recent_ppn_o  (s1_recent_ppn),
+      .recent_size_o (s1_recent_size),
       .hit_o         (tlb_hit),
       .hit_idx_o     (tlb_hit_idx),
-      .hit_ppn_o     (tlb_ppn),
-      .hit_size_o    (tlb_size),
-      .hit_read_o    (tlb_read),
-      .hit_write_o   (tlb_write),
+      .ppn_o         (tlb_ppn),
+      .size_o        (tlb_size),
+      .ea_lo_o       (s1_ea_lo),
+      .ea_hi_o       (s1_ea_hi),
+      .eb_lo_o       (s1_eb_lo),
+      .eb_hi_o       (s1_eb_hi),
       .fill_i        (tlb_fill),
       .fill_replace_i(tlb_fill_replace),
       .fill_idx_i    (tlb_fill_idx),
@@ -597,32 +233,6 @@ module ev_lsu_chk
       .fill_write_i  (mmu.resp_write),
       .flush_i       (tlb_flush)
   );
-
-  // A step that is the last of its instruction and hits with permission on
-  // every page is answered from the lookup. All earlier steps have passed the
-  // resolve stage by the time the last one advances, so none of them faulted.
-  logic s1_answer;
-
-  assign s1_advance = s1_valid_q & (!s2_valid_q | s2_done);
-  assign s1_answer = s1_valid_q & s1_q.last & !s1_q.answered & s1_all_ok &
-      (s1_q.first | s1_advance);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else if (kill) begin
-      s1_valid_q <= 1'b0;
-    end else if (s1_load) begin
-      s1_valid_q <= 1'b1;
-    end else if (s1_advance) begin
-      s1_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_load) s1_q <= s1_next;
-    else if (s1_answer) s1_q.answered <= 1'b1;
-  end
 
   // Resolve stage
   logic              masked_known;
@@ -817,7 +427,7 @@ module ev_lsu_chk
         s2_valid_q <= 1'b1;
         if (|s1_ask) phase_q <= PH_RESOLVE;
         else if ((|(s1_need & ~s1_canon)) || (|s1_known) ||
-                 (!s1_q.ctx.vm && v0_known_q && !s1_q.first)) begin
+                 (!s1_ctx.vm && v0_known_q && !s1_first)) begin
           phase_q <= PH_CHECK;
         end else phase_q <= PH_EMIT_A;
       end else if (s2_done) begin
@@ -844,10 +454,10 @@ module ev_lsu_chk
 
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
-      s2_ctx_q <= s1_q.ctx;
-      s2_last_q <= s1_q.last;
-      s2_answered_q <= s1_q.answered | s1_answer;
-      s2_lo_q <= s1_q.lo;
+      s2_ctx_q <= s1_ctx;
+      s2_last_q <= s1_last;
+      s2_answered_q <= s1_answered | s1_answer;
+      s2_lo_q <= s1_lo;
       s2_page_q <= s1_page;
       s2_need_q <= s1_need;
       s2_ea_lo_q <= s1_ea_lo;
@@ -920,7 +530,7 @@ module ev_lsu_chk
   end
 
   // Answer
-  logic [VADDR_W-1:0] fault_vaddr;
+  logic [ VADDR_W-1:0] fault_vaddr;
   logic [OFFSET_W-1:0] fault_elems;
   logic [OFFSET_W-1:0] fault_offset;
 
@@ -991,8 +601,8 @@ module ev_lsu_chk
   // it late still gets exactly one acknowledge.
   logic idle;
 
-  assign idle = !pending_q & (gen_state_q == GEN_IDLE) & !s1_valid_q & !s2_valid_q &
-      !req_wait_q & out_idle & (idx_inflight_q == '0);
+  assign idle = !pending_q & gen_idle & !s1_valid_q & !s2_valid_q & !req_wait_q & out_idle &
+      idx_idle;
   assign tlb_flush = mmu.flush_req & !flush_done_q & idle;
 
   always_ff @(posedge clk_i) begin

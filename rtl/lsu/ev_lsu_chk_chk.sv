@@ -30,12 +30,7 @@ module ev_lsu_chk_chk
     input logic                  idle,
     input logic                  s1_answer,
     input logic                  s2_answer,
-    input logic                  s2_fault_answer,
-    input logic                  idx_req_fire,
-    input logic                  idx_resp_valid,
-    input logic                  idx_waiting,
-    input logic                  rowq_push,
-    input logic                  rowq_ready
+    input logic                  s2_fault_answer
 );
 
   logic       unanswered_q;
@@ -84,24 +79,6 @@ module ev_lsu_chk_chk
       chk_valid && chk_mode inside {MEM_IDX_UNO, MEM_IDX_ORD} |->
       ((32'(chk_evl) * (32'(chk_nf) + 1)) << chk_sew) <= 32'(VLENB * 8) &&
       (32'(chk_evl) << chk_eew) <= 32'(VLENB * 8));
-
-  // Index rows: every response is expected, and the row queue never overflows
-  logic [2:0] idx_inflight_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) idx_inflight_q <= '0;
-    else idx_inflight_q <= idx_inflight_q + 3'(idx_req_fire) - 3'(idx_resp_valid);
-  end
-
-  a_idx_resp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idx_resp_valid |-> idx_inflight_q != '0);
-
-  a_rowq_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rowq_push |-> rowq_ready);
-
-  // An indexed access waiting for its ID has nothing in the step stages
-  a_idx_wait_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idx_waiting |-> !idx_req_fire);
 
   a_chk_whole_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid && chk_mode == MEM_WHOLE |->
@@ -179,10 +156,5 @@ bind ev_lsu_chk ev_lsu_chk_chk u_ev_lsu_chk_chk (
     .idle           (idle),
     .s1_answer      (s1_answer),
     .s2_answer      (s2_answer),
-    .s2_fault_answer(s2_fault_answer),
-    .idx_req_fire   (idx_req_fire),
-    .idx_resp_valid (idx_rd.resp_valid),
-    .idx_waiting    (gen_state_q == GEN_WAIT),
-    .rowq_push      (idx_rd.resp_valid && (gen_state_q == GEN_INDEX) && !kill),
-    .rowq_ready     (rowq_unused_ready)
+    .s2_fault_answer(s2_fault_answer)
 );
