@@ -23,6 +23,13 @@ package ev_lsu_pkg;
   localparam int unsigned FIELD_SHIFT_W = 3;
   localparam int unsigned SEQ_W = VL_W + 3;
 
+  // Segment buffer bank of the read pipe and the controls of its read-out:
+  // the shift in bytes and the nf and EEW that choose the pick pattern
+  localparam int unsigned SEG_BANK_ROWS = 8;
+  localparam int unsigned SEG_BANK_W = SEG_BANK_ROWS * ROW_W;
+  localparam int unsigned SEG_SHIFT_W = 6;
+  localparam int unsigned SEG_CFG_W = 5;
+
   // Transfer bookkeeping
   localparam int unsigned PLAN_DEPTH = MAX_READS + 8;
   localparam int unsigned MAX_WRITES = 32;
@@ -109,6 +116,17 @@ package ev_lsu_pkg;
     logic                   last;
     logic [VADDR_W-1:0]     addr;
   } xfer_t;
+
+  // Destination row of a load as the row assembly emits it. A final entry without
+  // a row only closes its instruction.
+  typedef struct packed {
+    logic                 has_row;
+    logic                 final_row;
+    logic [TAB_IDX_W-1:0] tab;
+    logic [REL_ROW_W-1:0] row;
+    logic [ROW_W-1:0]     data;
+    logic [ROW_BYTES-1:0] rcv;
+  } lsu_emit_t;
 
   // Store data row waiting for its beats
   typedef struct packed {

@@ -2,8 +2,8 @@
 // (its memory range, rotated to the base) collect in one of two banks, and nf+1
 // stream rows hold one group of 32/EEW whole segments, which is one row of every
 // field. A closed bank is read out one field row per cycle while the other bank
-// fills. The read-out shifts the bank down to the field and picks every EEW-wide
-// unit at the segment stride, a fixed permutation per nf and EEW.
+// fills. The read-out network (ev_lsu_seg_pick) sits outside, so this module
+// gives the bank being read with the shift and pick pattern of the field.
 module ev_lsu_segbuf
   import ev_pkg::*;
   import ev_lsu_pkg::*;
@@ -25,27 +25,25 @@ module ev_lsu_segbuf
     output logic                     in_ready_o,
 
     // field rows, group by group and field 0 first, as group-relative rows
-    output logic                 out_valid_o,
-    output logic                 out_has_row_o,
-    output logic                 out_final_o,
-    output logic [TAB_IDX_W-1:0] out_tab_o,
-    output logic [REL_ROW_W-1:0] out_row_o,
-    output logic [    ROW_W-1:0] out_data_o,
-    input  logic                 out_ready_i,
+    output logic                   out_valid_o,
+    output logic                   out_has_row_o,
+    output logic                   out_final_o,
+    output logic [  TAB_IDX_W-1:0] out_tab_o,
+    output logic [  REL_ROW_W-1:0] out_row_o,
+    output logic [ SEG_BANK_W-1:0] out_bank_o,
+    output logic [SEG_SHIFT_W-1:0] out_amount_o,
+    output logic [  SEG_CFG_W-1:0] out_config_o,
+    input  logic                   out_ready_i,
 
     output logic empty_o
 );
 
   localparam int unsigned BANKS = 2;
-  localparam int unsigned BANK_ROWS = 8;
-  localparam int unsigned BANK_BYTES = BANK_ROWS * ROW_BYTES;
-  localparam int unsigned BANK_W = BANK_ROWS * ROW_W;
+  localparam int unsigned BANK_ROWS = SEG_BANK_ROWS;
   localparam int unsigned POS_W = $clog2(BANK_ROWS);
   localparam int unsigned GROUP_W = REL_ROW_W - 1;
   localparam int unsigned RECIP_W = 8;
   localparam int unsigned RECIP_SHIFT = 8;
-  localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned CFG_W = 5;
 
   // Group of a stream row: row / (nf + 1) by a multiply with ceil(2^8 / (nf + 1)),
   // which is exact for every row number
@@ -174,38 +172,9 @@ module ev_lsu_segbuf
     if (in_fire && use_row) data_q[target][in_pos] <= in_data_i;
   end
 
-  // Read-out: shift down by field * EEW bytes, then pick unit i of the field at
-  // byte i * (nf + 1) * EEW
-  logic [BANK_W-1:0] bank;
-  logic [BANK_W-1:0] shifted;
-  logic [SHIFT_W-1:0] amount;
-  logic [CFG_W-1:0] config_sel;
-
-  assign bank = data_q[read_q];
-  assign amount = SHIFT_W'(field_q) << eew_q[read_q];
-  assign config_sel = {nf_q[read_q], eew_q[read_q]};
-
-  always_comb begin
-    shifted = bank;
-    for (int k = 0; k < SHIFT_W; k++) begin
-      if (amount[k]) shifted = shifted >> (8 * (1 << k));
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < ROW_BYTES; b++) begin
-      logic [(1<<CFG_W)-1:0][7:0] pick;
-      for (int n = 0; n < 8; n++) begin
-        for (int e = 0; e < 4; e++) begin
-          int unsigned unit_bytes;
-          int unsigned src;
-          unit_bytes = 1 << e;
-          src = (b / unit_bytes) * (n + 1) * unit_bytes + (b % unit_bytes);
-          pick[n*4+e] = (src < BANK_BYTES) ? shifted[src*8+:8] : 8'h00;
-        end
-      end
-      out_data_o[b*8+:8] = pick[config_sel];
-    end
-  end
+  // Read-out controls: shift down by field * EEW bytes, pick by nf and EEW
+  assign out_bank_o   = data_q[read_q];
+  assign out_amount_o = SEG_SHIFT_W'(field_q) << eew_q[read_q];
+  assign out_config_o = {nf_q[read_q], eew_q[read_q]};
 
 endmodule

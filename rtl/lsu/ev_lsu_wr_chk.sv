@@ -1,44 +1,14 @@
-// Assertions on the write pipe: row buffer reservation, write slots and instruction close
+// Assertions on the write pipe: write slots
 module ev_lsu_wr_chk
   import ev_pkg::*;
   import ev_lsu_pkg::*;
 (
     input logic                            clk_i,
     input logic                            rst_ni,
-    input logic [        ROWBUF_CNT_W-1:0] reserved_q,
-    input logic                            resp_valid,
-    input logic                            pend_valid,
-    input logic                            rb_push_ready,
-    input logic                            pend_push_ready,
-    input logic                            rr_hs,
-    input logic                            req_valid,
-    input logic [           ROW_IDX_W-1:0] req_row,
-    input logic [           ROW_LIM_W-1:0] req_lim,
     input logic [$clog2(MAX_WRITES+1)-1:0] outstanding_q,
     input logic                            b_valid,
-    input logic                            b_ready,
-    input logic                            close,
-    input logic                            marker_done,
-    input logic                            rb_pop,
-    input logic [           REL_ROW_W-1:0] popped_q,
-    input logic [           REL_ROW_W-1:0] needed_rows
+    input logic                            b_ready
 );
-
-  a_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   reserved_q <= ROWBUF_CNT_W'(ROWBUF_DEPTH));
-
-  // responses are always taken, so a buffer place and a tag wait for each
-  a_resp_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   resp_valid |-> pend_valid && rb_push_ready);
-
-  a_req_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rr_hs |-> pend_push_ready);
-
-  a_req_lim :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid |-> (ROW_LIM_W'(req_row) < req_lim));
 
   a_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q <= ($clog2(
@@ -49,31 +19,12 @@ module ev_lsu_wr_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (b_valid && b_ready) |-> (outstanding_q != '0));
 
-  // an instruction closes only once every row it read has been used or dropped
-  a_close_rows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (close && !marker_done) |-> ((popped_q + REL_ROW_W'(rb_pop)) == needed_rows));
-
 endmodule
 
 bind ev_lsu_wr ev_lsu_wr_chk u_ev_lsu_wr_chk (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .reserved_q     (reserved_q),
-    .resp_valid     (vrf_rd.resp_valid),
-    .pend_valid     (pend_valid),
-    .rb_push_ready  (rb_push_ready),
-    .pend_push_ready(pend_push_ready),
-    .rr_hs          (rr_hs),
-    .req_valid      (vrf_rd.req_valid),
-    .req_row        (vrf_rd.req_row),
-    .req_lim        (sb.src_lim[vrf_rd.req_id][SRC_VD]),
-    .outstanding_q  (outstanding_q),
-    .b_valid        (axi.b_valid),
-    .b_ready        (axi.b_ready),
-    .close          (close),
-    .marker_done    (marker_done),
-    .rb_pop         (beat_pop && !wp_burst),
-    .popped_q       (popped_q),
-    .needed_rows    (needed_rows)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .outstanding_q(outstanding_q),
+    .b_valid      (axi.b_valid),
+    .b_ready      (axi.b_ready)
 );

@@ -1,0 +1,209 @@
+// Row write stage of the read pipe. Rows from the emit queue are written to the
+// register file in increasing order once the scoreboard allows them, masked by
+// vstart, the element limit and v0. The stream rows of a unit-stride segment
+// load go through the segment buffer instead, which gives back field rows, and
+// rows of other loads wait until the buffer is empty, so rows leave in order.
+module ev_lsu_rd_row
+  import ev_pkg::*;
+  import ev_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+          ev_lsu_emit_if.dst            emit,
+    input lsu_instr_t                   entry_i[TAB_DEPTH],
+    input logic              [VLEN-1:0] v0_i,
+
+    // closed segment bank to the read-out network and the field row it picks
+    output logic [ SEG_BANK_W-1:0] seg_bank_o,
+    output logic [SEG_SHIFT_W-1:0] seg_amount_o,
+    output logic [  SEG_CFG_W-1:0] seg_config_o,
+    input  logic [      ROW_W-1:0] seg_data_i,
+
+    ev_sb_if.unit    sb,
+    ev_prog_if.unit  prog,
+    ev_done_if.unit  done,
+    ev_vrf_wr_if.src vrf_wr,
+
+    output logic free_o
+);
+
+  // Segment buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  lsu_instr_t head_instr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic head_seg;
+  logic seg_in_ready;
+  logic seg_out_valid;
+  logic seg_out_has_row;
+  logic seg_out_final;
+  logic [TAB_IDX_W-1:0] seg_out_tab;
+  logic [REL_ROW_W-1:0] seg_out_row;
+  logic seg_empty;
+  logic e2_free;
+  logic e2_load;
+
+  assign head_instr = entry_i[emit.head.tab];
+  assign head_seg   = head_instr.seg && !head_instr.strided;
+
+  ev_lsu_segbuf u_segbuf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (emit.valid && head_seg),
+      .in_has_row_i    (emit.head.has_row),
+      .in_final_i      (emit.head.final_row),
+      .in_tab_i        (emit.head.tab),
+      .in_row_i        (emit.head.row),
+      .in_data_i       (emit.head.data),
+      .in_nf_i         (head_instr.nf),
+      .in_eew_i        (head_instr.eew[1:0]),
+      .in_field_shift_i(head_instr.field_shift),
+      .in_rows_i       (head_instr.rows),
+      .in_ready_o      (seg_in_ready),
+      .out_valid_o     (seg_out_valid),
+      .out_has_row_o   (seg_out_has_row),
+      .out_final_o     (seg_out_final),
+      .out_tab_o       (seg_out_tab),
+      .out_row_o       (seg_out_row),
+      .out_bank_o      (seg_bank_o),
+      .out_amount_o    (seg_amount_o),
+      .out_config_o    (seg_config_o),
+      .out_ready_i     (e2_free),
+      .empty_o         (seg_empty)
+  );
+
+  assign emit.ready = emit.valid && (head_seg ? seg_in_ready : (e2_free && seg_empty));
+  assign e2_load = seg_out_valid || (emit.valid && !head_seg && seg_empty);
+
+  // Row mask and write, from the segment buffer or the head of the emit queue
+  logic sel_has_row;
+  logic sel_final;
+  logic [TAB_IDX_W-1:0] sel_tab;
+  logic [REL_ROW_W-1:0] sel_row;
+  logic [ROW_W-1:0] sel_data;
+  logic [ROW_BYTES-1:0] sel_rcv;
+  lsu_instr_t emit_instr;
+  logic [ROW_BYTES-1:0] row_mask;
+  logic sel_field0;
+
+  // every byte of the range has arrived in a field row, so only the row mask applies
+  assign sel_has_row = seg_out_valid ? seg_out_has_row : emit.head.has_row;
+  assign sel_final = seg_out_valid ? seg_out_final : emit.head.final_row;
+  assign sel_tab = seg_out_valid ? seg_out_tab : emit.head.tab;
+  assign sel_row = seg_out_valid ? seg_out_row : emit.head.row;
+  assign sel_data = seg_out_valid ? seg_data_i : emit.head.data;
+  assign sel_rcv = seg_out_valid ? '1 : emit.head.rcv;
+  assign emit_instr = entry_i[sel_tab];
+  assign sel_field0 = (sel_row >> emit_instr.field_shift) == '0;
+
+  ev_lsu_rowmask u_rowmask (
+      .instr_i(emit_instr),
+      .v0_i   (v0_i),
+      .row_i  (sel_row),
+      .mask_o (row_mask)
+  );
+
+  logic e2_valid_q;
+  logic e2_has_row_q;
+  logic e2_final_q;
+  // kept for the bound checker, which lets segment rows leave row order
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic e2_seg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic e2_report_q;
+  logic [ID_W-1:0] e2_id_q;
+  logic [REL_ROW_W-1:0] e2_row_q;
+  logic [REL_ROW_W-1:0] e2_rows_q;
+  logic [ROW_IDX_W-1:0] e2_abs_q;
+  logic [ROW_W-1:0] e2_data_q;
+  logic [ROW_BYTES-1:0] e2_be_q;
+  logic e2_write;
+  logic e2_done;
+  logic lim_ok;
+
+  assign e2_write = e2_valid_q && e2_has_row_q && (e2_be_q != '0);
+  assign lim_ok = ROW_LIM_W'(e2_abs_q) < sb.dst_lim[e2_id_q];
+  assign vrf_wr.valid = e2_write && lim_ok && rst_ni;
+  assign vrf_wr.id = e2_id_q;
+  assign vrf_wr.row = e2_abs_q;
+  assign vrf_wr.data = e2_data_q;
+  assign vrf_wr.be = e2_be_q;
+  assign e2_done = e2_valid_q && (!e2_write || (lim_ok && vrf_wr.ready));
+  assign e2_free = !e2_valid_q || e2_done;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      e2_valid_q <= 1'b0;
+      e2_has_row_q <= 1'b0;
+      e2_final_q <= 1'b0;
+      e2_seg_q <= 1'b0;
+      e2_report_q <= 1'b0;
+      e2_id_q <= '0;
+      e2_row_q <= '0;
+      e2_rows_q <= '0;
+      e2_abs_q <= '0;
+      e2_data_q <= '0;
+      e2_be_q <= '0;
+    end else if (e2_free) begin
+      e2_valid_q <= e2_load;
+      if (e2_load) begin
+        e2_has_row_q <= sel_has_row;
+        e2_final_q <= sel_final;
+        e2_seg_q <= emit_instr.seg;
+        // Rows of field 0 are written in order ahead of the other fields, so a burst
+        // segment load reports them. Other segment loads report only at the end.
+        e2_report_q <= sel_has_row && (sel_row < emit_instr.rows) &&
+            (emit_instr.seg ? (!emit_instr.strided && sel_field0) : 1'b1);
+        e2_id_q <= emit_instr.id;
+        e2_row_q <= sel_row;
+        e2_rows_q <= emit_instr.rows;
+        e2_abs_q <= ROW_IDX_W'({emit_instr.vd, 1'b0}) + ROW_IDX_W'(sel_row);
+        e2_data_q <= sel_data;
+        e2_be_q <= (sel_row < emit_instr.rows) ? (sel_rcv & row_mask) : '0;
+      end
+    end
+  end
+
+  // Progress and completion
+  logic done_q;
+  logic [ID_W-1:0] done_id_q;
+  logic final_q;
+  logic [ID_W-1:0] final_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prog.wr_valid <= 1'b0;
+      prog.wr_id <= '0;
+      prog.wr_count <= '0;
+      prog.rd_valid <= 1'b0;
+      prog.rd_id <= '0;
+      prog.rd_count <= '0;
+      done_q <= 1'b0;
+      done_id_q <= '0;
+      final_q <= 1'b0;
+      final_id_q <= '0;
+    end else begin
+      prog.wr_valid <= e2_done && (e2_final_q || e2_report_q);
+      prog.rd_valid <= e2_done && e2_final_q;
+      if (e2_done) begin
+        prog.wr_id <= e2_id_q;
+        prog.rd_id <= e2_id_q;
+        prog.wr_count <= e2_final_q ? STEP_CNT_W'(e2_rows_q) : STEP_CNT_W'(e2_row_q + 1'b1);
+        prog.rd_count <= STEP_CNT_W'(e2_rows_q);
+      end
+      // done follows the final progress report by one cycle
+      final_q <= e2_done && e2_final_q;
+      done_q  <= final_q;
+      if (e2_done && e2_final_q) final_id_q <= e2_id_q;
+      if (final_q) done_id_q <= final_id_q;
+    end
+  end
+
+  assign done.valid = done_q;
+  assign done.id = done_id_q;
+  assign done.last = 1'b1;
+  assign done.fflags = '0;
+  assign done.vxsat = 1'b0;
+  assign free_o = done_q;
+
+endmodule
