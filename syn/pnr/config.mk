@@ -40,10 +40,14 @@ TOP_red_int = ev_red_int
 TOP_red = ev_red
 MACROS_red = u_fsum:red_fsum u_int:red_int
 TOP_lsu_chk = ev_lsu_chk
-TOP_lsu_rd = ev_lsu_rd
+TOP_lsu_rd_req = ev_lsu_rd_req
+TOP_lsu_rd_asm = ev_lsu_rd_asm
+TOP_lsu_rd_row = ev_lsu_rd_row
+TOP_lsu_rd_pick = ev_lsu_seg_pick
 TOP_lsu_wr = ev_lsu_wr
 TOP_lsu = ev_lsu
-MACROS_lsu = u_chk:lsu_chk u_rd:lsu_rd u_wr:lsu_wr
+MACROS_lsu = u_chk:lsu_chk u_rd.u_req:lsu_rd_req u_rd.u_asm:lsu_rd_asm u_rd.u_row:lsu_rd_row \
+  u_rd.u_pick:lsu_rd_pick u_wr:lsu_wr
 TOP_v0_bcast = ev_v0_bcast
 UTIL_v0_bcast = 12
 TOP_lane_join = ev_lane_join
