@@ -535,6 +535,59 @@ pipe's table until its last B response, where it keeps ordering against younger
 loads and holds ``wr_busy_o``, which ``ev_cmt`` adds to ``mem_busy_o`` and so to
 ``drained_o``.
 
+LSU modules
+~~~~~~~~~~~
+
+Each of the three parts of ``ev_lsu`` is a small top that connects its stages,
+and every stage is a module of its own. The page checker's stages pass a step
+(``step_t`` of ``ev_lsu_chk_pkg``) from one to the next. The stages of a pipe
+pass transfers and rows through queues, and where a queue's head feeds the
+next stage it does so over an interface of its own (``ev_lsu_plan_if`` for a
+plan queue, ``ev_lsu_emit_if`` for the read pipe's emit queue).
+
+======================= =================================================================
+module                  job
+======================= =================================================================
+``ev_lsu_chk``          page checker top: resolve stage, MMU requests, answer and flush
+``ev_lsu_chk_gen``      step generator: entry decode, strided and segment walk, index
+                        rows and index pick
+``ev_lsu_chk_look``     step stage: step register and the micro-TLB lookup of its pages
+``ev_lsu_chk_out``      translations and check results in visit order
+``ev_lsu_rd``           read pipe top, connects the four parts below
+``ev_lsu_rd_req``       instruction table, address generator, order check, read slots,
+                        AR queue and plan queue
+``ev_lsu_rd_asm``       R queue, beat stage with the rotate, row assembly and emit queue
+``ev_lsu_rd_row``       segment buffer banks, row mask, row write stage, progress and done
+``ev_lsu_seg_pick``     read-out network of the segment buffer (no state)
+``ev_lsu_wr``           write pipe top: instruction table, address generator, order
+                        check, write slots, AW queue, W and B plans, store interleave,
+                        B responses, progress and done
+``ev_lsu_wr_rows``      row reader and store row buffer
+``ev_lsu_wr_beat``      beat stage, rotate stage and W register
+======================= =================================================================
+
+The segment buffer keeps its banks and their state in ``ev_lsu_segbuf`` inside
+``ev_lsu_rd_row`` and gives the bank being read, the shift amount and the pick
+pattern (nf and EEW) to ``ev_lsu_seg_pick``, whose field row comes back to the
+row write stage in the same cycle. The network has no register of its own, so
+the path from the bank flip-flops through the shift and the pick into the write
+register is one cycle, and in the layout it crosses two block boundaries.
+
+The bound assertions follow the logic they check. Every stage module that has
+assertions has its own checker (``ev_lsu_rd_req_chk``, ``ev_lsu_rd_asm_chk``,
+``ev_lsu_rd_row_chk``, ``ev_lsu_wr_rows_chk``, ``ev_lsu_wr_beat_chk`` and
+``ev_lsu_chk_gen_chk``), and the checkers of the three tops keep the
+assertions on their own ports and state.
+
+For layout, the page checker and the write pipe are one block each
+(``lsu_chk`` and ``lsu_wr``). The read pipe is laid out as four blocks
+(``lsu_rd_req``, ``lsu_rd_asm``, ``lsu_rd_row`` and ``lsu_rd_pick``), because
+``make synth`` counted 78,273 cells for ``ev_lsu_rd`` as one module, which is
+over the 50,000-cell limit of a block, and most of them are in the segment
+buffer and its read-out network. ``ev_lsu`` places the six blocks as macros,
+and the wiring of ``ev_lsu_rd`` is part of the ``lsu`` block. The cells of the
+four read pipe blocks have not been counted yet.
+
 LSU storage
 ~~~~~~~~~~~
 

@@ -345,6 +345,25 @@ with vl 30, M046 on the first ``vfredosum`` case, whose vl is 0). The next case 
 from the queue, and the run ended at the whole-run limit. That wait for the
 queue had no bound before, which is why both rows ran on without an outcome.
 
+When the page checker and the two pipes were split into their stages, five
+rows moved with their statements into the new modules. Their old text is the
+same, so the fault is the same, and the table names the new file and line:
+
+==== ============================== ==============================
+row  file before                    file now
+==== ============================== ==============================
+M006 ``ev_lsu_chk.sv``              ``ev_lsu_chk_gen.sv:262``
+M022 ``ev_lsu_wr.sv``               ``ev_lsu_wr_beat.sv:197``
+M023 ``ev_lsu_wr.sv``               ``ev_lsu_wr_beat.sv:192``
+M024 ``ev_lsu_rd.sv``               ``ev_lsu_rd_asm.sv:231``
+M026 ``ev_lsu_wr.sv``               ``ev_lsu_wr_rows.sv:84``
+==== ============================== ==============================
+
+M022 keeps its pin, whose line above stands once in ``ev_lsu_wr_beat.sv``.
+M008, M009, M010 and M044 stay in ``ev_lsu_chk.sv`` on other lines, and
+M010's pin still picks the register of the resolve stage. These rows have not
+been run since the split.
+
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

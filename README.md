@@ -317,15 +317,19 @@ The other blocks have not passed:
   the 50,000-cell limit.
 - `perm_plan`, `perm_pass` and `red_fsum` were synthesized only, in an
   earlier run. `sb`, `fma`, `ialu`, `cvt`, `fdiv`, `lane_red`, `vrf_bank`,
-  `perm_mwr`, `lsu_chk`, `lsu_rd`, `lsu_wr`, `vrf`, `lane`, `perm`, `red` and
+  `perm_mwr`, `lsu_chk`, the read pipe's blocks, `lsu_wr`, `vrf`, `lane`, `perm`, `red` and
   `lsu` were not started. Layouts could only start once the whole-design
   synthesis on the same machine had finished, and none of these blocks could
   have been laid out in the hour that was left. `make synth` (before
   placement, about 7% below the flow's own count on `ev_cmt`) counts 17,615
   cells for `ev_vrf_bank`, 20,122 for `ev_lsu_chk`, 23,517 for `ev_cvt`,
   30,537 for `ev_lsu_wr`, 35,492 for `ev_fdiv`, 35,679 for `ev_ialu` and
-  41,931 for `ev_fma`. It counts 78,273 cells for `ev_lsu_rd`, which is over
-  the 50,000-cell limit too. Both have to be split before their layout.
+  41,931 for `ev_fma`. It counted 78,273 cells for `ev_lsu_rd` as one
+  module, which is over the 50,000-cell limit too, so the read pipe is laid
+  out as four blocks (`lsu_rd_req`, `lsu_rd_asm`, `lsu_rd_row` and
+  `lsu_rd_pick`, see LSU modules on the microarchitecture page), whose
+  cells have not been counted yet. `ev_seq` still has to be split before its
+  layout.
 
 The top level's own logic (the AND of the lanes' ready signals and the divide
 issue and write agreement) is in no block.
@@ -463,8 +467,8 @@ stores used single-beat transfers, and it passes with the store bursts.
 - `make pnr` has laid out five blocks to the end, ev_cmt, ev_red_int,
   ev_v0_bcast and the lane joins. ev_v0_bcast meets hold only with 806 hold
   buffers, because one minimum input delay serves both corners. Most blocks
-  have not been laid out, and `ev_seq` and `ev_lsu_rd` are over the
-  50,000-cell limit (see Place and route).
+  have not been laid out, `ev_seq` is over the 50,000-cell limit, and the
+  four blocks of the read pipe have no cell count yet (see Place and route).
 - CI is over both of its budgets. Lint, elaboration and tests need about 15
   minutes on eight idle cores (an estimate from single runs on a shared
   machine), bounded by the single-threaded verilation of the top-level
