@@ -377,6 +377,25 @@ limit of a row is now at least half an hour. M001 and M005 have not been run
 again under it, and whether they were the two unnamed rows of the CI run is
 not known.
 
+When the page checker and the two pipes were split into their stages, five
+rows moved with their statements into the new modules. Their old text is the
+same, so the fault is the same, and the table names the new file and line:
+
+==== ============================== ==============================
+row  file before                    file now
+==== ============================== ==============================
+M006 ``ev_lsu_chk.sv``              ``ev_lsu_chk_gen.sv:262``
+M022 ``ev_lsu_wr.sv``               ``ev_lsu_wr_beat.sv:197``
+M023 ``ev_lsu_wr.sv``               ``ev_lsu_wr_beat.sv:192``
+M024 ``ev_lsu_rd.sv``               ``ev_lsu_rd_asm.sv:231``
+M026 ``ev_lsu_wr.sv``               ``ev_lsu_wr_rows.sv:84``
+==== ============================== ==============================
+
+M022 keeps its pin, whose line above stands once in ``ev_lsu_wr_beat.sv``.
+M008, M009, M010 and M044 stay in ``ev_lsu_chk.sv`` on other lines, and
+M010's pin still picks the register of the resolve stage. These rows have not
+been run since the split.
+
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
