@@ -110,8 +110,8 @@ netlist-xreset: $(SYN_DIR)/netlist.v
 # as a macro inside another is laid out first and writes its abstract. Two
 # blocks can run at once with make -j2.
 PNR_DIR ?= $(BUILD)/pnr
-PNR_MACRO_BLOCKS = fma ialu cvt fdiv lane_red vrf_bank perm_plan perm_pass perm_cmp perm_mwr \
-  red_fsum red_int lsu_chk lsu_rd lsu_wr
+PNR_MACRO_BLOCKS = seq_iq fma ialu cvt fdiv lane_red vrf_bank perm_plan perm_pass \
+  perm_cmp perm_mwr red_fsum red_int lsu_chk lsu_rd_itab lsu_rd_ag lsu_segbuf lsu_wr
 PNR_BLOCKS = cmt seq sb $(PNR_MACRO_BLOCKS) vrf lane perm red lsu v0_bcast lane_join mask_join
 PNR_FLOW = cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
   WORK_HOME=$(abspath $(PNR_DIR))
@@ -127,11 +127,12 @@ pnr-%:
 	mkdir -p $(PNR_DIR)
 	-$(PNR_FLOW) BLOCK=$* finish $(if $(filter $*,$(PNR_MACRO_BLOCKS)),generate_abstract) > $(abspath $(PNR_DIR))/$*.log 2>&1
 
+pnr-seq: pnr-seq_iq
 pnr-vrf: pnr-vrf_bank
 pnr-lane: pnr-fma pnr-ialu pnr-cvt pnr-fdiv pnr-lane_red pnr-vrf_bank
 pnr-perm: pnr-perm_plan pnr-perm_pass pnr-perm_cmp pnr-perm_mwr
 pnr-red: pnr-red_fsum pnr-red_int
-pnr-lsu: pnr-lsu_chk pnr-lsu_rd pnr-lsu_wr
+pnr-lsu: pnr-lsu_chk pnr-lsu_rd_itab pnr-lsu_rd_ag pnr-lsu_segbuf pnr-lsu_wr
 
 # Minimum input delay of the layout blocks against the neighbour model
 .PHONY: hold-budget

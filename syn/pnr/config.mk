@@ -11,6 +11,9 @@ export DESIGN_NICKNAME = $(BLOCK)
 # and core utilization in percent where it differs from the default
 TOP_cmt = ev_cmt
 TOP_seq = ev_seq
+MACROS_seq = u_disp.u_iq:seq_iq
+TOP_seq_iq = ev_seq_iq_instr
+FILES_seq_iq = syn/pnr/ev_seq_iq_instr.sv
 TOP_sb = ev_sb_core
 PARAMS_sb = NUM_IDS 8 NUM_PROG 8
 TOP_fma = ev_fma_lane
@@ -40,10 +43,15 @@ TOP_red_int = ev_red_int
 TOP_red = ev_red
 MACROS_red = u_fsum:red_fsum u_int:red_int
 TOP_lsu_chk = ev_lsu_chk
-TOP_lsu_rd = ev_lsu_rd
+TOP_lsu_rd_itab = ev_lsu_itab
+PARAMS_lsu_rd_itab = SEG_BURST 1
+TOP_lsu_rd_ag = ev_lsu_ag
+PARAMS_lsu_rd_ag = STORE 0
+TOP_lsu_segbuf = ev_lsu_segbuf
 TOP_lsu_wr = ev_lsu_wr
 TOP_lsu = ev_lsu
-MACROS_lsu = u_chk:lsu_chk u_rd:lsu_rd u_wr:lsu_wr
+MACROS_lsu = u_chk:lsu_chk u_rd.u_itab:lsu_rd_itab u_rd.u_ag:lsu_rd_ag u_rd.u_segbuf:lsu_segbuf \
+  u_wr:lsu_wr
 TOP_v0_bcast = ev_v0_bcast
 UTIL_v0_bcast = 12
 TOP_lane_join = ev_lane_join
