@@ -262,6 +262,16 @@ its two stages, `ev_perm_rows_plan` (39,335 cells) and `ev_perm_rows_pass`
 reduction unit, `ev_red_fsum`, is 35,178 cells since its rebuild (94,019
 before), so it stays one block. These three counts come from the synthesis
 step of `make pnr-perm_plan`, `make pnr-perm_pass` and `make pnr-red_fsum`.
+ev_seq is laid out as its instruction queue (`seq_iq`, ev_seq_iq with the
+sequencer's instruction record through `syn/pnr/ev_seq_iq_instr.sv`) and the
+rest of the sequencer (`seq`), which places the queue as a macro. The entry
+stage and the dispatcher would not do as blocks. Their queues hold whole
+instruction records, and synthesis drops the fields that no unit reads only
+when a queue and its readers are in the same block, so ev_seq_disp on its own
+came out larger than all of ev_seq in a trial synthesis. ev_lsu_rd is laid out
+as its instruction table (`lsu_rd_itab`), address generator (`lsu_rd_ag`) and
+segment buffer (`lsu_segbuf`), which `lsu` places as macros beside the rest of
+ev_lsu_rd and ev_lsu's own logic, as `lane` does with the register banks.
 The v0 broadcast and the two lane joins have far more pins than cells, so
 their core utilization is set low (12%, 5% and 8%) to give the pins room
 around the die.
@@ -304,28 +314,37 @@ same port, gate and flip-flop paths into the lanes and the LSU.
 
 The other blocks have not passed:
 
+- `fma` (42,614 cells after synthesis) and `cvt` (24,123) were started
+  together on a machine loaded to about two and a half times its cores, and
+  both were stopped in detailed routing because the time for the run had
+  ended. After global routing (the flow's metrics of `make pnr-fma` and
+  `make pnr-cvt`, WC), `fma` had a worst setup slack of +447.8 ps and hold
+  slack of +26.9 ps with 2,641 hold buffers from clock tree synthesis, and
+  `cvt` +953.5 ps and +19.3 ps with 966. `fma` was stopped 10 minutes into
+  detailed routing, so that `cvt` had the cores, and `cvt` in the second pass
+  of detailed routing, after 8,375 violations in the first.
 - `perm_cmp` was started once `v0_bcast` had finished and was stopped 10
   minutes later, still in the technology mapping of its synthesis, when the
   memory that the machine had free fell under 3 GB. It has no cell count yet.
-- The flow now takes `ev_seq` past its memory check (the largest array is one
-  bank of the instruction queue, 8 x 294 bits), but its synthesis was ended
-  by the out-of-memory killer at 11.7 GB, 15 minutes into the first
-  optimization after the memories were mapped to flip-flops, on a shared
-  machine. `make synth` peaked at 8.0 GB for the whole design. The flow's
-  synthesis of `ev_seq` was not run again, because the machine had too little
-  memory free. `make synth` counts 56,478 cells for `ev_seq`, which is over
-  the 50,000-cell limit.
+- `seq_iq` (25,505 cells), `lsu_rd_ag` (10,155) and `lsu_rd_itab` (14,167)
+  were synthesized only. The synthesis of `lsu_wr` was stopped after 27
+  minutes, still in its coarse optimization, so it has no count with the
+  store interleave yet. `lsu_segbuf` is 56,909 cells, which is over the
+  50,000-cell limit, so the segment buffer has to be split in the RTL before
+  `lsu` can be laid out. These counts come from the synthesis step of
+  `make pnr-<block>`.
 - `perm_plan`, `perm_pass` and `red_fsum` were synthesized only, in an
-  earlier run. `sb`, `fma`, `ialu`, `cvt`, `fdiv`, `lane_red`, `vrf_bank`,
-  `perm_mwr`, `lsu_chk`, `lsu_rd`, `lsu_wr`, `vrf`, `lane`, `perm`, `red` and
-  `lsu` were not started. Layouts could only start once the whole-design
-  synthesis on the same machine had finished, and none of these blocks could
-  have been laid out in the hour that was left. `make synth` (before
+  earlier run. The flow's synthesis of the whole of `ev_seq` was ended by the
+  out-of-memory killer at 11.7 GB in an earlier run. The `seq` block leaves
+  out the instruction queue but still holds the decoder, and its synthesis
+  was not tried again.
+- `sb`, `ialu`, `fdiv`, `lane_red`, `vrf_bank`, `perm_mwr`, `lsu_chk`,
+  `lsu_wr`, `seq`, `vrf`, `lane`, `perm`, `red` and `lsu` were not started.
+  The parents need their children's abstracts first. `make synth` (before
   placement, about 7% below the flow's own count on `ev_cmt`) counts 17,615
-  cells for `ev_vrf_bank`, 20,122 for `ev_lsu_chk`, 23,517 for `ev_cvt`,
-  30,537 for `ev_lsu_wr`, 35,492 for `ev_fdiv`, 35,679 for `ev_ialu` and
-  41,931 for `ev_fma`. It counts 78,273 cells for `ev_lsu_rd`, which is over
-  the 50,000-cell limit too. Both have to be split before their layout.
+  cells for `ev_vrf_bank`, 20,122 for `ev_lsu_chk`, 35,492 for `ev_fdiv` and
+  35,679 for `ev_ialu`, and 30,537 for `ev_lsu_wr` before the store
+  interleave.
 
 The top level's own logic (the AND of the lanes' ready signals and the divide
 issue and write agreement) is in no block.
@@ -463,8 +482,10 @@ stores used single-beat transfers, and it passes with the store bursts.
 - `make pnr` has laid out five blocks to the end, ev_cmt, ev_red_int,
   ev_v0_bcast and the lane joins. ev_v0_bcast meets hold only with 806 hold
   buffers, because one minimum input delay serves both corners. Most blocks
-  have not been laid out, and `ev_seq` and `ev_lsu_rd` are over the
-  50,000-cell limit (see Place and route).
+  have not been laid out. `ev_seq` and `ev_lsu_rd` are over the 50,000-cell
+  limit and are laid out as their children, but the segment buffer of
+  `ev_lsu_rd` is over the limit on its own and has to be split in the RTL
+  (see Place and route).
 - CI is over both of its budgets. Lint, elaboration and tests need about 15
   minutes on eight idle cores (an estimate from single runs on a shared
   machine), bounded by the single-threaded verilation of the top-level
