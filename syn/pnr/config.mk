@@ -11,6 +11,9 @@ export DESIGN_NICKNAME = $(BLOCK)
 # and core utilization in percent where it differs from the default
 TOP_cmt = ev_cmt
 TOP_seq = ev_seq
+MACROS_seq = u_disp.u_iq:seq_iq
+TOP_seq_iq = ev_seq_iq_instr
+FILES_seq_iq = syn/pnr/ev_seq_iq_instr.sv
 TOP_sb = ev_sb_core
 PARAMS_sb = NUM_IDS 8 NUM_PROG 8
 TOP_fma = ev_fma_lane
