@@ -234,6 +234,16 @@ netlist-xreset: $(UNIT_SYN)/netlist.v
 	  || { grep "^xreset" $(UNIT_DIR)/xreset.log; exit 1; }
 	grep "^xreset" $(UNIT_DIR)/xreset.log
 
+# Proof that the D net D_NET of the unit netlist is 0 while rst_ni is low, from any state,
+# for an output that netlist-xreset finds unknown after the first reset edge
+.PHONY: netlist-reset-d
+netlist-reset-d: $(UNIT_SYN)/netlist.v
+	@test -n "$(D_NET)" || { echo "D_NET is not set"; exit 1; }
+	mkdir -p $(UNIT_DIR)
+	SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) D_NET=$(D_NET) \
+	  yosys -q -l $(UNIT_DIR)/reset_d.log -c syn/netlist/reset_d.tcl
+	grep "SAT proof finished" $(UNIT_DIR)/reset_d.log
+
 endif
 
 # Both checks on every unit whose synth target has written a netlist. A unit

@@ -551,9 +551,14 @@ stores used single-beat transfers, and it passes with the store bursts.
 - The reset check of the ev_sb_core netlist fails (`make netlist-xreset
   UNIT=sb`). After the one reset edge, bit 147 of `src_lim_o` (ID 5, source
   slot 1, bit 0) is X, and every bit is known from the second edge on, which
-  a two-edge reset showed. With the shortest reset the specification allows,
-  that row limit is unknown in the first cycle after reset. The cause has not
-  been traced. The RTL testbenches run two-state and cannot show it.
+  a two-edge reset showed. The RTL resets that register synchronously.
+  `make netlist-reset-d UNIT=sb
+  D_NET=src_lim_o_DFFHQx4_ASAP7_75t_R_Q_134_D` proves in Yosys that the D
+  input of its flip-flop is 0 whenever `rst_ni` is low, whatever every other
+  input and flip-flop holds, so the flip-flop takes 0 at the first reset edge
+  in the gates. The X comes from the platform's cell models, which give X
+  where the logic reconverges on an unknown value. The check still fails as
+  defined, and the other flip-flops of the netlist were not proved this way.
 - ev_lsu is 206,216 cells (`make synth-lsu`), 55,082 more than before the
   segment buffer. Most of that is the buffer's read-out network, which picks
   every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
