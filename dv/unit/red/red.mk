@@ -19,7 +19,8 @@ $(RED_SIM): $(COV_MODE) dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv dv/unit/red/tb
 	  --top-module tb_ev_red -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \
 	  > $(RED_DIR)/build.log 2>&1 || { tail -40 $(RED_DIR)/build.log; exit 1; }
 
-# Each seed draws its own cases; seed 2 also resets the unit in mid-instruction
+# Each seed draws its own cases; seed 2 also resets the unit in mid-instruction. The first
+# failing seed ends the test, so a mutant that the first seed kills costs one run.
 test-red: $(RED_SIM)
 	@status=0; for seed in $(RED_SEEDS); do \
 	  $(PYTHON) dv/unit/red/gen_vectors.py --seed $$seed --count $(RED_COUNT) \
@@ -29,5 +30,5 @@ test-red: $(RED_SIM)
 	    > $(RED_DIR)/run-$$seed.log 2>&1 \
 	    && grep -q '^PASS' $(RED_DIR)/run-$$seed.log \
 	    || { echo "ev_red seed $$seed failed"; grep -m 10 ERROR $(RED_DIR)/run-$$seed.log; \
-	         tail -2 $(RED_DIR)/run-$$seed.log; status=1; }; \
+	         tail -2 $(RED_DIR)/run-$$seed.log; status=1; break; }; \
 	done; [ $$status = 0 ] && echo "ev_red: PASS"; exit $$status
