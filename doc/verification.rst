@@ -736,10 +736,10 @@ while segment stores used single-beat transfers, because no round could cut a
 write burst between its beats. With the store bursts, two of its four rounds
 cut a burst after its first beat, and it passes (seed 95).
 
-The ``wrport_*``, ``random_wrport_*`` and ``wild_overwrite`` tests have been
-checked by a slang elaboration of the testbench on the design with the
-combinational write readies and on the design with the registered write owners,
-but they have not been run on either design yet, so they are not known to pass.
+The ``wrport_*``, ``random_wrport_*`` and ``wild_overwrite`` tests passed on
+the design with the registered write owners, in a ``.ci/run`` of that design.
+They were not run on the design with the combinational write readies before
+it, and ``random_wrport_long`` (``make test-top-long``) has not been run.
 The bins of ``cg_wrport`` and ``cg_wrport_lane`` have not been measured, and
 some of them (an LSU write held off, which needs a lane's own result in its
 bank) may turn out to be unreachable and need an entry with its reason in the
@@ -1131,9 +1131,34 @@ parallel.
 Stage times
 ~~~~~~~~~~~
 
-The figures below were measured on the eight-core, 23 GB build machine while
-other builds and syntheses ran on it, so they vary by a factor of up to two
-between runs. The whole ``make ci`` was not timed here.
+A ``.ci/run`` of this version, without coverage, passed in 56.5 minutes
+(351.8 minutes of user CPU) on a clean clone and the eight-core, 23 GB build
+machine. Another testbench build and a small Yosys run shared the machine for
+most of that time. The steps ended as follows:
+
+======================================== ====================== =================
+step                                     time of its own (s)    chain ended (s)
+======================================== ====================== =================
+``build:top`` (``make dvtop-build``)     2,103
+top-level tests                                                 2,787
+unit tests, longest ``seq_unit``         1,372                  2,760
+``lint``                                 1,079
+``elab``                                 2,553 (8.4 GB)
+``formal``                               820
+``docs``                                 6
+``mutants``, 41 rows                     3,388                  3,388
+======================================== ====================== =================
+
+Every mutant row ended as the table expects (40 killed, M042 waived). The
+mutant chain ends last because of ev_red. Its unmutated run took 18.0 minutes
+and M045 and M046 23.1 and 23.2 minutes, because each of its three seeds ran
+on to the whole-run watchdog. Since that run the ev_red and ev_seq unit tests
+end at their first failing run, which was not timed in a whole run. The rows
+summed to 178.2 minutes.
+
+The figures below were measured earlier on the same machine while other
+builds and syntheses ran on it, so they vary by a factor of up to two between
+runs.
 
 The ``.ci/run`` of the previous version, on a clean clone and eight otherwise
 idle cores, took 4,283 s. Every check passed except the mutant stage, which

@@ -152,7 +152,7 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and the registered owners of the shared write ports | positive slack | 223,837 cells (20,652 flip-flops), +755.4 ps worst slack and no failing endpoint, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_perm and ev_red (design review R45). Every bank flip-flop has more than 1 ns of slack. The run before the write owners, also before the pick change of R38, gave 222,132 cells and +626.4 ps on the same path (223,512 cells and +502.1 ps before the registered read grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | 4,283 s for the `.ci/run` of the previous version, on a clean clone and eight otherwise idle cores, without coverage (missed). Every check passed except the mutant stage, 37 of its 41 rows passed: M045 and M046 had no outcome because the unmutated ev_red run passed the runner's 30-minute limit, and two rows among M001 to M033 that the output does not name failed. This version, whose `make ci` also runs coverage, was not run through a whole `.ci/run`. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
+| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | 56.5 minutes for a `.ci/run` of this version without coverage (missed), on a clean clone, with another testbench build and a small Yosys run beside it for most of the run. 132 checks passed and none failed, among them all 41 mutant rows (40 killed, M042 waived). The top-level testbench took 35 minutes to build, lint 18, elaboration 43 (8.4 GB), the proofs 14, and the top-level tests ended 46 minutes into the run. The mutant chain ended last, at 56 minutes, set by ev_red: its unmutated run took 18 minutes and M045 and M046 then 23 minutes each, every one of its three seeds running on to the whole-run watchdog. The unit test of ev_red now ends at its first failing seed, which was not in that run. The tree that landed adds only documents, layout settings, a netlist proof target and that change to the run. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
 | RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests, on the RTL before the functions with a `return` in each arm were rewritten (not yet measured again) | `make coverage` |
 | RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
@@ -517,8 +517,7 @@ stores used single-beat transfers, and it passes with the store bursts.
   owner for each bank and for v0, chosen a cycle ahead, so a write port's
   ready is an owner flop selected by its own row and a fire reaches only the
   bank write enables. The lane unit test, the cone check (`make ready-cone`)
-  and `make synth-lane` were run on it and pass. The top-level tests have not
-  been run on it yet. `make synth` of the whole design was not run again
+  and `make synth-lane` were run on it and pass. Every top-level test of `make test`, the new write port tests among them, passed on it in a `.ci/run`. `make synth` of the whole design was not run again
   after this change, so −221.9 ps is the figure of the old chain, and whether
   the whole design now meets 2.5 ns is not known. The second run measured
   the tree before the store interleave and the pick change of R38. Outside
@@ -574,29 +573,26 @@ stores used single-beat transfers, and it passes with the store bursts.
   have not been laid out. `ev_seq` and `ev_lsu_rd` are over the 50,000-cell
   limit and are laid out as their children, whose cells have not all been
   counted (see Place and route).
-- CI has not been shown to meet its budgets (about ten minutes for lint,
-  elaboration and tests, half an hour for the whole run, and at most an hour
-  with coverage). The `.ci/run` of the previous version took 4,283 s on
-  eight otherwise idle cores, without coverage, and failed only in the
-  mutant stage. Its mutant chain ran eight copies at a time, each at `-Os`
-  with two build threads, beside the rest of CI. In this version the
-  top-level tests wait only for their own build and not for the unit tests,
-  `make ci` runs half as many mutant copies as it has jobs, and every copy
-  except those of ev_red is built at `-O0`, which cut ev_seq's unmutated run
-  from 16.4 to 4.7 minutes on the shared machine (`make mutants-ci`, then
-  `dv/mutants/run.py` with the flags that `make mutants-ci` now uses). ev_red's
-  unit testbench is the longest single build. Its unmutated run at `-Os`
-  passed in 43.8 minutes on the shared machine (`dv/mutants/run.py`), inside
-  the runner's one-hour limit, over two attempts, because the memory guard
-  killed the first during the compile. At `-O0` its simulation is too slow
-  (more than 14 minutes for one of its three seeds of `make -f
-  dv/unit/red/red.mk test-red`). With coverage, its build took 57 minutes
-  on a loaded machine before it was killed (`make coverage`). With
-  `CI_COVERAGE=1`, `make ci` runs every test once on instrumented
-  testbenches and then the coverage report. The default is 0, so CI runs
-  without coverage, because the report has not passed a whole run. Neither a whole
-  `make ci` nor a `.ci/run` of this version was run, with or without
-  coverage. The CI section of `doc/verification.rst` gives the stage times.
+- CI misses its budgets (about ten minutes for lint, elaboration and tests,
+  half an hour for the whole run, and at most an hour with coverage). A
+  `.ci/run` of this version without coverage passed in 56.5 minutes on a
+  clean clone, with another build beside it for most of the run. The
+  elaboration (43 minutes) and the top-level testbench build (35 minutes) are
+  the longest single steps, and the mutant chain ended last because of ev_red.
+  Its unmutated run (18 minutes) and its two rows (23 minutes each) build
+  the four-lane model at `-Os`, since its simulation at `-O0` is too slow.
+  The previous version's `.ci/run` took 4,283 s on eight otherwise idle
+  cores and failed only in the mutant stage. Its mutant chain ran eight
+  copies at a time, each at `-Os` with two build threads, beside the rest of
+  CI, and every ev_seq and ev_red copy ran all of its test's seeds after the
+  first had failed. In this version the top-level tests wait only for their
+  own build, `make ci` runs half as many mutant copies as it has jobs, every
+  copy except ev_red's is built at `-O0`, and the ev_seq and ev_red unit
+  tests end at their first failing run. With `CI_COVERAGE=1`, `make ci` runs
+  every test once on instrumented testbenches and then the coverage report.
+  The default is 0, so CI runs without coverage, because the report has not
+  passed a whole run, and a `.ci/run` with coverage has not been timed. The
+  CI section of `doc/verification.rst` gives the stage times.
 - Every access other than an indexed one asks the MMU once per page
   (`make -f dv/unit/lsu_chk/lsu_chk.mk test-lsu-chk` counts the requests of
   every check, and `mmu_once_per_page` those of strided accesses over up to 48
