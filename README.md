@@ -212,7 +212,7 @@ to 3 stay RTL.
 
 | unit | netlist (cells, flip-flops, worst slack) | synthesis time, peak memory | netlist-sim tests | netlist-sim result | xreset outputs checked | xreset result | make targets |
 |---|---|---|---|---|---|---|---|
-| ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 28 s, 0.16 GB | `smoke`, `flags` | not run | 8: `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
+| ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 28 s, 0.16 GB | `smoke`, `flags` | pass (both) | 8: `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
 | ev_seq | 56,455 cells, 9,356 flip-flops, +624.8 ps | 18 min 20 s, 6.35 GB | `smoke`, `hazards` | not run | 13: `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
 | ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 15 min 9 s, 0.86 GB | `smoke`, `chaining` | not run | 2: every bit of `src_lim_o` and `dst_lim_o` | fail: `src_lim_o[147]` (ID 5, source slot 1, bit 0) is X after the reset edge and known from the second edge on | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
 | ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 16 min 51 s, 0.90 GB | `smoke`, `trace_reductions` | not run | 8: `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
@@ -534,11 +534,11 @@ stores used single-beat transfers, and it passes with the store bursts.
   see Netlist checks by unit). That checks each unit's gates, but the wiring
   between units stays RTL in every build, and a unit netlist is synthesized on
   its own, with ideal port timing.
-- `make netlist-sim` has no result on any unit yet. No testbench build with
-  a unit netlist has finished. The one that started (ev_cmt) had parsed
-  every source without an error (its only warnings were missing timescales)
-  when the machine's memory guard stopped it, and the machine's two testbench-build
-  slots then stayed taken by other builds. The generated wrappers of ev_cmt
+- `make netlist-sim` has run on one unit only. With the ev_cmt netlist in
+  place of its RTL, `smoke` and `flags` pass (`make netlist-sim UNIT=cmt`).
+  The testbench build took 56 minutes and 2.6 GB at a low priority on a
+  loaded machine. The builds of the other units did not get a build slot on
+  the shared machine. The generated wrappers of ev_cmt
   and ev_seq were read, and the order in which the unpacked row limits are
   streamed into a netlist port was checked against Yosys in a small Verilator
   run. The hand-written wrappers of ev_perm and ev_red have not been compiled. The lane's wrapper, which keeps
