@@ -661,3 +661,21 @@ run on it, because its top-level testbench had not finished building.
      - ``lane_unit`` (shared write test, LSU and ``ev_perm`` in opposite
        banks), ``vrgather_rate``, ``seg_rate``, ``gather``,
        ``fma_loop_64``
+   * - R61
+     - The segment buffer's read-out network shifted the whole 256-byte bank
+       down by ``f * EEW`` bytes and then chose each output byte among 32
+       positions by ``nf`` and EEW, 2,560 byte paths for one field row. It
+       made most of the 55,082 cells that the segment buffer added to
+       ``ev_lsu``, and its layout block had no cell count. The synthesis step
+       of ``make pnr-lsu_rd_pick`` counted 31,609 cells, under the 50,000-cell
+       limit of a block.
+     - minor
+     - Each output byte takes its source byte straight from the bank by an
+       AND-OR choice over its fixed set of at most 74 source bytes (1,858
+       byte paths), decoded from ``nf``, EEW and the shift amount. The ports,
+       the bank flip-flops and the rate of one field row per cycle are
+       unchanged. The same step counts 12,717 cells. A read-out of 16 bytes
+       per cycle would still need 1,676 byte paths and was not taken.
+     - ``make -f dv/unit/lsu/lsu.mk test-lsu`` (segment loads at every nf and
+       EEW), ``lsu-perf`` (32.0 bytes per cycle at nf 2 to 8, EEW 8 and 64),
+       ``seg_rate``, ``seg_access``, ``seg_reset``

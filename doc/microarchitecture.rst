@@ -453,13 +453,21 @@ whole segments, which is row ``g`` of every field, and we call them group
 ``g``. The group of stream row ``r`` is ``r / (nf+1)``, taken by a multiply
 with ``ceil(2^8 / (nf+1))``. The buffer has two banks of eight stream rows. One
 fills while the other is read out, one field row per cycle and field 0 first,
-as row ``f * 2 * max(EMUL, 1) + g`` of the destination group. The read-out shifts
-the bank down by ``f * EEW`` bytes and takes byte ``k`` of unit ``i`` from byte
-``i * (nf+1) * EEW + k``, a choice among 32 fixed positions per output byte by
-``nf`` and EEW. For example, ``vlseg3e16`` fills its bank with stream rows 0 to
-2 (segments 0 to 15), and row 0 of field 1 takes bytes 2, 3, 8, 9, 14, 15 and
-so on. A bank closes with its last stream row or with the final row of the
-load, and a stream row above the destination group (the tail of a misaligned
+as row ``f * 2 * max(EMUL, 1) + g`` of the destination group. The read-out
+network (``ev_lsu_seg_pick``) takes byte ``k`` of unit ``i`` of field ``f``
+from bank byte ``(i * (nf+1) + f) * EEW + k``. For example, ``vlseg3e16``
+fills its bank with stream rows 0 to 2 (segments 0 to 15), and row 0 of field
+1 takes bytes 2, 3, 8, 9, 14, 15 and so on. Over every ``nf``, EEW and field,
+an output byte has a fixed set of source bytes, from 20 for byte 0 to 74 for
+the top eight bytes (1,858 byte paths for the row). Each output byte takes
+one of its set by an AND-OR choice, decoded from ``nf``, EEW and the shift
+amount ``f * EEW``. The network used to shift the whole bank down by
+``f * EEW`` bytes in six stages and then choose each output byte among 32
+positions by ``nf`` and EEW, which is 2,560 byte paths. For the same field
+rows, the synthesis step of ``make pnr-lsu_rd_pick`` counts 12,717 cells for
+the direct choice and counted 31,609 for the shift and choice. A read-out of
+16 bytes per cycle would still need 1,676 byte paths and was not taken. A
+bank closes with its last stream row or with the final row of the load, and a stream row above the destination group (the tail of a misaligned
 last beat) is dropped. A field row is written with the row mask alone
 (vstart, the limit and v0). A byte of the bank that did not arrive belongs to
 a segment below vstart, to one at or above the limit or to an inactive segment
@@ -491,9 +499,8 @@ rows ``g * (nf+1)`` to ``g * (nf+1) + nf`` in memory order, and it closes. For
 example, ``vsseg3e16`` writes field 1 of group 0 into bytes 2, 3, 8, 9, 14, 15
 and so on of its bank, which is the read-out of the load run backwards. The
 spread is a fixed fan-out per nf and EEW, where every bank byte has at most one
-source per configuration (896 byte paths in all, against the 1,024 of the
-load's read-out choice, spread over 256 bytes), so no byte of a stream row
-chooses among 32 positions. The shift after it has six stages over the 256
+source per configuration (896 byte paths in all, spread over 256 bytes), so
+no byte of a stream row chooses among 32 positions. The shift after it has six stages over the 256
 bytes of the bank.
 
 The interleave has two banks of eight stream rows. One fills at one field row
@@ -608,11 +615,11 @@ module                  job
 ======================= =================================================================
 
 The segment buffer keeps its banks and their state in ``ev_lsu_segbuf`` inside
-``ev_lsu_rd_row`` and gives the bank being read, the shift amount and the pick
-pattern (nf and EEW) to ``ev_lsu_seg_pick``, whose field row comes back to the
-row write stage in the same cycle. The network has no register of its own, so
-the path from the bank flip-flops through the shift and the pick into the write
-register is one cycle, and in the layout it crosses two block boundaries.
+``ev_lsu_rd_row`` and gives the bank being read, the shift amount and the shape
+(nf and EEW) to ``ev_lsu_seg_pick``, whose field row comes back to the row
+write stage in the same cycle. The network has no register of its own, so the
+path from the bank flip-flops through the choice into the write register is
+one cycle, and in the layout it crosses two block boundaries.
 
 The bound assertions follow the logic they check. Every stage module that has
 assertions has its own checker (``ev_lsu_rd_req_chk``, ``ev_lsu_rd_asm_chk``,
@@ -626,8 +633,9 @@ For layout, the page checker and the write pipe are one block each
 ``make synth`` counted 78,273 cells for ``ev_lsu_rd`` as one module, which is
 over the 50,000-cell limit of a block, and most of them are in the segment
 buffer and its read-out network. ``ev_lsu`` places the six blocks as macros,
-and the wiring of ``ev_lsu_rd`` is part of the ``lsu`` block. The cells of the
-four read pipe blocks have not been counted yet.
+and the wiring of ``ev_lsu_rd`` is part of the ``lsu`` block. The synthesis
+step of ``make pnr-lsu_rd_pick`` counts 12,717 cells for the read-out network,
+and the cells of the other three read pipe blocks have not been counted yet.
 
 LSU storage
 ~~~~~~~~~~~
@@ -660,8 +668,9 @@ into the page of the step register. The segment buffer and its read-out make
 most of the growth of the read pipe from 24,758 to 79,332 cells (the run
 before the burst path gave 151,134 cells for ``ev_lsu``). Its 4,096 bits are
 exactly at the limit for flip-flops, and the byte shifter and the 32-way
-choice of the read-out are larger than the bank itself. These figures predate
-the store interleave, which adds to the write pipe a bank of the same size,
+choice of the read-out that these figures count were larger than the bank
+itself. The read-out is now the direct choice described with the segment
+loads. These figures predate that choice and the store interleave, which adds to the write pipe a bank of the same size,
 the spread and six-stage shift in front of it and the choice of byte enables
 behind it.
 

@@ -323,9 +323,10 @@ stage and the dispatcher would not do as blocks. Their queues hold whole
 instruction records, and synthesis drops the fields that no unit reads only
 when a queue and its readers are in the same block, so ev_seq_disp on its own
 came out larger than all of ev_seq in a trial synthesis. ev_lsu_rd is laid out
-as its instruction table (`lsu_rd_itab`), address generator (`lsu_rd_ag`) and
-segment buffer (`lsu_segbuf`), which `lsu` places as macros beside the rest of
-ev_lsu_rd and ev_lsu's own logic, as `lane` does with the register banks.
+as its request side (`lsu_rd_req`), row assembly (`lsu_rd_asm`), row write
+stage (`lsu_rd_row`) and segment read-out network (`lsu_rd_pick`), which `lsu`
+places as macros beside the page checker and the write pipe, with the wiring
+of ev_lsu_rd and ev_lsu's own logic, as `lane` does with the register banks.
 The v0 broadcast and the two lane joins have far more pins than cells, so
 their core utilization is set low (12%, 5% and 8%) to give the pins room
 around the die.
@@ -387,8 +388,13 @@ The other blocks have not passed:
   network (`ev_lsu_segbuf`), which is over the 50,000-cell limit. The read
   pipe is now laid out as four blocks (`lsu_rd_req`, `lsu_rd_asm`,
   `lsu_rd_row` and `lsu_rd_pick`), with the read-out network alone in
-  `lsu_rd_pick`. None of the four has been through the flow's synthesis, so
-  whether each is under the limit is not known. The synthesis of `lsu_wr`
+  `lsu_rd_pick`, which was synthesized only. The synthesis step of
+  `make pnr-lsu_rd_pick` counted 31,609 cells (3,076.8 µm²) for the network
+  that shifted the bank and then chose each output byte among 32 positions,
+  and counts 12,717 cells (1,423.9 µm²) for the present one, which takes each
+  output byte straight from its source bytes. The other three blocks of the
+  read pipe have not been through the flow's synthesis, so whether each is
+  under the limit is not known. The synthesis of `lsu_wr`
   was stopped after 27 minutes, still in its coarse optimization, so it has
   no count with the store interleave yet. These counts come from the
   synthesis step of `make pnr-<block>`.
@@ -398,7 +404,7 @@ The other blocks have not passed:
   out the instruction queue but still holds the decoder, and its synthesis
   was not tried again.
 - `sb`, `ialu`, `fdiv`, `lane_red`, `vrf_bank`, `perm_mwr`, `lsu_chk`,
-  the four blocks of the read pipe, `lsu_wr`, `seq`, `vrf`, `lane`, `perm`, `red` and `lsu` were not started.
+  the other three blocks of the read pipe, `lsu_wr`, `seq`, `vrf`, `lane`, `perm`, `red` and `lsu` were not started.
   The parents need their children's abstracts first. `make synth` (before
   placement, about 7% below the flow's own count on `ev_cmt`) counts 17,615
   cells for `ev_vrf_bank`, 20,122 for `ev_lsu_chk`, 35,492 for `ev_fdiv` and
@@ -558,10 +564,13 @@ stores used single-beat transfers, and it passes with the store bursts.
   in the gates. The X comes from the platform's cell models, which give X
   where the logic reconverges on an unknown value. The check still fails as
   defined, and the other flip-flops of the netlist were not proved this way.
-- ev_lsu is 206,216 cells (`make synth-lsu`), 55,082 more than before the
-  segment buffer. Most of that is the buffer's read-out network, which picks
-  every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
-  which the segment rate allows, would roughly halve it. The store row buffer
+- ev_lsu was 206,216 cells (`make synth-lsu`), 55,082 more than before the
+  segment buffer, most of them in the buffer's read-out network as it was
+  then (31,609 cells in the synthesis step of `make pnr-lsu_rd_pick`). The
+  network now takes each output byte straight from its source bytes, which
+  that step counts at 12,717 cells, and `make synth-lsu` has not been run
+  since. Reading out 16 bytes per cycle would save little, because 16 output
+  bytes would still need 1,676 byte paths, against 1,858 for 32. The store row buffer
   (8 rows, 2,472 bits), the segment buffer and the store interleave (2 banks
   of 8 rows, 4,096 bits each) are at or under the 4,096-bit limit and stay in
   flip-flops. The cell count predates the store interleave (see the
