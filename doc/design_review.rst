@@ -663,10 +663,10 @@ run on it, because its top-level testbench had not finished building.
        ``fma_loop_64``
    * - R61
      - The segment buffer's read-out network shifted the whole 256-byte bank
-       down by ``f * EEW`` bytes and then chose each output byte among 32
-       positions by ``nf`` and EEW, 2,560 byte paths for one field row. It
-       made most of the 55,082 cells that the segment buffer added to
-       ``ev_lsu``, and its layout block had no cell count. The synthesis step
+       down by ``f * EEW`` bytes in six stages and then chose each output byte
+       among 32 positions by ``nf`` and EEW (1,024 byte paths). It made most
+       of the 55,082 cells that the segment buffer added to ``ev_lsu``, and
+       its layout block had no cell count. The synthesis step
        of ``make pnr-lsu_rd_pick`` counted 31,609 cells, under the 50,000-cell
        limit of a block.
      - minor

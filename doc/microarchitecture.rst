@@ -463,14 +463,15 @@ the top eight bytes (1,858 byte paths for the row). Each output byte takes
 one of its set by an AND-OR choice, decoded from ``nf``, EEW and the shift
 amount ``f * EEW``. The network used to shift the whole bank down by
 ``f * EEW`` bytes in six stages and then choose each output byte among 32
-positions by ``nf`` and EEW, which is 2,560 byte paths. For the same field
-rows, the synthesis step of ``make pnr-lsu_rd_pick`` counts 12,717 cells for
-the direct choice and counted 31,609 for the shift and choice. A read-out of
-16 bytes per cycle would still need 1,676 byte paths and was not taken. A
-bank closes with its last stream row or with the final row of the load, and a stream row above the destination group (the tail of a misaligned
-last beat) is dropped. A field row is written with the row mask alone
-(vstart, the limit and v0). A byte of the bank that did not arrive belongs to
-a segment below vstart, to one at or above the limit or to an inactive segment
+positions by ``nf`` and EEW (1,024 byte paths). For the same field rows, the
+synthesis step of ``make pnr-lsu_rd_pick`` counts 12,717 cells for the direct
+choice and counted 31,609 for the shift and choice. A read-out of 16 bytes per
+cycle would still need 1,676 byte paths and was not taken. A bank closes with
+its last stream row or with the final row of the load, and a stream row above
+the destination group (the tail of a misaligned last beat) is dropped. A field
+row is written with the row mask alone (vstart, the limit and v0). A byte of
+the bank that did not arrive belongs to a segment below vstart, to one at or
+above the limit or to an inactive segment
 on a page that is never accessed, so its data is never used. Rows of other loads wait at the
 head of the emit queue until the buffer is empty, so row writes stay in
 instruction order. The LSU unit testbench streams 24 such loads back to back
@@ -500,8 +501,8 @@ example, ``vsseg3e16`` writes field 1 of group 0 into bytes 2, 3, 8, 9, 14, 15
 and so on of its bank, which is the read-out of the load run backwards. The
 spread is a fixed fan-out per nf and EEW, where every bank byte has at most one
 source per configuration (896 byte paths in all, spread over 256 bytes), so
-no byte of a stream row chooses among 32 positions. The shift after it has six stages over the 256
-bytes of the bank.
+no byte of a stream row chooses among 32 positions. The shift after it has
+six stages over the 256 bytes of the bank.
 
 The interleave has two banks of eight stream rows. One fills at one field row
 per cycle while the other is read out at one stream row per cycle. Only the
@@ -670,7 +671,8 @@ before the burst path gave 151,134 cells for ``ev_lsu``). Its 4,096 bits are
 exactly at the limit for flip-flops, and the byte shifter and the 32-way
 choice of the read-out that these figures count were larger than the bank
 itself. The read-out is now the direct choice described with the segment
-loads. These figures predate that choice and the store interleave, which adds to the write pipe a bank of the same size,
+loads. These figures predate that choice and the store interleave, which adds
+to the write pipe a bank of the same size,
 the spread and six-stage shift in front of it and the choice of byte enables
 behind it.
 

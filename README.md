@@ -570,12 +570,13 @@ stores used single-beat transfers, and it passes with the store bursts.
   network now takes each output byte straight from its source bytes, which
   that step counts at 12,717 cells, and `make synth-lsu` has not been run
   since. Reading out 16 bytes per cycle would save little, because 16 output
-  bytes would still need 1,676 byte paths, against 1,858 for 32. The store row buffer
-  (8 rows, 2,472 bits), the segment buffer and the store interleave (2 banks
-  of 8 rows, 4,096 bits each) are at or under the 4,096-bit limit and stay in
-  flip-flops. The cell count predates the store interleave (see the
-  microarchitecture page), whose write side spreads and shifts each field row
-  into its bank rather than choosing among 32 positions per byte.
+  bytes would still need 1,676 byte paths, against 1,858 for 32. The store
+  row buffer (8 rows, 2,472 bits), the segment buffer and the store
+  interleave (2 banks of 8 rows, 4,096 bits each) are at or under the
+  4,096-bit limit and stay in flip-flops. The cell count predates the store
+  interleave (see the microarchitecture page), whose write side spreads and
+  shifts each field row into its bank rather than choosing among 32
+  positions per byte.
 - `make pnr` has laid out five blocks to the end, ev_cmt, ev_red_int,
   ev_v0_bcast and the lane joins. ev_v0_bcast meets hold only with 806 hold
   buffers, because one minimum input delay serves both corners. Most blocks
