@@ -2,7 +2,7 @@
 // bank byte (i * (nf + 1) + f) * EEW + k, so over every nf, EEW and field each
 // output byte has a fixed set of at most 74 source bytes, and it takes one of
 // them by an AND-OR choice. The choice is decoded from nf, EEW and the shift
-// amount f * EEW, all flip-flops of the buffer, and the network has no state.
+// amount f * EEW, and the network has no state.
 module ev_lsu_seg_pick
   import ev_pkg::*;
   import ev_lsu_pkg::*;
