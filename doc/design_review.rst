@@ -666,8 +666,8 @@ run on it, because its top-level testbench had not finished building.
        down by ``f * EEW`` bytes in six stages and then chose each output byte
        among 32 positions by ``nf`` and EEW (1,024 byte paths). It made most
        of the 55,082 cells that the segment buffer added to ``ev_lsu``, and
-       its layout block had no cell count. The synthesis step
-       of ``make pnr-lsu_rd_pick`` counted 31,609 cells, under the 50,000-cell
+       its layout block had no cell count. The synthesis step of
+       ``make pnr-lsu_rd_pick`` counted 31,609 cells, under the 50,000-cell
        limit of a block.
      - minor
      - Each output byte takes its source byte straight from the bank by an
@@ -676,6 +676,6 @@ run on it, because its top-level testbench had not finished building.
        the bank flip-flops and the rate of one field row per cycle are
        unchanged. The same step counts 12,717 cells. A read-out of 16 bytes
        per cycle would still need 1,676 byte paths and was not taken.
-     - ``make -f dv/unit/lsu/lsu.mk test-lsu`` (segment loads at every nf and
-       EEW), ``lsu-perf`` (32.0 bytes per cycle at nf 2 to 8, EEW 8 and 64),
+     - ``make -f dv/unit/lsu/lsu.mk test-lsu`` (random segment loads, nf 1
+       to 7, EEW 8 to 64), ``lsu-perf`` (32.0 bytes per cycle at nf 2 to 8, EEW 8 and 64),
        ``seg_rate``, ``seg_access``, ``seg_reset``
