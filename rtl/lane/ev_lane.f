@@ -14,4 +14,5 @@ rtl/lane/ev_lane_report.sv
 rtl/lane/ev_lane_mask_out.sv
 rtl/if/ev_red_lane_if.sv
 rtl/lane/ev_lane_red.sv
+rtl/lane/ev_lane_issue.sv
 rtl/lane/ev_lane.sv

@@ -1,10 +1,10 @@
 // One vector lane: the register file slice with its operand collector and the four
 // lane units. A micro-op is decoded as it enters, waits in its unit's operand queue,
-// reads its rows, crosses the operand exchange and enters its unit from flops two
-// cycles after its read. FMA, IALU and CVT results are written in the cycle they
-// leave the unit, into the write slot reserved when the read was granted. Divide
-// results wait in ev_fdiv until every lane has its result and owns the bank of its
-// row, so the four lanes write them in the same cycle.
+// reads its rows, crosses the operand exchange and enters its unit from the input flops
+// of ev_lane_issue two cycles after its read. FMA, IALU and CVT results are written in
+// the cycle they leave the unit, into the write slot reserved when the read was granted.
+// Divide results wait in ev_fdiv until every lane has its result and owns the bank of
+// its row, so the four lanes write them in the same cycle.
 module ev_lane
   import ev_pkg::*;
   import ev_lane_pkg::*;
@@ -124,52 +124,7 @@ module ev_lane
       .fdiv_wr_i       (fdiv_wr)
   );
 
-  // Micro-op as it leaves the exchange
-  lane_uop_t iss_uop;
-  logic [LANE_UNIT_W-1:0] iss_unit;
-  unit_tag_t iss_tag;
-  fma_tag_t iss_fma_tag;
-  logic [XCHG_OPNDS-1:0][LANE_W-1:0] iss_opnd;
-
-  assign iss_uop = iss_entry.uop;
-  assign iss_unit = unit_index(iss_uop.unit);
-  assign iss_opnd[XCHG_VS1] = iss_vs1;
-  assign iss_opnd[XCHG_VS2] = iss_vs2[LANE_W-1:0];
-  assign iss_opnd[XCHG_VD] = iss_vd;
-
-  assign iss_tag.red = 1'b0;
-  assign iss_tag.id = iss_uop.id;
-  assign iss_tag.last = iss_uop.last;
-  assign iss_tag.step = iss_uop.step;
-  assign iss_tag.row = iss_uop.vd_row;
-  assign iss_tag.be = iss_be;
-  assign iss_tag.writes = iss_entry.writes;
-  assign iss_tag.sew = iss_uop.sew;
-  assign iss_tag.active = iss_active;
-
-  assign iss_fma_tag.red = 1'b0;
-  assign iss_fma_tag.id = iss_uop.id;
-  assign iss_fma_tag.last = iss_uop.last;
-  assign iss_fma_tag.step = iss_uop.step;
-  assign iss_fma_tag.row = iss_uop.vd_row;
-  assign iss_fma_tag.be = iss_be;
-  assign iss_fma_tag.active = iss_active[FMA_SLOTS-1:0];
-
-  // Read enables matter only before the units
-  logic unused_iss;
-  assign unused_iss = ^{iss_entry.rd_en, iss_entry.v0_data, iss_uop};
-
-  logic iss_fma;
-  logic iss_ialu;
-  logic iss_cvt;
-  logic iss_fdiv;
-
-  assign iss_fma  = iss_valid & (iss_unit == LANE_UNIT_W'(LU_FMA));
-  assign iss_ialu = iss_valid & (iss_unit == LANE_UNIT_W'(LU_IALU));
-  assign iss_cvt  = iss_valid & (iss_unit == LANE_UNIT_W'(LU_CVT));
-  assign iss_fdiv = iss_valid & (iss_unit == LANE_UNIT_W'(LU_FDIV));
-
-  // Reduction engine; its adds take a unit's input slot when the lane leaves it free
+  // Unit input flops, with the engine's adds in the slots the lane leaves free
   logic red_req;
   red_unit_e red_unit;
   logic red_grant;
@@ -181,9 +136,51 @@ module ev_lane
   ialu_op_e red_ialu_op;
   cvt_op_e red_cvt_op;
   logic [2:0] red_frm;
-  logic red_fma_go;
-  logic red_ialu_go;
-  logic red_cvt_go;
+  logic fma_in_valid;
+  fma_in_t fma_in;
+  logic ialu_in_valid;
+  unit_in_t ialu_in;
+  logic cvt_in_valid;
+  unit_in_t cvt_in;
+  logic fdiv_in_valid;
+  fdiv_in_t fdiv_in;
+  logic fdiv_in_ready;
+
+  ev_lane_issue u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .iss_valid_i      (iss_valid),
+      .iss_entry_i      (iss_entry),
+      .iss_vs1_i        (iss_vs1),
+      .iss_vs2_i        (iss_vs2),
+      .iss_vd_i         (iss_vd),
+      .iss_active_i     (iss_active),
+      .iss_v0_i         (iss_v0),
+      .iss_be_i         (iss_be),
+      .red_req_valid_i  (red_req),
+      .red_req_unit_i   (red_unit),
+      .red_req_grant_o  (red_grant),
+      .red_req_a_i      (red_a),
+      .red_req_c_i      (red_c),
+      .red_req_both_i   (red_both),
+      .red_req_esize_i  (red_esize),
+      .red_req_fmt_i    (red_fmt),
+      .red_req_ialu_op_i(red_ialu_op),
+      .red_req_cvt_op_i (red_cvt_op),
+      .red_req_frm_i    (red_frm),
+      .fma_in_valid_o   (fma_in_valid),
+      .fma_in_o         (fma_in),
+      .ialu_in_valid_o  (ialu_in_valid),
+      .ialu_in_o        (ialu_in),
+      .cvt_in_valid_o   (cvt_in_valid),
+      .cvt_in_o         (cvt_in),
+      .fdiv_in_valid_o  (fdiv_in_valid),
+      .fdiv_in_o        (fdiv_in),
+      .fdiv_in_ready_i  (fdiv_in_ready),
+      .fdiv_in_free_o   (fdiv_in_free_o)
+  );
+
+  // Reduction engine
   logic red_fma_back;
   logic red_ialu_back;
   logic red_cvt_back;
@@ -195,18 +192,6 @@ module ev_lane
   logic cvt_out_valid;
   logic [LANE_W-1:0] cvt_out_result;
   logic [FFLAGS_W-1:0] cvt_out_fflags;
-
-  always_comb begin
-    unique case (red_unit)
-      RU_FMA:  red_grant = ~iss_fma;
-      RU_IALU: red_grant = ~iss_ialu;
-      default: red_grant = ~iss_cvt;
-    endcase
-  end
-
-  assign red_fma_go  = red_req & red_grant & (red_unit == RU_FMA);
-  assign red_ialu_go = red_req & red_grant & (red_unit == RU_IALU);
-  assign red_cvt_go  = red_req & red_grant & (red_unit == RU_CVT);
 
   ev_lane_red u_red (
       .clk_i        (clk_i),
@@ -233,82 +218,6 @@ module ev_lane
       .cvt_fflags_i (cvt_out_fflags)
   );
 
-  // Micro-op fields of an engine add on the IALU or CVT
-  lane_uop_t red_uop;
-  unit_tag_t red_tag;
-  fma_tag_t  red_fma_tag;
-
-  always_comb begin
-    red_uop = '0;
-    red_uop.op = (red_unit == RU_CVT) ? UOP_OP_W'(red_cvt_op) : UOP_OP_W'(red_ialu_op);
-    red_uop.sew = red_esize;
-    red_uop.vm = 1'b1;
-    red_uop.frm = red_frm;
-    red_tag = '0;
-    red_tag.red = 1'b1;
-    red_fma_tag = '0;
-    red_fma_tag.red = 1'b1;
-  end
-
-  // FMA input flops
-  fma_ctl_t iss_ctl;
-  logic fma_in_valid;
-  fp_fmt_e fma_in_fmt;
-  logic fma_in_a_narrow;
-  logic fma_in_b_narrow;
-  logic fma_in_c_narrow;
-  logic [LANE_W-1:0] fma_in_a;
-  logic [LANE_W-1:0] fma_in_b;
-  logic [LANE_W-1:0] fma_in_c;
-  logic fma_in_b_one;
-  logic fma_in_mul_only;
-  logic fma_in_neg_prod;
-  logic fma_in_neg_addend;
-  logic [2:0] fma_in_rm;
-  fma_tag_t fma_in_tag;
-
-  assign iss_ctl = iss_entry.ctl;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      fma_in_valid <= 1'b0;
-    end else begin
-      fma_in_valid <= iss_fma | red_fma_go;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_fma) begin
-      fma_in_fmt <= iss_ctl.fmt;
-      fma_in_a_narrow <= iss_ctl.a_narrow;
-      fma_in_b_narrow <= iss_ctl.b_narrow;
-      fma_in_c_narrow <= iss_ctl.c_narrow;
-      fma_in_a <= iss_opnd[iss_ctl.a_sel];
-      fma_in_b <= iss_opnd[iss_ctl.b_sel];
-      fma_in_c <= iss_opnd[iss_ctl.c_sel];
-      fma_in_b_one <= iss_ctl.b_one;
-      fma_in_mul_only <= iss_ctl.mul_only;
-      fma_in_neg_prod <= iss_ctl.neg_prod;
-      fma_in_neg_addend <= iss_ctl.neg_addend;
-      fma_in_rm <= iss_uop.frm;
-      fma_in_tag <= iss_fma_tag;
-    end else if (red_fma_go) begin
-      fma_in_fmt <= red_fmt;
-      fma_in_a_narrow <= 1'b0;
-      fma_in_b_narrow <= 1'b0;
-      fma_in_c_narrow <= 1'b0;
-      fma_in_a <= red_a;
-      fma_in_b <= red_c;
-      fma_in_c <= red_c;
-      fma_in_b_one <= 1'b1;
-      fma_in_mul_only <= 1'b0;
-      fma_in_neg_prod <= 1'b0;
-      fma_in_neg_addend <= 1'b0;
-      fma_in_rm <= red_frm;
-      fma_in_tag <= red_fma_tag;
-    end
-  end
-
   // FMA
   logic fma_out_valid;
   fma_tag_t fma_out_tag;
@@ -319,19 +228,19 @@ module ev_lane
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .in_valid_i     (fma_in_valid),
-      .in_fmt_i       (fma_in_fmt),
-      .in_a_narrow_i  (fma_in_a_narrow),
-      .in_b_narrow_i  (fma_in_b_narrow),
-      .in_c_narrow_i  (fma_in_c_narrow),
-      .in_a_i         (fma_in_a),
-      .in_b_i         (fma_in_b),
-      .in_c_i         (fma_in_c),
-      .in_b_one_i     (fma_in_b_one),
-      .in_mul_only_i  (fma_in_mul_only),
-      .in_neg_prod_i  (fma_in_neg_prod),
-      .in_neg_addend_i(fma_in_neg_addend),
-      .in_rm_i        (fma_in_rm),
-      .in_tag_i       (fma_in_tag),
+      .in_fmt_i       (fma_in.fmt),
+      .in_a_narrow_i  (fma_in.a_narrow),
+      .in_b_narrow_i  (fma_in.b_narrow),
+      .in_c_narrow_i  (fma_in.c_narrow),
+      .in_a_i         (fma_in.a),
+      .in_b_i         (fma_in.b),
+      .in_c_i         (fma_in.c),
+      .in_b_one_i     (fma_in.b_one),
+      .in_mul_only_i  (fma_in.mul_only),
+      .in_neg_prod_i  (fma_in.neg_prod),
+      .in_neg_addend_i(fma_in.neg_addend),
+      .in_rm_i        (fma_in.rm),
+      .in_tag_i       (fma_in.tag),
       .out_valid_o    (fma_unit_valid),
       .out_result_o   (fma_out_result),
       .out_fflags_o   (fma_out_fflags),
@@ -357,71 +266,6 @@ module ev_lane
     end
   end
 
-  // IALU and CVT input flops
-  logic ialu_in_valid;
-  logic cvt_in_valid;
-  lane_uop_t ialu_in_uop;
-  lane_uop_t cvt_in_uop;
-  logic [LANE_W-1:0] ialu_in_vs1;
-  logic [WIDE_W-1:0] ialu_in_vs2;
-  logic [LANE_W-1:0] ialu_in_vd;
-  logic [WORD_SLOTS-1:0] ialu_in_active;
-  logic [WORD_SLOTS-1:0] ialu_in_v0;
-  unit_tag_t ialu_in_tag;
-  logic [LANE_W-1:0] cvt_in_vs1;
-  logic [WIDE_W-1:0] cvt_in_vs2;
-  logic [LANE_W-1:0] cvt_in_vd;
-  logic [WORD_SLOTS-1:0] cvt_in_active;
-  logic [WORD_SLOTS-1:0] cvt_in_v0;
-  unit_tag_t cvt_in_tag;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ialu_in_valid <= 1'b0;
-      cvt_in_valid  <= 1'b0;
-    end else begin
-      ialu_in_valid <= iss_ialu | red_ialu_go;
-      cvt_in_valid  <= iss_cvt | red_cvt_go;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_ialu) begin
-      ialu_in_uop <= iss_uop;
-      ialu_in_vs1 <= iss_vs1;
-      ialu_in_vs2 <= iss_vs2;
-      ialu_in_vd <= iss_vd;
-      ialu_in_active <= iss_active;
-      ialu_in_v0 <= iss_v0;
-      ialu_in_tag <= iss_tag;
-    end else if (red_ialu_go) begin
-      ialu_in_uop <= red_uop;
-      ialu_in_vs1 <= red_c;
-      ialu_in_vs2 <= WIDE_W'(red_a);
-      ialu_in_vd <= '0;
-      ialu_in_active <= '1;
-      ialu_in_v0 <= '0;
-      ialu_in_tag <= red_tag;
-    end
-    if (iss_cvt) begin
-      cvt_in_uop <= iss_uop;
-      cvt_in_vs1 <= iss_vs1;
-      cvt_in_vs2 <= iss_vs2;
-      cvt_in_vd <= iss_vd;
-      cvt_in_active <= iss_active;
-      cvt_in_v0 <= iss_v0;
-      cvt_in_tag <= iss_tag;
-    end else if (red_cvt_go) begin
-      cvt_in_uop <= red_uop;
-      cvt_in_vs1 <= red_c;
-      cvt_in_vs2 <= WIDE_W'(red_a);
-      cvt_in_vd <= '0;
-      cvt_in_active <= red_both;
-      cvt_in_v0 <= '0;
-      cvt_in_tag <= red_tag;
-    end
-  end
-
   // IALU
   logic ialu_lane_valid;
   logic [WORD_SLOTS-1:0] ialu_out_mask;
@@ -434,20 +278,20 @@ module ev_lane
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .in_valid_i   (ialu_in_valid),
-      .in_op_i      (ialu_op_e'(ialu_in_uop.op)),
-      .in_sew_i     (ialu_in_uop.sew),
-      .in_widen_i   (ialu_in_uop.widen),
-      .in_vs2_wide_i(ialu_in_uop.vs2_wide),
-      .in_narrow_i  (ialu_in_uop.narrow),
-      .in_ext_i     (ialu_in_uop.ext),
-      .in_vm_i      (ialu_in_uop.vm),
-      .in_vxrm_i    (ialu_in_uop.vxrm),
-      .in_vs1_i     (ialu_in_vs1),
-      .in_vs2_i     (ialu_in_vs2),
-      .in_vd_i      (ialu_in_vd),
-      .in_active_i  (ialu_in_active),
-      .in_v0_i      (ialu_in_v0),
-      .in_tag_i     (ialu_in_tag),
+      .in_op_i      (ialu_op_e'(ialu_in.uop.op)),
+      .in_sew_i     (ialu_in.uop.sew),
+      .in_widen_i   (ialu_in.uop.widen),
+      .in_vs2_wide_i(ialu_in.uop.vs2_wide),
+      .in_narrow_i  (ialu_in.uop.narrow),
+      .in_ext_i     (ialu_in.uop.ext),
+      .in_vm_i      (ialu_in.uop.vm),
+      .in_vxrm_i    (ialu_in.uop.vxrm),
+      .in_vs1_i     (ialu_in.vs1),
+      .in_vs2_i     (ialu_in.vs2),
+      .in_vd_i      (ialu_in.vd),
+      .in_active_i  (ialu_in.active),
+      .in_v0_i      (ialu_in.v0),
+      .in_tag_i     (ialu_in.tag),
       .out_valid_o  (ialu_out_valid),
       .out_result_o (ialu_out_result),
       .out_mask_o   (ialu_out_mask),
@@ -466,18 +310,18 @@ module ev_lane
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .in_valid_i   (cvt_in_valid),
-      .in_op_i      (cvt_op_e'(cvt_in_uop.op)),
-      .in_sew_i     (cvt_in_uop.sew),
-      .in_widen_i   (cvt_in_uop.widen),
-      .in_vs2_wide_i(cvt_in_uop.vs2_wide),
-      .in_narrow_i  (cvt_in_uop.narrow),
-      .in_rm_i      (cvt_in_uop.frm),
-      .in_vs1_i     (cvt_in_vs1),
-      .in_vs2_i     (cvt_in_vs2),
-      .in_vd_i      (cvt_in_vd),
-      .in_active_i  (cvt_in_active),
-      .in_v0_i      (cvt_in_v0),
-      .in_tag_i     (cvt_in_tag),
+      .in_op_i      (cvt_op_e'(cvt_in.uop.op)),
+      .in_sew_i     (cvt_in.uop.sew),
+      .in_widen_i   (cvt_in.uop.widen),
+      .in_vs2_wide_i(cvt_in.uop.vs2_wide),
+      .in_narrow_i  (cvt_in.uop.narrow),
+      .in_rm_i      (cvt_in.uop.frm),
+      .in_vs1_i     (cvt_in.vs1),
+      .in_vs2_i     (cvt_in.vs2),
+      .in_vd_i      (cvt_in.vd),
+      .in_active_i  (cvt_in.active),
+      .in_v0_i      (cvt_in.v0),
+      .in_tag_i     (cvt_in.tag),
       .out_valid_o  (cvt_out_valid),
       .out_result_o (cvt_out_result),
       .out_mask_o   (cvt_out_mask),
@@ -492,7 +336,7 @@ module ev_lane
 
   // Only the operation fields of the input micro-ops reach the units
   logic unused_in_uop;
-  assign unused_in_uop = ^{ialu_in_uop, cvt_in_uop};
+  assign unused_in_uop = ^{ialu_in.uop, cvt_in.uop};
 
   // IALU and CVT results into their write slots; the mask fields of the tag stay behind
   /* verilator lint_off UNUSEDSIGNAL */
@@ -516,38 +360,6 @@ module ev_lane
   assign unit_wr_valid[LU_CVT] = cvt_lane_valid & cvt_out_tag.writes;
   assign unit_wr[LU_CVT] = unit_result(cvt_out_tag, cvt_out_result, cvt_out_fflags, 1'b0);
 
-  // Divide input register; it is loaded only when every lane's is free, so the
-  // lanes issue divides together even though they finish apart
-  logic fdiv_in_valid;
-  logic fdiv_in_ready;
-  lane_uop_t fdiv_in_uop;
-  logic [LANE_W-1:0] fdiv_in_vs1;
-  logic [LANE_W-1:0] fdiv_in_vs2;
-  logic [WORD_SLOTS-1:0] fdiv_in_active;
-  unit_tag_t fdiv_in_tag;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      fdiv_in_valid <= 1'b0;
-    end else if (iss_fdiv) begin
-      fdiv_in_valid <= 1'b1;
-    end else if (fdiv_in_ready) begin
-      fdiv_in_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_fdiv) begin
-      fdiv_in_uop <= iss_uop;
-      fdiv_in_vs1 <= iss_vs1;
-      fdiv_in_vs2 <= iss_vs2[LANE_W-1:0];
-      fdiv_in_active <= iss_active;
-      fdiv_in_tag <= iss_tag;
-    end
-  end
-
-  assign fdiv_in_free_o = ~fdiv_in_valid & ~iss_fdiv;
-
   // FDIV
   logic fdiv_out_valid;
   logic fdiv_out_soon;
@@ -562,13 +374,13 @@ module ev_lane
       .rst_ni      (rst_ni),
       .in_valid_i  (fdiv_in_valid),
       .in_ready_o  (fdiv_in_ready),
-      .in_op_i     (fdiv_op_e'(fdiv_in_uop.op)),
-      .in_sew_i    (fdiv_in_uop.sew),
-      .in_rm_i     (fdiv_in_uop.frm),
-      .in_vs1_i    (fdiv_in_vs1),
-      .in_vs2_i    (fdiv_in_vs2),
-      .in_active_i (fdiv_in_active),
-      .in_tag_i    (fdiv_in_tag),
+      .in_op_i     (fdiv_op_e'(fdiv_in.uop.op)),
+      .in_sew_i    (fdiv_in.uop.sew),
+      .in_rm_i     (fdiv_in.uop.frm),
+      .in_vs1_i    (fdiv_in.vs1),
+      .in_vs2_i    (fdiv_in.vs2),
+      .in_active_i (fdiv_in.active),
+      .in_tag_i    (fdiv_in.tag),
       .out_valid_o (fdiv_out_valid),
       .out_soon_o  (fdiv_out_soon),
       .out_ready_i (fdiv_wr_go_i),
@@ -578,7 +390,7 @@ module ev_lane
   );
 
   logic unused_fdiv_uop;
-  assign unused_fdiv_uop = ^{fdiv_in_uop, fdiv_out_tag.writes, fdiv_out_tag.sew,
+  assign unused_fdiv_uop = ^{fdiv_in.uop, fdiv_out_tag.writes, fdiv_out_tag.sew,
                              fdiv_out_tag.active, fdiv_out_tag.red};
 
   assign fdiv_wr_valid_o = fdiv_out_valid;

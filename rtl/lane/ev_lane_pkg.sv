@@ -119,6 +119,43 @@ package ev_lane_pkg;
     logic [WORD_SLOTS-1:0] active;
   } unit_tag_t;
 
+  // FMA input flops
+  typedef struct packed {
+    fp_fmt_e           fmt;
+    logic              a_narrow;
+    logic              b_narrow;
+    logic              c_narrow;
+    logic [LANE_W-1:0] a;
+    logic [LANE_W-1:0] b;
+    logic [LANE_W-1:0] c;
+    logic              b_one;
+    logic              mul_only;
+    logic              neg_prod;
+    logic              neg_addend;
+    logic [2:0]        rm;
+    fma_tag_t          tag;
+  } fma_in_t;
+
+  // IALU and CVT input flops
+  typedef struct packed {
+    lane_uop_t             uop;
+    logic [LANE_W-1:0]     vs1;
+    logic [WIDE_W-1:0]     vs2;
+    logic [LANE_W-1:0]     vd;
+    logic [WORD_SLOTS-1:0] active;
+    logic [WORD_SLOTS-1:0] v0;
+    unit_tag_t             tag;
+  } unit_in_t;
+
+  // Divide input register
+  typedef struct packed {
+    lane_uop_t             uop;
+    logic [LANE_W-1:0]     vs1;
+    logic [LANE_W-1:0]     vs2;
+    logic [WORD_SLOTS-1:0] active;
+    unit_tag_t             tag;
+  } fdiv_in_t;
+
   // Result of a lane unit into its write slot
   typedef struct packed {
     logic [ID_W-1:0]       id;
