@@ -2,6 +2,8 @@ rtl/common/ev_fifo_chk.sv
 rtl/top/ev_top_chk.sv
 rtl/top/ev_top_war_chk.sv
 rtl/top/ev_top_raw_chk.sv
+rtl/top/ev_top_rows_if.sv
+rtl/top/ev_top_row_track.sv
 -f rtl/seq/ev_seq_chk.f
 -f rtl/sb/ev_sb_chk.f
 -f rtl/cmt/ev_cmt_chk.f

@@ -135,7 +135,8 @@ NET_TOP_lane := ev_lane
 NET_MODULE_lane := ev_lane
 NET_RTL_lane := rtl/lane/ev_lane.sv
 NET_DROP_lane := rtl/lane/ev_lane_chk.sv rtl/lane/ev_lane_lockstep_chk.sv \
-  rtl/lane/ev_lane_lockstep_bind.sv rtl/top/ev_top_war_chk.sv rtl/top/ev_top_raw_chk.sv
+  rtl/lane/ev_lane_lockstep_bind.sv rtl/top/ev_top_war_chk.sv rtl/top/ev_top_raw_chk.sv \
+  rtl/top/ev_top_rows_if.sv rtl/top/ev_top_row_track.sv
 NET_LANE_lane := LANE
 NET_DEFINES_lane := -DEV_NETLIST
 
