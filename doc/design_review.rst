@@ -661,3 +661,29 @@ run on it, because its top-level testbench had not finished building.
      - ``lane_unit`` (shared write test, LSU and ``ev_perm`` in opposite
        banks), ``vrgather_rate``, ``seg_rate``, ``gather``,
        ``fma_loop_64``
+   * - R59
+     - ``rtl/lane/ev_lane.sv`` held 665 lines, over the split rule of about
+       600 lines of logic per file.
+     - minor
+     - The unit input stage moved into ``ev_lane_issue``: the micro-op's
+       fields as it leaves the exchange, the slot choice for the adds of the
+       reduction engine, the input flops of the FMA, IALU and CVT and the
+       divide input register. ``ev_lane`` keeps the decode, the register
+       file, the units, their write slots and their reports, so the layout
+       block of the lane and its unit macros keep their instance names. No
+       line of a mutant row moved. The behaviour is the same.
+     - ``lane_unit``, ``make -f dv/unit/lane/lane.mk test-lane-fma``,
+       ``make lint-verilator``, ``make lint-slang``
+   * - R60
+     - ``ev_top_raw_chk`` repeated about 70 lines of ``ev_top_war_chk``: the
+       allocation number of every ID, the list of each cycle's register
+       writes and the whole port list and bind.
+     - minor
+     - ``ev_top_row_track`` is bound to ``ev_top`` once, keeps the
+       allocation numbers and hands the writes and the LSU's read, each with
+       the allocation number of its instruction, to both checks over
+       ``ev_top_rows_if``. Each check keeps only its own table of rows and
+       its assertion (``a_no_older_write``, ``a_no_younger_write``), which
+       are unchanged.
+     - ``smoke``, ``hazards``, ``memwait_v0_store``,
+       ``random_review_memwait``

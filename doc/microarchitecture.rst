@@ -251,7 +251,9 @@ from them:
   every unit gets the 128 bits of vs2 its destination word covers.
 
 Each unit has input flops that take its operands, its active elements and their
-v0 bits two cycles after the read.
+v0 bits two cycles after the read. They sit in ``ev_lane_issue``, together with
+the divide input register and the slot choice for the adds of the reduction
+engine (see Lane tree), and ``ev_lane`` holds the units behind them.
 
 Write slots and the divide result buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -716,6 +718,11 @@ mirror image. It keeps, for every row, the allocation number of the youngest
 instruction whose LSU read has taken it, and asserts that no older instruction
 writes the row in a later cycle, because that read would have taken the row
 before its producer wrote it.
+Both checks take their view of the rows from ``ev_top_row_track``, which is
+bound to ``ev_top``. It gives every ID an allocation number when the ID is
+allocated and hands the register writes and the LSU's read of each cycle to
+both checks (``ev_top_rows_if``), each with the allocation number of its
+instruction.
 
 Conversion unit
 ---------------
