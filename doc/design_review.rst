@@ -673,7 +673,9 @@ run on it, because its top-level testbench had not finished building.
        block of the lane and its unit macros keep their instance names. No
        line of a mutant row moved. The behaviour is the same.
      - ``lane_unit``, ``make -f dv/unit/lane/lane.mk test-lane-fma``,
-       ``make lint-verilator``, ``make lint-slang``
+       ``make lint-verilator``, ``make lint-slang``, ``fma_loop_64``,
+       ``fma_widen``, ``trace_fp_cvt_div``, ``red_chain``,
+       ``random_red_step``, ``random_red_b2b``, ``wrport_div``
    * - R60
      - ``ev_top_raw_chk`` repeated about 70 lines of ``ev_top_war_chk``: the
        allocation number of every ID, the list of each cycle's register
