@@ -38,6 +38,8 @@ testbench. Of the tests these rows and R44 name, ``lane_unit`` (seven seeds),
 the checkers inside it, ``make ready-cone`` and ``make synth-lane`` were run
 on the new grant and pass. The top-level tests they name have not yet been
 run on it, because its top-level testbench had not finished building.
+A code review of the sequencer's split into micro-ops added R58, which changed
+the split of narrowing instructions at fractional LMUL.
 
 .. list-table::
    :header-rows: 1
@@ -661,3 +663,26 @@ run on it, because its top-level testbench had not finished building.
      - ``lane_unit`` (shared write test, LSU and ``ev_perm`` in opposite
        banks), ``vrgather_rate``, ``seg_rate``, ``gather``,
        ``fma_loop_64``
+   * - R58
+     - ``vnsrl.wi`` at LMUL 1/2 with vs2 = v31. The vs2 group is one
+       register, which step 0 reads whole. The second step holds no element,
+       but it named rows 64 and 65, which wrap to rows 0 and 1, so it read v0
+       and asked ``ev_sb`` about a row outside its registered range. With any
+       other vs2 it read the register above the group and could wait for
+       that register's writer. Every narrowing at LMUL 1/2, 1/4 and 1/8 did
+       this (``vnsrl``, ``vnsra``, ``vnclipu``, ``vnclip`` and ``vfncvt`` in
+       all their forms).
+     - major
+     - At fractional LMUL the second step of a narrowing reads the two rows
+       of step 0 again, and its vs2 is registered at ``RATE_HALF``, which
+       holds both rows until that step has read them. The widening,
+       extension, mask, vd-source, v0 and index forms were worked through at
+       every LMUL and stay inside their groups.
+     - ``a_vs1_in_group``, ``a_vs2_in_group``, ``a_vd_src_in_group``,
+       ``a_vd_in_group``, ``a_v0_in_group`` and ``a_sb_in_group``
+       (``ev_seq_lu_chk``), ``a_alloc_in_file`` (``ev_seq_chk``), and the
+       ev_seq unit test (``make -f dv/unit/seq/seq.mk test-seq``), whose group
+       cases put every operand group of these forms at the top of the file
+       at every SEW and LMUL. Before the fix ``a_vs2_in_group`` fired in the
+       first seed of that test, and 27 group cases failed, all of them
+       narrowings at fractional LMUL.

@@ -84,6 +84,14 @@ narrowing (vs2)             ``base + 2*step`` and the next   none
 narrowing (vs1)             ``base + step``                  none
 =========================== ================================ ==========================
 
+Every row a micro-op names lies inside the register group of its operand.
+The one case where the table would leave the group is a narrowing at
+fractional LMUL. Its wide vs2 is then a single register, which step 0 reads
+whole, and the second step holds no element. That step reads the same two rows
+again instead of ``base + 2`` and ``base + 3``, which would be the register
+above the group, or rows 0 and 1 (v0) for vs2 = v31. ``ev_seq_lu_chk`` asserts
+the rule for every source and destination row and for the scoreboard ranges.
+
 ``ext`` holds log2 F of an extension. ``use_scalar`` replaces vs1 by ``scalar``,
 which ``ev_seq`` has already prepared: x[rs1] truncated to SEW, the immediate
 sign- or zero-extended as RVV 1.0 defines it for the operation, or f[rs1]
@@ -123,6 +131,11 @@ RATE_DOUBLE  rows ``base + 2i`` and ``base + 2i + 1`` (wide source of a
              narrowing operation)
 RATE_WHOLE   every row before step 0; released only when the ID is freed
 ============ ==============================================================
+
+The wide source of a narrowing at fractional LMUL is registered at
+``RATE_HALF``, because both of its steps read the same two rows. Its front
+stays at the first row until the second step, and a front holds every row
+above it, so both rows are held until they have been read for the last time.
 
 A ``vzext``/``vsext`` by 4 or 8 reads a quarter or an eighth of a source row
 per step, which no rate describes, so its vs2 is registered with

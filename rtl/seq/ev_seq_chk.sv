@@ -24,6 +24,7 @@ module ev_seq_chk
     input mem_instr_t                                 st_instr,
     input logic                                       alloc_valid,
     input logic        [     ID_W-1:0]                alloc_id,
+    input sb_entry_t                                  alloc_entry,
     input logic                                       free_valid,
     input logic        [     ID_W-1:0]                free_id,
     input logic        [  NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim           [NUM_IDS],
@@ -138,6 +139,24 @@ module ev_seq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    st_valid |-> LIVE_W'(ID_W'(st_instr.id - oldest_q)) < live_q);
 
+  // Every registered range ends inside the register file, so no range wraps to v0
+  logic alloc_in_file;
+
+  always_comb begin
+    alloc_in_file = !alloc_entry.dst.valid ||
+        (ROW_LIM_W + 1)'(alloc_entry.dst.base) + (ROW_LIM_W + 1)'(alloc_entry.dst.rows) <=
+        (ROW_LIM_W + 1)'(NUM_ROWS);
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (alloc_entry.src[s].valid && (ROW_LIM_W + 1)'(alloc_entry.src[s].base) +
+              (ROW_LIM_W + 1)'(alloc_entry.src[s].rows) > (ROW_LIM_W + 1)'(NUM_ROWS)) begin
+        alloc_in_file = 1'b0;
+      end
+    end
+  end
+
+  a_alloc_in_file :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> alloc_in_file);
+
   // Micro-ops belong to live instructions; each sequencer's own checker holds it to
   // the scoreboard and to row order
   a_uop_live :
@@ -174,6 +193,7 @@ bind ev_seq ev_seq_chk u_ev_seq_chk (
     .st_instr          (st.instr),
     .alloc_valid       (sb.alloc_valid),
     .alloc_id          (sb.alloc_id),
+    .alloc_entry       (sb.alloc_entry),
     .free_valid        (sb.free_valid),
     .free_id           (sb.free_id),
     .src_lim           (sb.src_lim),

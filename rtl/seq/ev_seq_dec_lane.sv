@@ -385,7 +385,11 @@ module ev_seq_dec_lane
       if (widen) sb.src[SRC_VS1].rows = ROW_LIM_W'(dst_regs);
     end
     if (reads_vs2) begin
-      if (narrow) begin
+      // At fractional LMUL both steps read the one wide register, so it is held at half
+      // rate until the second step has read it
+      if (narrow && lmul_l < 0) begin
+        sb.src[SRC_VS2] = opnd(vs2, wide_regs, RATE_HALF);
+      end else if (narrow) begin
         sb.src[SRC_VS2] = opnd(vs2, wide_regs, RATE_DOUBLE);
       end else if (widen && !vs2_wide) begin
         sb.src[SRC_VS2] = opnd(vs2, lmul_regs, RATE_HALF);

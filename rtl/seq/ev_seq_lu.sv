@@ -46,8 +46,12 @@ module ev_seq_lu
 
   assign half_step = instr.widen ? (step_q >> 1) : step_q;
 
+  // At fractional LMUL the wide vs2 of a narrowing is one register, which step 0 reads whole.
+  // The second step holds no element, so it reads the same two rows again rather than the
+  // register above the group (v0 above v31).
   always_comb begin
-    if (instr.narrow) vs2_step = step_q << 1;
+    if (instr.narrow && instr.vlmul[2]) vs2_step = '0;
+    else if (instr.narrow) vs2_step = step_q << 1;
     else if (instr.ext != 2'd0) vs2_step = step_q >> instr.ext;
     else if (instr.vs2_wide) vs2_step = step_q;
     else vs2_step = half_step;

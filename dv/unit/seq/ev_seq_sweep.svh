@@ -273,14 +273,12 @@
         end
       end
       u = uop_log.pop_front();
-      if (narrow) exp_vs2 = 2 * vs2 + 2 * s;
+      if (narrow && l8 < 8) exp_vs2 = 2 * vs2;
+      else if (narrow) exp_vs2 = 2 * vs2 + 2 * s;
       else if (widen && !vs2_wide) exp_vs2 = 2 * vs2 + s / 2;
       else if (ext != 0) exp_vs2 = 2 * vs2 + (s >> ext);
       else exp_vs2 = 2 * vs2 + s;
       exp_vs1 = widen ? 2 * vs1 + s / 2 : 2 * vs1 + s;
-      // The second step of a fractional narrowing group at v31 holds no element, and its vs2
-      // row lies past the file; the row number wraps
-      exp_vs2 = exp_vs2 % NUM_ROWS;
       if (u.unit != unit || int'(u.op) != op || int'(u.step) != s || u.last != (s == rows - 1) ||
           u.sew != vsew_e'(m_vtype[5:3]) || u.vm != insn[25] || int'(u.vl) != m_vl ||
           int'(u.vstart) != m_vstart || u.widen != widen || u.vs2_wide != vs2_wide ||

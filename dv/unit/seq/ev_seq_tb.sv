@@ -533,6 +533,7 @@ module ev_seq_tb;
 
   `include "ev_seq_sweep.svh"
   `include "ev_seq_rules.svh"
+  `include "ev_seq_groups.svh"
 
   resp_entry_t e;
   mem_instr_t  m;
@@ -1143,6 +1144,9 @@ module ev_seq_tb;
 
     // One case per legality rule
     run_rule_cases();
+
+    // Groups that end at v31
+    run_group_cases();
 
     // Reset in mid-traffic, then an instruction in the first cycle after it
     set_vtype(vt(2, 3), 100, 100);

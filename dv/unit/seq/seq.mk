@@ -9,6 +9,7 @@ SEQ_RUNS := 1:30:0 2:0:0 3:50:1 4:80:2 5:30:3
 SEQ_SWEEP_RUNS := 11:30:0 12:0:0 13:50:1 14:80:2
 SEQ_SWEEP_INSNS := 4000
 SEQ_TB := dv/unit/seq/ev_seq_tb.sv dv/unit/seq/ev_seq_sweep.svh dv/unit/seq/ev_seq_rules.svh \
+  dv/unit/seq/ev_seq_groups.svh \
   dv/tb/ev_tb_pkg.sv \
   dv/model/ev_ref_mem_pkg.sv dv/model/ev_fp_ref_pkg.sv dv/model/ev_ref_model_pkg.sv
 
