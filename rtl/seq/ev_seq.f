@@ -2,6 +2,7 @@ rtl/seq/ev_seq_pkg.sv
 rtl/seq/ev_seq_dec_lane.sv
 rtl/seq/ev_seq_dec_perm.sv
 rtl/seq/ev_seq_dec_red.sv
+rtl/seq/ev_seq_dec_mem.sv
 rtl/seq/ev_seq_dec.sv
 rtl/seq/ev_seq_entry.sv
 rtl/seq/ev_seq_iq.sv

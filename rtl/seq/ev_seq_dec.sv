@@ -20,21 +20,6 @@ module ev_seq_dec
     output seq_dec_t                dec_o
 );
 
-  localparam logic [2:0] WIDTH_E8 = 3'b000;
-  localparam logic [2:0] WIDTH_E16 = 3'b101;
-  localparam logic [2:0] WIDTH_E32 = 3'b110;
-  localparam logic [2:0] WIDTH_E64 = 3'b111;
-
-  localparam logic [4:0] LUMOP_UNIT = 5'b00000;
-  localparam logic [4:0] LUMOP_WHOLE = 5'b01000;
-  localparam logic [4:0] LUMOP_MASK = 5'b01011;
-  localparam logic [4:0] LUMOP_FOF = 5'b10000;
-
-  localparam logic [1:0] MOP_UNIT = 2'b00;
-  localparam logic [1:0] MOP_STRIDED = 2'b10;
-  localparam logic [1:0] MOP_IDX_UNO = 2'b01;
-  localparam logic [1:0] MOP_IDX_ORD = 2'b11;
-
   localparam logic [2:0] RM_FIRST_INVALID = 3'd5;
 
   function automatic logic [VL_W-1:0] vlmax(logic [1:0] sew, vlmul_e lmul);
@@ -63,8 +48,6 @@ module ev_seq_dec
   logic [5:0] funct6;
   logic vm;
   logic [2:0] nf;
-  logic mew;
-  logic [1:0] mop;
 
   assign opcode = insn_i[6:0];
   assign vd = insn_i[11:7];
@@ -74,8 +57,6 @@ module ev_seq_dec
   assign vm = insn_i[25];
   assign funct6 = insn_i[31:26];
   assign nf = insn_i[31:29];
-  assign mew = insn_i[28];
-  assign mop = insn_i[27:26];
 
   logic signed [3:0] lmul_l;
   logic [3:0] lmul_regs;
@@ -300,119 +281,30 @@ module ev_seq_dec
 
   // Loads and stores
   logic mem_store;
-  logic mem_width_ok;
-  vsew_e mem_eew;
   logic mem_legal;
   mem_mode_e mem_mode;
-  logic signed [3:0] mem_emul_l;
-  logic [3:0] mem_regs;
+  vsew_e mem_eew;
   logic [VL_W-1:0] mem_evl;
   vsew_e mem_sew;
   vlmul_e mem_vlmul;
-  logic [3:0] mem_fields;
-  logic [6:0] mem_group;
-  logic mem_indexed;
-  logic [3:0] mem_idx_regs;
-  logic mem_idx_overlap;
+  sb_entry_t mem_sb;
 
-  assign mem_store = opcode == OPC_STORE_FP;
-  assign mem_emul_l = 4'(signed'({2'b00, mem_eew[1:0]})) - 4'(signed'({2'b00, vtype_i.vsew[1:0]}))
-      + lmul_l;
-
-  always_comb begin
-    mem_width_ok = 1'b1;
-    unique case (funct3)
-      WIDTH_E8:  mem_eew = SEW_8;
-      WIDTH_E16: mem_eew = SEW_16;
-      WIDTH_E32: mem_eew = SEW_32;
-      WIDTH_E64: mem_eew = SEW_64;
-      default: begin
-        mem_eew = SEW_8;
-        mem_width_ok = 1'b0;
-      end
-    endcase
-
-    // element accesses at EMUL = EEW / SEW * LMUL
-    mem_legal = mem_width_ok && !mew && !vtype_i.vill;
-    mem_mode  = MEM_UNIT;
-    mem_regs  = group_regs(mem_emul_l);
-    mem_evl   = vl_i;
-    mem_sew   = vtype_i.vsew;
-    mem_vlmul = vtype_i.vlmul;
-    if (mem_emul_l < -4'sd3 || mem_emul_l > 4'sd3) mem_legal = 1'b0;
-
-    unique case (mop)
-      MOP_UNIT: begin
-        unique case (rs2_field)
-          LUMOP_UNIT: mem_mode = MEM_UNIT;
-          LUMOP_FOF: begin
-            mem_mode = MEM_FOF;
-            if (mem_store) mem_legal = 1'b0;
-          end
-          LUMOP_MASK: begin
-            mem_mode = MEM_MASK;
-            mem_regs = 4'd1;
-            mem_evl = (vl_i + VL_W'(7)) >> 3;
-            mem_sew = SEW_8;
-            mem_vlmul = LMUL_1;
-            mem_legal = mem_width_ok && !mew && !vtype_i.vill && (nf == '0) && vm &&
-                (funct3 == WIDTH_E8);
-          end
-          // whole registers ignore vtype and vl
-          LUMOP_WHOLE: begin
-            mem_mode = MEM_WHOLE;
-            mem_regs = 4'(nf) + 4'd1;
-            mem_evl = VL_W'(mem_regs) << (3'd6 - {1'b0, mem_eew[1:0]});
-            mem_sew = mem_eew;
-            mem_vlmul = nf[2] ? LMUL_8 : nf[1] ? LMUL_4 : nf[0] ? LMUL_2 : LMUL_1;
-            mem_legal = mem_width_ok && !mew && vm && (nf == 3'd0 || nf == 3'd1 ||
-                nf == 3'd3 || nf == 3'd7) && (!mem_store || funct3 == WIDTH_E8);
-          end
-          default: mem_legal = 1'b0;
-        endcase
-      end
-      MOP_STRIDED: mem_mode = MEM_STRIDED;
-      // indexed data is SEW wide at LMUL, the index takes the EEW and EMUL of the width
-      default: begin
-        mem_mode = (mop == MOP_IDX_ORD) ? MEM_IDX_ORD : MEM_IDX_UNO;
-        mem_regs = lmul_regs;
-      end
-    endcase
-
-    // segment fields each take a group of EMUL registers, at most eight in all,
-    // and never run past v31
-    mem_fields = ((mem_mode == MEM_WHOLE) || (mem_mode == MEM_MASK)) ? 4'd1 : 4'(nf) + 4'd1;
-    mem_group  = 7'(mem_regs) * 7'(mem_fields);
-    if (mem_group > 7'd8) mem_legal = 1'b0;
-    if (7'(vd) + mem_group > 7'd32) mem_legal = 1'b0;
-
-    if (!aligned(vd, mem_regs)) mem_legal = 1'b0;
-    if (!mem_store && masked && vd == '0) mem_legal = 1'b0;
-
-    // index group alignment, and where a load's data may overlap its index
-    mem_indexed = (mop == MOP_IDX_UNO) || (mop == MOP_IDX_ORD);
-    mem_idx_regs = group_regs(mem_emul_l);
-    mem_idx_overlap = ({2'b00, rs2_field} < 7'(vd) + mem_group) &&
-        (7'(vd) < {2'b00, rs2_field} + 7'(mem_idx_regs));
-    if (mem_indexed) begin
-      if (!aligned(rs2_field, mem_idx_regs)) mem_legal = 1'b0;
-      if (!mem_store) begin
-        if (nf != '0) begin
-          if (mem_idx_overlap) mem_legal = 1'b0;
-        end else if (mem_eew[1:0] < vtype_i.vsew[1:0]) begin
-          if (!narrow_overlap_ok(rs2_field, mem_idx_regs, vd, mem_regs, mem_emul_l < 0)) begin
-            mem_legal = 1'b0;
-          end
-        end else if (mem_eew[1:0] > vtype_i.vsew[1:0]) begin
-          if (!low_overlap_ok(rs2_field, mem_idx_regs, vd, mem_regs)) mem_legal = 1'b0;
-        end
-      end
-    end
-  end
+  ev_seq_dec_mem u_dec_mem (
+      .insn_i (insn_i),
+      .vtype_i(vtype_i),
+      .vl_i   (vl_i),
+      .store_o(mem_store),
+      .legal_o(mem_legal),
+      .mode_o (mem_mode),
+      .eew_o  (mem_eew),
+      .evl_o  (mem_evl),
+      .sew_o  (mem_sew),
+      .vlmul_o(mem_vlmul),
+      .sb_o   (mem_sb)
+  );
 
   // Scoreboard registration
   sb_entry_t fma_sb;
-  sb_entry_t mem_sb;
 
   always_comb begin
     fma_sb = '0;
@@ -428,14 +320,6 @@ module ev_seq_dec
     if (fma_reads_vd) fma_sb.src[SRC_VD] = opnd(vd, fma_dst_regs, RATE_SAME);
     if (masked) fma_sb.src[SRC_V0] = opnd('0, 4'd1, RATE_WHOLE);
     fma_sb.steps = STEP_CNT_W'(fma_dst_regs) << 1;
-
-    mem_sb = '0;
-    if (mem_store) mem_sb.src[SRC_VD] = opnd(vd, mem_group[3:0], RATE_SAME);
-    else mem_sb.dst = opnd(vd, mem_group[3:0], RATE_SAME);
-    if (masked) mem_sb.src[SRC_V0] = opnd('0, 4'd1, RATE_WHOLE);
-    // the page checker reads the index rows, which stay held until the ID is freed
-    if (mem_indexed) mem_sb.src[SRC_VS2] = opnd(rs2_field, mem_idx_regs, RATE_WHOLE);
-    mem_sb.steps = STEP_CNT_W'(mem_group) << 1;
   end
 
   // Integer, conversion and divide instructions
