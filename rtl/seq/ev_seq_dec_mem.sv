@@ -6,7 +6,10 @@ module ev_seq_dec_mem
   import ev_pkg::*;
   import ev_seq_pkg::*;
 (
+    // rs1 holds the base address register, which the core reads
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [    31:0] insn_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // sew_hi is never set, because a reserved SEW sets vill instead
     /* verilator lint_off UNUSEDSIGNAL */
     input  vtype_t               vtype_i,
