@@ -683,6 +683,8 @@ the split of narrowing instructions at fractional LMUL.
        (``ev_seq_lu_chk``), ``a_alloc_in_file`` (``ev_seq_chk``), and the
        ev_seq unit test (``make -f dv/unit/seq/seq.mk test-seq``), whose group
        cases put every operand group of these forms at the top of the file
-       at every SEW and LMUL. Before the fix ``a_vs2_in_group`` fired in the
-       first seed of that test, and 27 group cases failed, all of them
-       narrowings at fractional LMUL.
+       at every SEW and LMUL, with a directed ``vnsrl.wi`` at LMUL 1/2 and
+       vs2 = v31. Before the fix ``a_vs2_in_group`` fired in the first seed
+       of that test, already in its legality cases. Run past the first error,
+       that seed showed 53 firings, 27 failed group cases (all narrowings at
+       fractional LMUL) and a failed directed case.

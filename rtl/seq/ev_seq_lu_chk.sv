@@ -81,18 +81,18 @@ module ev_seq_lu_chk
     return in_rows(row, span_t'(vreg) * span_t'(ROWS_PER_REG), group_rows(emul_log));
   endfunction
 
-  function automatic logic in_opnd(logic [ROW_IDX_W-1:0] row, sb_opnd_t opnd);
-    return opnd.valid && in_rows(row, span_t'(opnd.base), span_t'(opnd.rows));
+  function automatic logic in_opnd(logic [ROW_IDX_W-1:0] row, sb_opnd_t range);
+    return range.valid && in_rows(row, span_t'(range.base), span_t'(range.rows));
   endfunction
 
   // a registered range that does not run past its group
-  function automatic logic opnd_in_group(sb_opnd_t opnd, logic [REG_IDX_W-1:0] vreg, int emul_log);
+  function automatic logic opnd_in_group(sb_opnd_t range, logic [REG_IDX_W-1:0] vreg, int emul_log);
     span_t base;
     base = span_t'(vreg) * span_t'(ROWS_PER_REG);
-    return span_t'(opnd.base) == base && span_t'(opnd.rows) <= group_rows(emul_log);
+    return span_t'(range.base) == base && span_t'(range.rows) <= group_rows(emul_log);
   endfunction
 
-  int lmul_log;
+  int lmul_l;
   int vs1_log;
   int vs2_log;
   int vd_log;
@@ -106,13 +106,13 @@ module ev_seq_lu_chk
   logic sb_ok;
 
   always_comb begin
-    lmul_log = instr.vlmul[2] ? int'(instr.vlmul) - 8 : int'(instr.vlmul);
-    vs1_log  = lmul_log;
-    if (instr.narrow || instr.vs2_wide) vs2_log = lmul_log + 1;
-    else vs2_log = lmul_log - int'(instr.ext);
+    lmul_l  = instr.vlmul[2] ? int'(instr.vlmul) - 8 : int'(instr.vlmul);
+    vs1_log = lmul_l;
+    if (instr.narrow || instr.vs2_wide) vs2_log = lmul_l + 1;
+    else vs2_log = lmul_l - int'(instr.ext);
     if (instr.mask_dst) vd_log = 0;
-    else if (instr.widen) vd_log = lmul_log + 1;
-    else vd_log = lmul_log;
+    else if (instr.widen) vd_log = lmul_l + 1;
+    else vd_log = lmul_l;
 
     vs2_pair = uop_o.vs2_row | ROW_IDX_W'(instr.narrow);
     mask_high = uop_o.vd_row + ROW_IDX_W'(ROWS_PER_REG - 1);
