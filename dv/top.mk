@@ -24,7 +24,12 @@ DVTOP_TB := dv/tb/ev_tb_pkg.sv dv/model/ev_ref_mem_pkg.sv dv/model/ev_fp_ref_pkg
 # the job count, so that the units balance over any number of jobs and ccache can reuse them.
 DVTOP_JOBS ?= 2
 DVTOP_GROUPS ?= 24
-DVTOP_FLAGS := --binary --timing --assert --coverage-user $(COV_VFLAGS) -j $(DVTOP_JOBS) --build-jobs $(DVTOP_JOBS) \
+
+# The model is compiled at -O1, which took about a third of the CPU time of -Os to compile
+# and gave faster tests
+DVTOP_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+DVTOP_FLAGS := --binary --timing --assert --coverage-user $(DVTOP_OPT) $(COV_VFLAGS) -j $(DVTOP_JOBS) \
+  --build-jobs $(DVTOP_JOBS) \
   --output-groups $(DVTOP_GROUPS) --top-module ev_tb_top \
   -Wno-fatal -Wno-lint -Wno-style -Idv/tb \
   --x-assign unique --x-initial unique
