@@ -19,5 +19,5 @@ test-cmt: $(CMT_SIM)
 	@status=0; for seed in $(CMT_SEEDS); do \
 	  $(CMT_SIM) $(COV_RUN) +seed=$$seed > $(CMT_DIR)/run-$$seed.log 2>&1 \
 	    && grep -q '^PASS' $(CMT_DIR)/run-$$seed.log \
-	    || { echo "ev_cmt seed $$seed failed"; tail -5 $(CMT_DIR)/run-$$seed.log; status=1; }; \
+	    || { echo "ev_cmt seed $$seed failed"; tail -5 $(CMT_DIR)/run-$$seed.log; status=1; break; }; \
 	done; [ $$status = 0 ] && echo "ev_cmt: PASS"; exit $$status

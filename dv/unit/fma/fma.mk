@@ -48,6 +48,7 @@ test-fma: $(FMA_SIM)
 	$(FMA_SIM) $(COV_RUN) +vectors=dv/tests/cases/fma_directed.vec +check=both \
 	  > $(FMA_DIR)/test-fma-directed.log 2>&1; status=$$?; \
 	  grep -v '^MISMATCH' $(FMA_DIR)/test-fma-directed.log | grep -E 'passed|failed|rror'; \
+	  [ $$status = 0 ] || exit 1; \
 	  $(PYTHON) dv/unit/fma/gen_vectors.py --count $(FMA_COUNT) --seed $(FMA_SEED) \
 	    --out $(FMA_DIR)/vectors.txt || exit 1; \
 	  $(FMA_SIM) $(COV_RUN) +vectors=$(FMA_DIR)/vectors.txt +check=both +reset_at=1000 > $(FMA_DIR)/test-fma.log 2>&1 \

@@ -24,5 +24,5 @@ test-ialu: $(IALU_SIM)
 	  $(IALU_SIM) $(COV_RUN) +seed=$$seed +count=$(IALU_COUNT) +verilator+rand+reset+2 \
 	    +verilator+seed+$$seed > $(IALU_DIR)/run-$$seed.log 2>&1; \
 	  grep -E 'MISMATCH|ERROR|FAILED|ev_ialu:|Assertion' $(IALU_DIR)/run-$$seed.log | head -20; \
-	  grep -q '^PASS' $(IALU_DIR)/run-$$seed.log || status=1; \
+	  grep -q '^PASS' $(IALU_DIR)/run-$$seed.log || { status=1; break; }; \
 	done; [ $$status = 0 ] && echo "ev_ialu: PASS"; exit $$status

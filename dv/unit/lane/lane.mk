@@ -34,7 +34,7 @@ test-lane: $(LANE_SIM)
 	@status=0; for seed in $(LANE_SEEDS); do \
 	  $(LANE_SIM) $(COV_RUN) +seed=$$seed +batches=60 > $(LANE_DIR)/run-$$seed.log 2>&1 \
 	    && grep -q '^PASS' $(LANE_DIR)/run-$$seed.log \
-	    || { echo "ev_lane seed $$seed failed"; tail -5 $(LANE_DIR)/run-$$seed.log; status=1; }; \
+	    || { echo "ev_lane seed $$seed failed"; tail -5 $(LANE_DIR)/run-$$seed.log; status=1; break; }; \
 	done; [ $$status = 0 ] && echo "ev_lane: all seeds PASS"; exit $$status
 
 test-lane-fma: $(LANE_FMA_SIM)

@@ -22,5 +22,5 @@ test-lsu-chk: $(LSU_CHK_SIM)
 	  set -- $$(echo $$run | tr : ' '); \
 	  $(LSU_CHK_SIM) $(COV_RUN) +verilator+seed+$$1 +verilator+rand+reset+2 +mmu_latency=$$2 +n=$$3 > $(LSU_CHK_DIR)/run-$$1.log 2>&1 \
 	    && grep -q '^PASS' $(LSU_CHK_DIR)/run-$$1.log \
-	    || { echo "ev_lsu_chk run $$run failed"; tail -5 $(LSU_CHK_DIR)/run-$$1.log; status=1; }; \
+	    || { echo "ev_lsu_chk run $$run failed"; tail -5 $(LSU_CHK_DIR)/run-$$1.log; status=1; break; }; \
 	done; [ $$status = 0 ] && echo "ev_lsu_chk: all runs PASS"; exit $$status

@@ -19,5 +19,5 @@ test-perm: $(PERM_SIM)
 	@status=0; for seed in $(PERM_SEEDS); do \
 	  $(PERM_SIM) $(COV_RUN) +seed=$$seed > $(PERM_DIR)/run-$$seed.log 2>&1 \
 	    && grep -q '^PASS' $(PERM_DIR)/run-$$seed.log \
-	    || { echo "ev_perm seed $$seed failed"; tail -5 $(PERM_DIR)/run-$$seed.log; status=1; }; \
+	    || { echo "ev_perm seed $$seed failed"; tail -5 $(PERM_DIR)/run-$$seed.log; status=1; break; }; \
 	done; [ $$status = 0 ] && echo "ev_perm: PASS"; exit $$status

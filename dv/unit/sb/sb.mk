@@ -19,5 +19,5 @@ test-sb: $(SB_SIM)
 	@status=0; for seed in $(SB_SEEDS); do \
 	  $(SB_SIM) $(COV_RUN) +seed=$$seed > $(SB_DIR)/run-$$seed.log 2>&1 \
 	    && grep -q '^PASS' $(SB_DIR)/run-$$seed.log \
-	    || { echo "ev_sb seed $$seed failed"; tail -5 $(SB_DIR)/run-$$seed.log; status=1; }; \
+	    || { echo "ev_sb seed $$seed failed"; tail -5 $(SB_DIR)/run-$$seed.log; status=1; break; }; \
 	done; [ $$status = 0 ] && echo "ev_sb: PASS"; exit $$status
