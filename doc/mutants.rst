@@ -59,8 +59,14 @@ Running
 
 ``dv/mutants/run.py`` copies the tracked and untracked source files into
 ``build/mutants/<id>``, puts the new text on the row's line and runs the row's
-test there with ``BUILD`` pointed into the copy. Each unit is first run once
-unmutated, so a kill is never a failure of the tree itself. When the old text
+test there with ``BUILD`` pointed into the copy. The row's test is the only one
+that runs, and every unit test ends at its first failing seed or check, so a
+killed row costs one failing run and not every seed. There is no unmutated run
+of its own. In ``make ci`` the unit tests of ``dv/tests.list`` run every unit
+test on the unmutated tree, so a failure of the tree fails CI there, and
+``make mutants`` alone should follow a passing ``make test``. The first row of
+every unit starts at once and the unit's other rows when it has ended, so they
+take the objects it compiled from ccache. When the old text
 is no longer on the recorded line but occurs exactly once in the file, the row
 runs on that line and the report says so. Where the text stands on several lines
 and none of them is the recorded one, ``dv/mutants/moved.txt`` pins the row to
@@ -68,11 +74,9 @@ the occurrence whose nearest nonblank line above has a given text, with its
 reason. A pinned row runs only on that occurrence. A row of that kind that
 ``moved.txt`` does not name, or whose pin is followed by no occurrence or by
 more than one, is reported as ``ambiguous line`` and fails the run, so a row
-never runs on a guessed line. Each row has a wall-clock limit of half an
-hour or four times the unmutated run, whichever is longer, and each unmutated
-run a limit of an hour. The floor was ten minutes before. It is higher
-because a killed row can run every seed of its test to the cycle watchdog,
-which takes far longer than a passing run (M001 and M005 under Results).
+never runs on a guessed line. Each row has a wall-clock limit of an hour. It
+only guards against a hang, which the testbench's cycle watchdog catches first
+and counts as a kill.
 
 The models are compiled at ``-O0``, because in most units the C++ build is
 most of a mutant run. The units named in ``dv/mutants/optimized.txt`` keep

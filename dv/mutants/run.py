@@ -211,10 +211,10 @@ def main():
     parser.add_argument("--ids", help="comma-separated row ids")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=2)
-    # A killed row can run every seed of its test to the cycle watchdog, which takes far
-    # longer than the passing unmutated run, so the least limit is half an hour.
-    parser.add_argument("--timeout", type=int, default=1800,
-                        help="least wall-clock seconds per run; 4x the unmutated run if longer")
+    # Every unit test ends at its first failing run, so the limit only guards against a hang,
+    # which the testbenches' cycle watchdogs catch first.
+    parser.add_argument("--timeout", type=int, default=3600,
+                        help="wall-clock seconds per row")
     parser.add_argument("--table", default=os.path.join(ROOT, TABLE))
     parser.add_argument("--waived", default=os.path.join(ROOT, WAIVED),
                         help="rows whose survival is waived, one id and its reason per line")
@@ -261,29 +261,11 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     files = tree_files()
 
-    # an unmutated run of every unit, so a kill means the mutant and not the tree
-    tests = sorted({(r["unit"], r["test"]) for r in rows})
+    tests = {(r["unit"], r["test"]) for r in rows}
     if len({unit for unit, _ in tests}) != len(tests):
         sys.exit("the rows of one unit name different tests")
-    baseline = {}
-
-    def run_baseline(item):
-        unit, command = item
-        dest = os.path.join(args.out, f"base-{unit}")
-        copy_tree(files, dest)
-        log_path = os.path.join(args.out, f"base-{unit}.log")
-        # The unmutated ev_red build ran past 30 minutes in a CI run. The limit only guards
-        # against a hang, which the testbenches' cycle watchdogs catch first.
-        status, seconds = run_test(command, dest, max(2 * args.timeout, 3600), log_path,
-                                   flags(unit))
-        if status == "pass" and not args.keep:
-            shutil.rmtree(dest)
-        return unit, status, seconds
 
     def run_row(row):
-        status, seconds = baseline[row["unit"]]
-        if status != "pass":
-            return row, "unit fails unmutated", "", 0.0
         dest = os.path.join(args.out, row["id"])
         copy_tree(files, dest)
         at, why = apply(row, dest, moved)
@@ -295,8 +277,7 @@ def main():
             return row, "ambiguous line", why, 0.0
         note = "" if at == int(row["line"]) else f"now line {at}"
         log_path = os.path.join(args.out, f"{row['id']}.log")
-        result, spent = run_test(row["test"], dest, max(args.timeout, 4 * seconds), log_path,
-                                 flags(row["unit"]))
+        result, spent = run_test(row["test"], dest, args.timeout, log_path, flags(row["unit"]))
         outcome = {"pass": "survived", "no build": "no build", "timeout": "timeout",
                    "stopped": "stopped"}.get(result)
         if result == "pass" and row["id"] in waived:
@@ -309,33 +290,29 @@ def main():
             shutil.rmtree(dest)
         return row, outcome, note, spent
 
-    # A unit's rows start when its own unmutated run has passed, so they share its compiled
-    # objects and do not wait for the other units. The units of optimized.txt have the
-    # longest runs and start first, then the units with most rows.
+    # No unmutated run here: the unit tests of the same CI run test the tree. The first row of
+    # every unit starts at once, and the unit's other rows when it has ended, so that they take
+    # the objects it compiled from ccache. The units of optimized.txt have the longest runs and
+    # start first, then the units with most rows.
     rows_of = {}
     for row in rows:
         rows_of.setdefault(row["unit"], []).append(row)
-    tests.sort(key=lambda item: (item[0] not in optimized, -len(rows_of[item[0]])))
+    units_in_order = sorted(rows_of, key=lambda unit: (unit not in optimized, -len(rows_of[unit])))
     results = []
     with ThreadPoolExecutor(args.jobs) as pool:
-        pending = {pool.submit(run_baseline, item): "base" for item in tests}
+        pending = {pool.submit(run_row, rows_of[unit][0]): True for unit in units_in_order}
         while pending:
             done, _ = wait(pending, return_when=FIRST_COMPLETED)
             for future in done:
-                kind = pending.pop(future)
-                if kind == "base":
-                    unit, status, seconds = future.result()
-                    baseline[unit] = (status, seconds)
-                    build = "-O0" if flags(unit) else "own flags"
-                    print(f"unmutated {unit} ({build}): {status} in {seconds / 60:.1f} min",
-                          flush=True)
-                    for row in rows_of[unit]:
-                        pending[pool.submit(run_row, row)] = "row"
-                else:
-                    row, outcome, note, spent = future.result()
-                    results.append((row, outcome, note, spent))
-                    print(f"{row['id']} {row['unit']} {outcome} ({spent / 60:.1f} min)",
-                          flush=True)
+                first = pending.pop(future)
+                row, outcome, note, spent = future.result()
+                results.append((row, outcome, note, spent))
+                build = "-O0" if flags(row["unit"]) else "own flags"
+                print(f"{row['id']} {row['unit']} ({build}) {outcome} ({spent / 60:.1f} min)",
+                      flush=True)
+                if first:
+                    for other in rows_of[row["unit"]][1:]:
+                        pending[pool.submit(run_row, other)] = False
     order = {row["id"]: number for number, row in enumerate(rows)}
     results.sort(key=lambda result: order[result[0]["id"]])
 
@@ -345,8 +322,12 @@ def main():
         where = f"{row['file']}:{row['line']}" + (f" ({note[:70]})" if note else "")
         print(f"{row['id']:6} {row['unit']:8} {row['class']:8} {row['operator']:22} "
               f"{outcome:22} {spent / 60:5.1f}  {where}")
-    total = sum(s for *_, s in results) + sum(s for _, s in baseline.values())
+    total = sum(s for *_, s in results)
     print(f"run time {total / 60:.1f} min summed over runs")
+    for unit in units_in_order:
+        spent = [s for row, _, _, s in results if row["unit"] == unit]
+        print(f"unit {unit}: {len(spent)} rows, {sum(spent) / 60:.1f} min summed, "
+              f"longest {max(spent) / 60:.1f} min")
 
     killed = sum(o in ("killed", "survived, waived") for _, o, _, _ in results)
     gone = sum(o in ("no build", "line gone") for _, o, _, _ in results)
