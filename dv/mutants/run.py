@@ -121,8 +121,10 @@ STOP_RETRIES = 2
 # The C++ of a mutant's model is compiled without optimization, except in the units of
 # optimized.txt. Where the build is most of a run, -O0 cuts it by up to five times, and what
 # the model computes is the same.
-FAST_BUILD = "VERILATOR='verilator -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 " \
-    "-MAKEFLAGS OPT_GLOBAL=-O0'"
+# MODEL_OPT is where a unit's makefile sets flags of its own, which would otherwise override
+# these.
+O0 = "-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
+FAST_BUILD = f"VERILATOR='verilator {O0}' MODEL_OPT='{O0}'"
 
 
 def run_test(command, cwd, timeout, log_path, extra):

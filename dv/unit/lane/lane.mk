@@ -9,9 +9,9 @@ LANE_SIM := $(LANE_DIR)/obj/tb_ev_lane
 LANE_FMA_SIM := $(LANE_DIR)/obj_fma/tb_ev_lane
 LANE_SEEDS := 1 2 3 4
 # The build is most of the test, and -O1 compiled in about two thirds of the CPU time of -Os
-LANE_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+MODEL_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 LANE_VFLAGS := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_ev_lane $(LANE_OPT)
+  --top-module tb_ev_lane $(MODEL_OPT)
 
 .PHONY: test-lane test-lane-fma
 

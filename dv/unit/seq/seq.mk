@@ -16,12 +16,12 @@ SEQ_TB := dv/unit/seq/ev_seq_tb.sv dv/unit/seq/ev_seq_sweep.svh dv/unit/seq/ev_s
 
 # The model is compiled at -O0. Most of the build is one large C++ file, which -Os took most of
 # 16 minutes to compile, and the runs are short at any optimization.
-SEQ_OPT ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+MODEL_OPT ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 $(SEQ_SIM): $(COV_MODE) dv/unit/seq/tb.f $(SEQ_TB) $(wildcard rtl/seq/*) rtl/ev_pkg.sv
 	mkdir -p $(SEQ_DIR)
 	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module ev_seq_tb -Idv/unit/seq $(SEQ_OPT) -Mdir $(SEQ_DIR)/obj -f dv/unit/seq/tb.f \
+	  --top-module ev_seq_tb -Idv/unit/seq $(MODEL_OPT) -Mdir $(SEQ_DIR)/obj -f dv/unit/seq/tb.f \
 	  > $(SEQ_DIR)/build.log 2>&1 || { tail -40 $(SEQ_DIR)/build.log; exit 1; }
 
 # each run is seed:backpressure percent:free delay; the sweep runs give every answer to random
