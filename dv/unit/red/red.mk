@@ -9,6 +9,10 @@ RED_SIM := $(RED_DIR)/obj/Vtb_ev_red
 RED_SEEDS ?= 1 2 3
 RED_COUNT ?= 6
 
+# At -O1 the four-lane model builds in under 2 GB, where one file at -Os needed 3 GB, and a seed
+# runs in about half a minute. At -O0 one seed ran for over 14 minutes.
+MODEL_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+
 .PHONY: test-red
 
 $(RED_SIM): $(COV_MODE) dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv dv/unit/red/tb_red_lane.sv \
@@ -16,7 +20,7 @@ $(RED_SIM): $(COV_MODE) dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv dv/unit/red/tb
   rtl/lane/ev_lane_pkg.sv rtl/lane/ev_lane_red.sv rtl/if/ev_red_lane_if.sv rtl/ev_pkg.sv
 	mkdir -p $(RED_DIR)
 	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module tb_ev_red -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \
+	  --top-module tb_ev_red $(MODEL_OPT) -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \
 	  > $(RED_DIR)/build.log 2>&1 || { tail -40 $(RED_DIR)/build.log; exit 1; }
 
 # Each seed draws its own cases; seed 2 also resets the unit in mid-instruction. The first
