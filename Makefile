@@ -34,7 +34,7 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab test coverage docs formal accuracy synth \
+.PHONY: all ci lint lint-verilator lint-slang elab elab-top test coverage docs formal accuracy synth \
   synth-fma synth-fdiv synth-perm synth-lane synth-lsu traces \
   clean
 
@@ -65,10 +65,33 @@ lint-verilator:
 lint-slang:
 	$(SLANG) --top $(TOP) -f $(RTL_F)
 
+# Elaboration in parts that run side by side: every unit on its own (syn/elab.tcl), each lane
+# with its own LANE, and the nets and loops between the units (syn/elab_top.tcl). The longest
+# parts come first.
+ELAB_UNITS := ev_seq ev_sb ev_cmt ev_perm ev_red ev_lsu ev_lane ev_v0_bcast ev_lane_join \
+  ev_lane_mask_join
+ELAB_PARTS := top ev_lsu lane0 lane1 lane2 lane3 ev_red ev_sb ev_perm ev_seq \
+  ev_cmt ev_v0_bcast ev_lane_join ev_lane_mask_join
+ELAB_PARAMS_ev_seq := MASK_CREDITS=ev_perm_pkg::MASK_CREDITS
+ELAB_JOBS ?= $(JOBS)
+
 elab:
+	rm -rf $(BUILD)/elab
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	$(MAKE) --no-print-directory -k -j $(ELAB_JOBS) $(addprefix elab-,$(ELAB_PARTS))
 	@echo "elab: PASS"
+
+elab-top:
+	ELAB_DIR=$(BUILD)/elab ELAB_UNITS="$(ELAB_UNITS)" $(YOSYS) -q -l $(BUILD)/elab/top.log \
+	  -c syn/elab_top.tcl > $(BUILD)/elab/top.out 2>&1 || { tail -20 $(BUILD)/elab/top.out; exit 1; }
+
+elab-lane%:
+	ELAB_DIR=$(BUILD)/elab ELAB_TOP=ev_lane ELAB_PARAMS="LANE=$*" $(YOSYS) -q -l $(BUILD)/elab/lane$*.log \
+	  -c syn/elab.tcl > $(BUILD)/elab/lane$*.out 2>&1 || { tail -20 $(BUILD)/elab/lane$*.out; exit 1; }
+
+elab-ev_%:
+	ELAB_DIR=$(BUILD)/elab ELAB_TOP=ev_$* ELAB_PARAMS="$(ELAB_PARAMS_ev_$*)" $(YOSYS) -q -l $(BUILD)/elab/ev_$*.log \
+	  -c syn/elab.tcl > $(BUILD)/elab/ev_$*.out 2>&1 || { tail -20 $(BUILD)/elab/ev_$*.out; exit 1; }
 
 include dv/top.mk
 include dv/mutants/mutants.mk
