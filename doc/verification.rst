@@ -1109,16 +1109,36 @@ testbench look stale to the builds under it. The mutant copies are always
 built without coverage, because ``dv/mutants/run.py`` removes ``COVERAGE``
 and ``DVTOP_COVDIR`` from their environment.
 
-``dv/mutants/run.py`` runs the unmutated test of each unit first and starts a
-unit's rows as soon as that run has passed. The copies compile their models at
-``-O0``, except the units of ``dv/mutants/optimized.txt`` (the reduction unit),
-which keep their test's own flags and start first. Every Verilator build
-compiles through ccache, so the runtime library and every model file that a
-mutant leaves unchanged are compiled once and then shared by the unmutated run
-and the rows of its unit. The unit tests of the second chain build at the
-same time as the copies and, apart from ev_red's under ``CI_COVERAGE=0``, with
-other flags (instrumented, or ``-Os`` where the copies use ``-O0``), so they
-share no objects with them.
+``dv/mutants/run.py`` has no unmutated run of its own, because the unit
+tests of the second chain run every unit test on the unmodified tree in the
+same run. Each row runs only the test of its own row, and every unit test ends
+at its first failing seed or check, so a killed row costs one failing run. The
+first row of each unit starts at once and the unit's other rows when it has
+ended. The copies compile their models at ``-O0``, except the units of
+``dv/mutants/optimized.txt`` (the reduction unit), which keep their test's own
+flags and start first. Every Verilator build compiles through ccache, so the
+runtime library and every model file that a mutant leaves unchanged are
+compiled once and then shared by the rows of a unit. The unit tests of the
+second chain build with their own flags, so they share no objects with the
+copies.
+
+``make elab`` runs in parts side by side, ``ELAB_JOBS`` at a time (the job
+count by default). Each unit instantiated in ``ev_top`` is read on its own and
+flattened (``syn/elab.tcl``), every lane once for each value of ``LANE``, and
+is checked for latches and, with Yosys ``check``, for loops and for undriven
+and multiply driven nets. ``read_slang`` drives a variable that nothing
+assigns with ``x`` through a buffer, which ``check`` counts as a driver, so
+such buffers are reported as undriven nets. A last part (``syn/elab_top.tcl``)
+reads ``ev_top`` with its hierarchy kept and checks the nets of ``ev_top``
+itself in the same way. It fails when ``ev_top`` holds an instance that is not
+one of the checked units. For the loops that pass through more than one unit,
+it then removes every flip-flop, clocked memory read and memory write, keeps
+what is left of each unit that reaches the unit's outputs, flattens that and
+runs ``check`` on it bit by bit. Yosys ``scc`` was not used, because it works
+on whole cells and reports loops through wide cells that no single bit closes
+(it finds one in ``ev_seq``, which ``check`` shows to be none). A latch written
+as an incomplete ``always_comb`` reads in as a loop through its own
+multiplexers and fails ``check``, and an ``always_latch`` gives a latch cell.
 
 The top-level testbench runs every test task in a process of its own
 (``EV_TEST`` in ``dv/tb/ev_tb_top.sv``), which Verilator turns into a coroutine
@@ -1130,6 +1150,102 @@ parallel.
 
 Stage times
 ~~~~~~~~~~~
+
+The figures below were measured on the shared eight-core build machine at a
+load of 7 to 13, with the job counts given. CPU time is user plus system time.
+
+============================================== ========== ========= ==========
+run (make target)                              wall time  CPU time  peak memory
+============================================== ========== ========= ==========
+``make elab``, two parts at a time             169 s      347 s     3.7 GB
+``make dvtop-build DVTOP_JOBS=3`` at ``-O1``   303 s      612 s     2.5 GB
+same, fast code ``-Os``, slow code ``-O0``     300 s      672 s     2.5 GB
+``make test-top`` lines, 113 tests, two jobs   628 s      717 s
+unit tests of ``dv/tests.list``, one at a time 572 s      790 s     1.8 GB
+mutant rows of seq, sb and cmt, one at a time  214 s      267 s
+============================================== ========== ========= ==========
+
+The earlier build at ``-Os`` took about 2,050 s of CPU (see below). The
+``-O1`` model also ran the tests faster than the one with its fast code at
+``-Os`` (CPU seconds):
+
+========================== ======== ====================
+test                       ``-O1``  fast code ``-Os``
+========================== ======== ====================
+``smoke``                  0.2      0.2
+``random_review_memwait``  9.0      12.1
+``red_widen_limits``       67.1     92.4
+``trace_int_fixed``        60.7     91.4
+========================== ======== ====================
+
+So the top-level testbench is built at ``-O1``. Before, the 76 tests of the
+list took 57 minutes summed at ``-Os``. The longest tests are now
+``red_widen_limits`` (125 s) and ``trace_int_fixed`` (116 s), so no test was
+moved to ``dv/tests/top_long.list``.
+
+The unit testbenches took the build and run times below (CPU seconds, build
+at two jobs). The flags in bold are the ones the makefiles now use. The ev_seq
+model is one large C++ file, and its runs take seconds, so it builds at
+``-O0``. The lane and reduction testbenches build at ``-O1``. At ``-O0`` a
+reduction seed once ran past 14 minutes.
+
+=========== ============= ============= =============================
+unit test   build         runs          flags
+=========== ============= ============= =============================
+``seq``     47            3.7           **-O0**
+``seq``     236           0.7           -O1 (most of 16 min at -Os)
+``lane``    112           3.8           **-O1**
+``lane``    154           5.0           -Os
+``red``     233 (1.8 GB)  92, 3 seeds   **-O1**
+=========== ============= ============= =============================
+
+The other eleven unit tests (``make`` of each line of ``dv/tests.list`` but
+those three) took 299 s of CPU together, 3 to 45 s each. None of the three
+long unit tests needed shorter seeds or streams in CI, so their lists are
+unchanged.
+
+Every part of ``make elab`` took under 17 s of CPU but the pass across units
+(156 s, 3.7 GB), ``ev_lsu`` (99 s, 2.9 GB) and each lane (17 s, 1.1 GB). The
+planted faults below were put into a scratch copy of the tree, never into
+the design, and ``make -k elab`` run there once with all of them:
+
+======================================= ============ ==========================
+fault                                   unit         failing part
+======================================= ============ ==========================
+``always_comb`` without its default     ev_cmt       ``ev_cmt``, loop through
+                                                     the latch's multiplexers,
+                                                     and the pass across units
+``always_latch``                        ev_seq       ``ev_seq``, latch cell
+loop of two assignments                 ev_sb        ``ev_sb``, logic loop
+assignment removed                      ev_perm      ``ev_perm``, undriven net
+second driver on a ``wire``             ev_red       ``ev_red``, multiple drivers
+a lane's write ready follows the        ev_lane,     pass across units only, a
+shared write go                         ev_top       loop through each lane
+======================================= ============ ==========================
+
+The four lane parts passed on that copy, since the last loop closes only
+through ``ev_top``. Before the undriven check was added, the removed
+assignment passed ``check``, because ``read_slang`` drives the variable with
+``x``. The earlier single-pass script relied on the same ``check`` and was
+not run on that copy.
+
+The mutant rows of ev_seq (5 rows, 2.9 minutes), ev_sb (2, 0.5 minutes) and
+ev_cmt (2, 0.1 minutes) were all killed at ``-O0`` by
+``dv/mutants/run.py --jobs 1``. The rows of the other units and the whole
+``make mutants-ci`` were not run with the new runner, and neither was a whole
+``make ci`` or ``.ci/run``.
+
+The following is an estimate, not a measurement. By the CPU times above, with
+lint (233 s) and the proofs (328 s) as measured for the previous version, and
+about 30 s per mutant row (the mean of the nine rows above) and about 265 s
+for each of the two ev_red rows (its build and one seed), ``make ci`` needs
+about 4,700 s of CPU, against 390 minutes before. On two jobs that is at
+least 40 minutes, and we expect about 45 to 50 minutes for ``.ci/run``. On
+eight idle cores it is bounded by the top-level chain, about 3 minutes of
+build and the longest test of about 2 minutes, and by the mutant chain, so we
+expect about 15 minutes.
+
+Older figures follow.
 
 A ``.ci/run`` of this version, without coverage, passed in 56.5 minutes
 (351.8 minutes of user CPU) on a clean clone and the eight-core, 23 GB build
