@@ -96,9 +96,10 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on the shipped file list, with
-the waivers and their reasons in `rtl/lint.vlt`), `make elab` (Yosys reads the
-whole design and finds no latch, combinational loop, undriven or multiply
-driven net), `make formal` (the SymbiYosys proofs), `make docs` (docutils
+the waivers and their reasons in `rtl/lint.vlt`), `make elab` (Yosys reads each unit
+on its own and finds no latch, combinational loop, undriven or multiply
+driven net, then checks the nets of `ev_top` and the loops across units, all
+in parts side by side), `make formal` (the SymbiYosys proofs), `make docs` (docutils
 builds every page of `doc/` without a warning), the unit and top-level tests
 of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) and the
 mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
@@ -108,7 +109,11 @@ top-level test runs once on a testbench built with line coverage, and the
 run ends with the coverage report of `make coverage`, which fails below its
 limits. The default is `CI_COVERAGE=0` (plain tests, no report) until the
 report has passed a whole run. `.ci/run` installs what the run needs and calls `make ci` with one job
-per core. Other targets are `make synth` and the
+per core it may use (`nproc`, which follows `taskset`). The 5,000-instruction
+streams `random_long`, `random_units_long`, `random_segidx_long`,
+`random_review_long` and `random_wrport_long` run only in
+`dv/tests/top_long.list` (`make test-top-long`), beside further seeds of tests
+that CI runs with one seed. Other targets are `make synth` and the
 single-unit runs `make synth-seq`, `synth-sb`, `synth-cmt`, `synth-fma`,
 `synth-fdiv`, `synth-perm`, `synth-red`, `synth-lane` and `synth-lsu`,
 `make ready-cone` (the input cones of one lane's shared port readies in
@@ -152,7 +157,7 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and the registered owners of the shared write ports | positive slack | 223,837 cells (20,652 flip-flops), +755.4 ps worst slack and no failing endpoint, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_perm and ev_red (design review R45). Every bank flip-flop has more than 1 ns of slack. The run before the write owners, also before the pick change of R38, gave 222,132 cells and +626.4 ps on the same path (223,512 cells and +502.1 ps before the registered read grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | 56.5 minutes for a `.ci/run` of this version without coverage (missed), on a clean clone, with another testbench build and a small Yosys run beside it for most of the run. 132 checks passed and none failed, among them all 41 mutant rows (40 killed, M042 waived). The top-level testbench took 35 minutes to build, lint 18, elaboration 43 (8.4 GB), the proofs 14, and the top-level tests ended 46 minutes into the run. The mutant chain ended last, at 56 minutes, set by ev_red: its unmutated run took 18 minutes and M045 and M046 then 23 minutes each, every one of its three seeds running on to the whole-run watchdog. The unit test of ev_red now ends at its first failing seed, which was not in that run. The tree that landed adds only documents, layout settings, a netlist proof target and that change to the run. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
+| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | not run since the stages were made cheaper (an estimate of about 15 minutes, not measured, is in the CI section of `doc/verification.rst`). Before that, 56.5 minutes for a `.ci/run` without coverage (missed), on a clean clone, with another testbench build and a small Yosys run beside it for most of the run. 132 checks passed and none failed, among them all 41 mutant rows (40 killed, M042 waived). The top-level testbench took 35 minutes to build, lint 18, elaboration 43 (8.4 GB), the proofs 14, and the top-level tests ended 46 minutes into the run. The mutant chain ended last, at 56 minutes, set by ev_red: its unmutated run took 18 minutes and M045 and M046 then 23 minutes each, every one of its three seeds running on to the whole-run watchdog. The unit test of ev_red now ends at its first failing seed, which was not in that run. The tree that landed adds only documents, layout settings, a netlist proof target and that change to the run. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
 | RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests, on the RTL before the functions with a `return` in each arm were rewritten (not yet measured again) | `make coverage` |
 | RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
@@ -573,26 +578,22 @@ stores used single-beat transfers, and it passes with the store bursts.
   have not been laid out. `ev_seq` and `ev_lsu_rd` are over the 50,000-cell
   limit and are laid out as their children, whose cells have not all been
   counted (see Place and route).
-- CI misses its budgets (about ten minutes for lint, elaboration and tests,
-  half an hour for the whole run, and at most an hour with coverage). A
-  `.ci/run` of this version without coverage passed in 56.5 minutes on a
-  clean clone, with another build beside it for most of the run. The
-  elaboration (43 minutes) and the top-level testbench build (35 minutes) are
-  the longest single steps, and the mutant chain ended last because of ev_red.
-  Its unmutated run (18 minutes) and its two rows (23 minutes each) build
-  the four-lane model at `-Os`, since its simulation at `-O0` is too slow.
-  The previous version's `.ci/run` took 4,283 s on eight otherwise idle
-  cores and failed only in the mutant stage. Its mutant chain ran eight
-  copies at a time, each at `-Os` with two build threads, beside the rest of
-  CI, and every ev_seq and ev_red copy ran all of its test's seeds after the
-  first had failed. In this version the top-level tests wait only for their
-  own build, `make ci` runs half as many mutant copies as it has jobs, every
-  copy except ev_red's is built at `-O0`, and the ev_seq and ev_red unit
-  tests end at their first failing run. With `CI_COVERAGE=1`, `make ci` runs
-  every test once on instrumented testbenches and then the coverage report.
-  The default is 0, so CI runs without coverage, because the report has not
-  passed a whole run, and a `.ci/run` with coverage has not been timed. The
-  CI section of `doc/verification.rst` gives the stage times.
+- CI has not been timed since its stages were made cheaper, so whether it
+  meets its budgets is not known. The last `.ci/run` (56.5 minutes, 390
+  minutes of CPU) missed them. Since then `make elab` runs in parts side by
+  side (169 s, 347 s of CPU, 3.7 GB at most, `make elab`), the top-level
+  testbench builds at `-O1` (303 s, 612 s of CPU at three jobs, `make
+  dvtop-build`), its 113 tests took 717 s of CPU (`make test-top`), the unit
+  tests 790 s of CPU (`make test`, unit chain one test at a time, ev_seq at
+  `-O0`, the lane and ev_red at `-O1`), and a mutant row runs only its own test
+  up to the first failure, with no unmutated run of its own. Only the rows of
+  ev_seq, ev_sb and ev_cmt were run that way (`dv/mutants/run.py`, all
+  killed). From these figures we estimate, without having measured it, about
+  4,700 s of CPU for `make ci`, so about 45 to 50 minutes for `.ci/run` on two
+  cores and about 15 minutes on eight idle cores. With `CI_COVERAGE=1`,
+  `make ci` runs every test once on instrumented testbenches and then the
+  coverage report. The default is 0, because the report has not passed a
+  whole run. The CI section of `doc/verification.rst` gives the stage times.
 - Every access other than an indexed one asks the MMU once per page
   (`make -f dv/unit/lsu_chk/lsu_chk.mk test-lsu-chk` counts the requests of
   every check, and `mmu_once_per_page` those of strided accesses over up to 48
