@@ -1162,7 +1162,7 @@ run (make target)                              wall time  CPU time  peak memory
 same, fast code ``-Os``, slow code ``-O0``     300 s      672 s     2.5 GB
 ``make test-top`` lines, 113 tests, two jobs   628 s      717 s
 unit tests of ``dv/tests.list``, one at a time 572 s      790 s     1.8 GB
-mutant rows of seq, sb and cmt, one at a time  214 s      267 s
+19 mutant rows of 8 units, one at a time       407 s      535 s
 ============================================== ========== ========= ==========
 
 The earlier build at ``-Os`` took about 2,050 s of CPU (see below). The
@@ -1229,15 +1229,17 @@ assignment passed ``check``, because ``read_slang`` drives the variable with
 ``x``. The earlier single-pass script relied on the same ``check`` and was
 not run on that copy.
 
-The mutant rows of ev_seq (5 rows, 2.9 minutes), ev_sb (2, 0.5 minutes) and
-ev_cmt (2, 0.1 minutes) were all killed at ``-O0`` by
-``dv/mutants/run.py --jobs 1``. The rows of the other units and the whole
-``make mutants-ci`` were not run with the new runner, and neither was a whole
-``make ci`` or ``.ci/run``.
+Nineteen mutant rows were run at ``-O0`` by ``dv/mutants/run.py --jobs 1``
+in two runs, and every one was killed. Per unit, in minutes of wall time
+summed over its rows: ev_seq 2.9 (5 rows), lane 1.5 (2), perm 0.6 (2), sb 0.5
+(2), ialu 0.5 (2), fdiv 0.4 (2), cvt 0.2 (2) and cmt 0.1 (2). The longest row
+was M001 (ev_seq, 1.1 minutes). The rows of fma, lsu, lsu_chk and red and the
+whole ``make mutants-ci`` were not run with the new runner, and neither was a
+whole ``make ci`` or ``.ci/run``.
 
 The following is an estimate, not a measurement. By the CPU times above, with
 lint (233 s) and the proofs (328 s) as measured for the previous version, and
-about 30 s per mutant row (the mean of the nine rows above) and about 265 s
+about 30 s per mutant row (the mean of the 19 rows above is 28 s) and about 265 s
 for each of the two ev_red rows (its build and one seed), ``make ci`` needs
 about 4,700 s of CPU, against 390 minutes before. On two jobs that is at
 least 40 minutes, and we expect about 45 to 50 minutes for ``.ci/run``. On

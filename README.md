@@ -586,9 +586,9 @@ stores used single-beat transfers, and it passes with the store bursts.
   dvtop-build`), its 113 tests took 717 s of CPU (`make test-top`), the unit
   tests 790 s of CPU (`make test`, unit chain one test at a time, ev_seq at
   `-O0`, the lane and ev_red at `-O1`), and a mutant row runs only its own test
-  up to the first failure, with no unmutated run of its own. Only the rows of
-  ev_seq, ev_sb and ev_cmt were run that way (`dv/mutants/run.py`, all
-  killed). From these figures we estimate, without having measured it, about
+  up to the first failure, with no unmutated run of its own. 19 rows of eight
+  units were run that way (`dv/mutants/run.py`, all killed). The rows of
+  fma, lsu, lsu_chk and ev_red were not. From these figures we estimate, without having measured it, about
   4,700 s of CPU for `make ci`, so about 45 to 50 minutes for `.ci/run` on two
   cores and about 15 minutes on eight idle cores. With `CI_COVERAGE=1`,
   `make ci` runs every test once on instrumented testbenches and then the
