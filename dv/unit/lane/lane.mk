@@ -8,8 +8,10 @@ LANE_DIR := $(BUILD)/lane
 LANE_SIM := $(LANE_DIR)/obj/tb_ev_lane
 LANE_FMA_SIM := $(LANE_DIR)/obj_fma/tb_ev_lane
 LANE_SEEDS := 1 2 3 4
+# The build is most of the test, and -O1 compiled in about two thirds of the CPU time of -Os
+MODEL_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 LANE_VFLAGS := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_ev_lane
+  --top-module tb_ev_lane $(MODEL_OPT)
 
 .PHONY: test-lane test-lane-fma
 
@@ -34,7 +36,7 @@ test-lane: $(LANE_SIM)
 	@status=0; for seed in $(LANE_SEEDS); do \
 	  $(LANE_SIM) $(COV_RUN) +seed=$$seed +batches=60 > $(LANE_DIR)/run-$$seed.log 2>&1 \
 	    && grep -q '^PASS' $(LANE_DIR)/run-$$seed.log \
-	    || { echo "ev_lane seed $$seed failed"; tail -5 $(LANE_DIR)/run-$$seed.log; status=1; }; \
+	    || { echo "ev_lane seed $$seed failed"; tail -5 $(LANE_DIR)/run-$$seed.log; status=1; break; }; \
 	done; [ $$status = 0 ] && echo "ev_lane: all seeds PASS"; exit $$status
 
 test-lane-fma: $(LANE_FMA_SIM)
