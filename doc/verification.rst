@@ -39,6 +39,7 @@ file                             contents
                                  page and the core's scalar accesses
 ``dv/tb/ev_seg_check_tests.svh`` unit-stride segment cases with a check after every
                                  access (design review rows R46 to R52)
+``dv/tb/ev_tlb_tests.svh``       MMU requests at the micro-TLB's 16-entry bound
 ``dv/tb/ev_trace_replay.svh``    the trace reader
 ``dv/tb/ev_tb_cov.sv``           the covergroups
 ``dv/tb/ev_tb_dpi.cpp``          writes the coverage data file before the testbench
@@ -628,6 +629,20 @@ mmu_once_indexed        ``vluxei64``, ``vsoxei64`` and ``vsuxei64`` alone with t
                         visit (a run of consecutive elements on the page),
                         because the specification lets an indexed access ask
                         again only for a page that the micro-TLB has evicted
+tlb_bound_indexed       ``vluxei64``, ``vsoxei64`` and ``vsuxei64`` alone with the
+                        micro-TLB flushed, whose elements visit page P, then 15,
+                        16 or 17 other pages, then P and the first other page
+                        again, on a one-cycle and on a noisy MMU. The requests per
+                        page must equal those of a 16-entry table filled in turn
+                        (a page leaves once 16 others have been filled after it):
+                        with 15 others no page is asked for twice, with 16 P is
+                        asked for again and its new fill evicts the first other
+                        page, with 17 both have left
+tlb_bound_strided       the same visits by two strided loads or stores: the first
+                        walks P and the 15, 16 or 17 pages after it, the second P
+                        and the next page, with the micro-TLB flushed before the
+                        first only. The requests of both must equal those of the
+                        same table
 two_timings             ``random_review_memwait`` (seed 77) under two bus timings
                         through ``run_two_timings.sh``; the program checksums must
                         be equal
@@ -1066,6 +1081,19 @@ encodings over every opcode group, SEW, LMUL, mask and tail policy, vstart,
 frm and the CSR and vset forms, each answer checked against the reference
 model. The top-level ``decode_sweep`` sends legal and illegal encodings
 through the issue port and checks every answer against the reference model.
+It then sends a list of reserved encodings and their legal neighbours, one
+rule of RVV 1.0 each (segment stores with sumop 10000, ``vcompress`` with a
+misaligned or masked form, whole-register and mask accesses of a reserved
+width or count, ``mew``, the overlap rules of slides, gathers, mask scans,
+narrowing and widening forms and indexed segment loads, ``vid.v`` and
+``vmv.x.s`` fields, FP conversions at SEW 8 and index and ``vrgatherei16``
+EMUL limits). There the design is compared with the model as everywhere, and
+the model's answer with the one the specification gives.
+
+Every test compares the design's answer with the model's for every accepted
+instruction. The issue model also keeps each instruction on whose legality
+the two differ, and the end of every test lists them all with the instruction
+word, vtype, vl, vstart, frm and both answers, and fails.
 
 CI and longer runs
 ~~~~~~~~~~~~~~~~~~

@@ -109,6 +109,68 @@
     endcase
   endfunction
 
+  // An encoding whose answer RVV 1.0 fixes. The issue model compares the design with the model
+  // as for every instruction, and here the model is held to the specification as well.
+  task automatic decode_pinned(input string where, input logic [31:0] insn,
+                               input logic [63:0] rs1, input bit legal);
+    u_issue.issue(insn, rs1);
+    if ((u_issue.last_expected.kind != RESP_ILLEGAL) != legal)
+      tb_error($sformatf("%s: 0x%08h the model answers %s, RVV 1.0 makes it %s", where, insn,
+                         resp_str(u_issue.last_expected), legal ? "legal" : "reserved"));
+  endtask
+
+  function automatic logic [31:0] decode_op(logic [5:0] funct6, logic [2:0] funct3, int vd,
+                                            int vs1, int vs2, bit vm = 1);
+    return {funct6, vm, 5'(vs2), 5'(vs1), funct3, 5'(vd), OPC_OPV};
+  endfunction
+
+  // Reserved encodings and their legal neighbours, one rule each
+  task automatic decode_pinned_forms();
+    vsetvli(16, 0, -1);
+    decode_pinned("masked vcompress", decode_op(6'b010111, 3'b010, 16, 24, 8, 0), 0, 0);
+    decode_pinned("vs2r.v with width e16", enc_mem(1, 1, 0, 1, 5'b01000, X_BASE, 16, 8),
+                  VA_DATA, 0);
+    decode_pinned("vs2r.v", enc_mem(1, 1, 0, 1, 5'b01000, X_BASE, 8, 8), VA_DATA, 1);
+    decode_pinned("vl3re8.v", enc_mem(0, 2, 0, 1, 5'b01000, X_BASE, 8, 8), VA_DATA, 0);
+    decode_pinned("vlm.v with width e16", enc_mem(0, 0, 0, 1, 5'b01011, X_BASE, 16, 8),
+                  VA_DATA, 0);
+    decode_pinned("vluxei8 with mew 1", enc_mem(0, 0, 1, 1, 16, X_BASE, 8, 8) | (32'd1 << 28),
+                  VA_DATA, 0);
+    decode_pinned("vrgather.vv with vd on vs1", decode_op(6'b001100, 3'b000, 8, 8, 16), 0, 0);
+    decode_pinned("vslideup.vx with vd on vs2", decode_op(6'b001110, 3'b100, 8, X_AVL, 8), 2, 0);
+    decode_pinned("vslidedown.vx with vd on vs2", decode_op(6'b001111, 3'b100, 8, X_AVL, 8), 2,
+                  1);
+    decode_pinned("vmsbf.m with vd on vs2", decode_op(6'b010100, 3'b010, 8, 1, 8), 0, 0);
+    decode_pinned("vmsbf.m", decode_op(6'b010100, 3'b010, 9, 1, 8), 0, 1);
+    decode_pinned("vid.v with vs2 v8", decode_op(6'b010100, 3'b010, 8, 17, 8), 0, 0);
+    decode_pinned("masked vmv.x.s", decode_op(6'b010000, 3'b010, X_RD, 0, 8, 0), 0, 0);
+    decode_pinned("vnsrl.wi with vd the lowest register of vs2",
+                  decode_op(6'b101100, 3'b011, 8, 3, 8), 0, 1);
+    decode_pinned("vnsrl.wi with vd the highest register of vs2",
+                  decode_op(6'b101100, 3'b011, 9, 3, 8), 0, 0);
+    decode_pinned("vwadd.vv with vs2 the highest register of vd",
+                  decode_op(6'b110001, 3'b010, 8, 20, 9), 0, 1);
+    decode_pinned("vwadd.vv with vs2 the lowest register of vd",
+                  decode_op(6'b110001, 3'b010, 8, 20, 8), 0, 0);
+    decode_pinned("vloxseg2ei16 with the data over the index",
+                  enc_mem(0, 1, 3, 1, 9, X_BASE, 16, 8), VA_DATA, 0);
+
+    // a fractional LMUL: a widening destination may not overlap its source at all
+    vsetvli(16, 7, -1);
+    decode_pinned("vwadd.vv at LMUL 1/2 with vs2 on vd", decode_op(6'b110001, 3'b010, 8, 20, 8),
+                  0, 0);
+
+    vsetvli(8, 0, -1);
+    decode_pinned("vfwcvt.f.x.v at SEW 8", decode_op(6'b010010, 3'b001, 16, 11, 8), 0, 1);
+    decode_pinned("vfwcvt.f.f.v at SEW 8", decode_op(6'b010010, 3'b001, 16, 12, 8), 0, 0);
+    vsetvli(8, 3, -1);
+    decode_pinned("vrgatherei16.vv at SEW 8 and LMUL 8", decode_op(6'b001110, 3'b000, 24, 16, 8),
+                  0, 0);
+    vsetvli(8, 1, -1);
+    decode_pinned("vluxei64 at SEW 8 and LMUL 2", enc_mem(0, 0, 1, 1, 16, X_BASE, 64, 8),
+                  VA_DATA, 0);
+  endtask
+
   task automatic test_decode_sweep();
     int count = 400;
     void'($value$plusargs("DECODE_COUNT=%d", count));
@@ -146,22 +208,24 @@
     u_issue.frm = FRM_RNE;
     settle("decode sweep");
 
-    // reserved forms that the random draw rarely reaches: segment stores with sumop 10000, and
-    // vcompress with a vs2 group off its LMUL alignment next to an aligned one
+    tb_info($sformatf("decode sweep: %0d answers compared with the model, %0d of them illegal",
+                      u_issue.responses, u_issue.illegal_expected));
+
+    // forms that the random draw rarely reaches
     for (int nf = 2; nf <= 8; nf++) begin
       vsetvli(8, 0, -1);
-      u_issue.issue(enc_mem(1, nf - 1, 0, 1, 5'b10000, X_BASE, 8, 8), VA_DATA);
-      expect_response($sformatf("vsseg%0d with sumop 10000", nf), RESP_ILLEGAL);
+      decode_pinned($sformatf("vsseg%0d with sumop 10000", nf),
+                    enc_mem(1, nf - 1, 0, 1, 5'b10000, X_BASE, 8, 8), VA_DATA, 0);
     end
     for (int lcode = 1; lcode <= 3; lcode++) begin
       int regs = 1 << lcode;
       vsetvli(16, lcode, -1);
-      u_issue.issue({6'b010111, 1'b1, 5'(8 + regs / 2), 5'd24, 3'b010, 5'd0, OPC_OPV});
-      expect_response($sformatf("vcompress at %s with vs2 v%0d", lmul_name(lcode), 8 + regs / 2),
-                      RESP_ILLEGAL);
-      u_issue.issue({6'b010111, 1'b1, 5'd8, 5'd24, 3'b010, 5'd0, OPC_OPV});
-      expect_response($sformatf("vcompress at %s with vs2 v8", lmul_name(lcode)), RESP_ACCEPT);
+      decode_pinned($sformatf("vcompress at %s with vs2 v%0d", lmul_name(lcode), 8 + regs / 2),
+                    {6'b010111, 1'b1, 5'(8 + regs / 2), 5'd24, 3'b010, 5'd0, OPC_OPV}, 0, 0);
+      decode_pinned($sformatf("vcompress at %s with vs2 v8", lmul_name(lcode)),
+                    {6'b010111, 1'b1, 5'd8, 5'd24, 3'b010, 5'd0, OPC_OPV}, 0, 1);
     end
+    decode_pinned_forms();
     settle("decode sweep, reserved forms");
     dump_and_check("decode sweep");
   endtask

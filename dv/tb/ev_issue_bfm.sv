@@ -41,6 +41,10 @@ module ev_issue_bfm
     longint accept_cycle;
     int number;
     bit is_mem;
+    logic [63:0] vtype;
+    int unsigned vl;
+    int unsigned vstart;
+    logic [2:0] frm;
   } pending_t;
   pending_t pending_q[$];
 
@@ -56,6 +60,11 @@ module ev_issue_bfm
   longint last_resp_cycle = -1;
   longint last_answer_latency = -1;
   resp_t last_resp;
+  resp_t last_expected;
+
+  // Answers where the model and the design differ on whether the instruction is legal
+  int illegal_expected = 0;
+  string legality_log[$];
   int accept_cycles[$];
   bit record_accepts = 0;
 
@@ -100,6 +109,10 @@ module ev_issue_bfm
           tb_error($sformatf("issue: 0x%08h accepted behind a trap before issue_trap_taken_i",
                              issue_insn));
         ev_tb_top.u_cov.sample_insn(issue_insn, issue_frm);
+        p.vtype = ev_ref_model_pkg::vtype;
+        p.vl = ev_ref_model_pkg::vl;
+        p.vstart = ev_ref_model_pkg::vstart;
+        p.frm = issue_frm;
         p.expected = ev_ref_model_pkg::execute(issue_insn, issue_rs1, issue_rs2, issue_frm,
                                                issue_vxrm);
         p.insn = issue_insn;
@@ -162,6 +175,12 @@ module ev_issue_bfm
     end
     p = pending_q.pop_front();
     e = p.expected;
+    last_expected = e;
+    if (e.kind == RESP_ILLEGAL) illegal_expected++;
+    if ((seen.kind == RESP_ILLEGAL) != (e.kind == RESP_ILLEGAL))
+      legality_log.push_back($sformatf({"#%0d 0x%08h at vtype 0x%0h vl %0d vstart %0d frm %0d:",
+                                        " model %s, design %s"}, p.number, p.insn, p.vtype, p.vl,
+                                       p.vstart, p.frm, resp_str(e), resp_str(seen)));
     if (seen.kind != e.kind) bad = 1;
     else if ((e.kind == RESP_VALUE || e.kind == RESP_TRIM) && seen.value != e.value) bad = 1;
     else if (e.kind == RESP_FAULT &&

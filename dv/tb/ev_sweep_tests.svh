@@ -101,6 +101,8 @@
         dump_and_check($sformatf("sweep at SEW %0d LMUL %s", sew, lmul_name(lcode)));
       end
     end
+    tb_info($sformatf("class sweep: %0d answers compared with the model, %0d of them illegal",
+                      u_issue.responses, u_issue.illegal_expected));
   endtask
 
   // Page and access faults on 2 MiB and 1 GiB pages, each placed just above a good page of its

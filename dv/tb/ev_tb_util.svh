@@ -232,8 +232,19 @@
     if (mismatches > 4) tb_error($sformatf("%s: %0d memory bytes differ", where, mismatches));
   endfunction
 
+  // Every instruction whose legality the model and the design answer differently, in full.
+  // The issue model has already failed the test on each; this gives the whole list.
+  function automatic void report_legality(string where);
+    foreach (u_issue.legality_log[k])
+    tb_info({where, ": legality differs, ", u_issue.legality_log[k]});
+    if (u_issue.legality_log.size() > 0)
+      tb_error($sformatf("%s: the model and the design differ on the legality of %0d instructions",
+                         where, u_issue.legality_log.size()));
+  endfunction
+
   task automatic end_of_test_checks();
     wait_drained();
+    report_legality("end of test");
     check_flags("end of test");
     if (!skip_final_dump) dump_and_check("end of test");
     compare_memory("end of test");
