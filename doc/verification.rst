@@ -637,12 +637,16 @@ tlb_bound_indexed       ``vluxei64``, ``vsoxei64`` and ``vsuxei64`` alone with t
                         (a page leaves once 16 others have been filled after it):
                         with 15 others no page is asked for twice, with 16 P is
                         asked for again and its new fill evicts the first other
-                        page, with 17 both have left
-tlb_bound_strided       the same visits by two strided loads or stores: the first
-                        walks P and the 15, 16 or 17 pages after it, the second P
-                        and the next page, with the micro-TLB flushed before the
-                        first only. The requests of both must equal those of the
-                        same table
+                        page, with 17 both have left. A last case hits P after 15
+                        others, fills a 16th page and comes back to P, which must
+                        be asked for again, because a hit does not renew an entry
+tlb_bound_strided       the same visits by strided loads or stores, split over two
+                        or three instructions because a strided walk never comes
+                        back to a page: the first walks P and the 15, 16 or 17
+                        pages after it, the second P and the next page (or P and
+                        the 16th page, then a third P alone), with the micro-TLB
+                        flushed before the first only. The requests of all of
+                        them must equal those of the same table
 two_timings             ``random_review_memwait`` (seed 77) under two bus timings
                         through ``run_two_timings.sh``; the program checksums must
                         be equal
