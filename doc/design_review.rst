@@ -38,6 +38,8 @@ testbench. Of the tests these rows and R44 name, ``lane_unit`` (seven seeds),
 the checkers inside it, ``make ready-cone`` and ``make synth-lane`` were run
 on the new grant and pass. The top-level tests they name have not yet been
 run on it, because its top-level testbench had not finished building.
+A review of the segment, write-owner and reduction landings added R58 and R59,
+which record gaps in the reference model and the tests.
 
 .. list-table::
    :header-rows: 1
@@ -661,3 +663,34 @@ run on it, because its top-level testbench had not finished building.
      - ``lane_unit`` (shared write test, LSU and ``ev_perm`` in opposite
        banks), ``vrgather_rate``, ``seg_rate``, ``gather``,
        ``fma_loop_64``
+   * - R58
+     - ``vsseg2e8.v`` to ``vsseg8e8.v`` with sumop 10000, and ``vcompress.vm``
+       at LMUL 2 to 8 with a ``vs2`` group off its alignment. RVV 1.0
+       reserves both. The reference model answered them legal, so the decode
+       sweeps sent neither and a design that executed them would have passed.
+     - major
+     - none in the design, which answers both illegal. The model answers
+       them illegal, and the decode sweep sends them among a list of reserved
+       encodings and their legal neighbours, one rule each, where the model's
+       answer is also held to the specification. The issue model lists every
+       instruction whose legality the model and the design answer differently,
+       with the instruction word, vtype and both answers, and the test fails.
+       The rest of the model's legality was compared with a separate reading
+       of the specification over 33.7 million encodings (every memory form
+       and 40 arithmetic, permutation, mask and reduction forms, 19 register
+       numbers per field, every SEW and LMUL, both vm) without a difference.
+     - ``decode_sweep``, ``class_sweep``, ``make -f dv/tests/traces.mk
+       model-legality``
+   * - R59
+     - An indexed access that visits a page, then exactly 16 or 17 other
+       pages, then the same page again. The micro-TLB holds 16 entries,
+       replaced in turn, so the page has left and the access must ask again,
+       while after 15 others it must not. No test counted the requests at
+       this bound.
+     - minor
+     - none in the design. The new tests count the requests per page
+       against a 16-entry table filled in turn, for indexed loads and
+       stores within one instruction and for strided accesses split over
+       instructions, at 15, 16 and 17 other pages, and with a hit on the
+       page before the 16th fill, on a one-cycle and a noisy MMU.
+     - ``tlb_bound_indexed``, ``tlb_bound_strided``

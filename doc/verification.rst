@@ -198,6 +198,15 @@ and the fflags of the trace comments. The traces ``fp_cvt_div`` and
 ``reductions`` clear fflags before each FP instruction, so their flags are
 compared exactly.
 
+The model's legality answers are checked on their own as well. ``make -f
+dv/tests/traces.mk model-legality`` (``dv/tb/ev_model_legality.sv``) runs the
+model on every load and store encoding (width, mew, mop, nf, vm, every vs2 or
+lumop value and 19 destination numbers) and on 40 arithmetic, permutation,
+mask and reduction forms with vd, vs1 and vs2 from the same 19 numbers, both
+vm, at every SEW and LMUL. A second reading of RVV 1.0 and the interface
+specification, written apart from the model with one rule per form, gives the
+expected answer, and any difference fails. It needs about a minute.
+
 A memory instruction walks its active elements in order, finds the first
 faulting byte and answers as the interface specification states, and only the
 elements below the fault take effect. A fault-only-first load answers RESP_FAULT

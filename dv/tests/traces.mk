@@ -36,3 +36,21 @@ model-traces: $(MODEL_TRACE_BIN)
 	  echo "$$out" | grep -E '^(PASS|FAIL|\[)'; \
 	  echo "$$out" | grep -q '^PASS' || status=1; \
 	done; exit $$status
+
+# The reference model's legality answers against a second reading of the specification
+MODEL_LEGALITY_BIN := $(BUILD)/model_legality/obj/ev_model_legality
+MODEL_LEGALITY_SRC := rtl/ev_pkg.sv dv/tb/ev_tb_pkg.sv dv/model/ev_ref_mem_pkg.sv \
+  dv/model/ev_fp_ref_pkg.sv dv/model/ev_ref_model_pkg.sv dv/tb/ev_model_legality.sv
+
+.PHONY: model-legality
+
+$(MODEL_LEGALITY_BIN): $(MODEL_LEGALITY_SRC)
+	mkdir -p $(BUILD)/model_legality
+	verilator --binary -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module ev_model_legality -Mdir $(BUILD)/model_legality/obj -o ev_model_legality \
+	  $(MODEL_LEGALITY_SRC) > $(BUILD)/model_legality/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/model_legality/build.log; exit 1; }
+
+model-legality: $(MODEL_LEGALITY_BIN)
+	@out=$$($(MODEL_LEGALITY_BIN)); echo "$$out" | grep -v '^- '; \
+	  echo "$$out" | grep -q '^PASS model_legality' || exit 1
