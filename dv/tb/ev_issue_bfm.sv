@@ -62,7 +62,8 @@ module ev_issue_bfm
   resp_t last_resp;
   resp_t last_expected;
 
-  // Answers where the model and the design differ on whether the instruction is legal
+  // Illegal answers of the model, and the instructions whose legality the model and the
+  // design answer differently
   int illegal_expected = 0;
   string legality_log[$];
   int accept_cycles[$];
