@@ -68,8 +68,9 @@ test once as it is and once with another ``+BUS_SEED`` and more AXI latency,
 and fails unless both pass, end at different cycles and print one checksum.
 ``+ERROR_LINES=<n>`` prints the first n errors instead of 20, and
 ``+STEP_DUMPS`` runs a ``random_units`` or ``random_red`` program in step mode
-with a dump after every instruction, so the first wrong register write of a
-failing seed can be found. Both are for diagnosis only.
+with a dump after every instruction (``decode_sweep`` runs in step mode anyway
+and takes the same switch), so the first wrong register write of a failing
+seed can be found. Both are for diagnosis only.
 Verilator's own random
 initialization (``+verilator+rand+reset+2``) starts the vector register file
 and all uninitialized state at random values, so a test that depends on the

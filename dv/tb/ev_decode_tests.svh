@@ -171,8 +171,11 @@
                   VA_DATA, 0);
   endtask
 
+  // +STEP_DUMPS dumps the registers after every instruction of the random part, to find the
+  // first wrong register write of a failing seed
   task automatic test_decode_sweep();
     int count = 400;
+    bit step_dumps = $test$plusargs("STEP_DUMPS");
     void'($value$plusargs("DECODE_COUNT=%d", count));
     init_registers();
     u_issue.mode = MODE_STEP;
@@ -203,6 +206,8 @@
         if (rnd_pct(50)) insn[6:0] = 7'(rnd_range(0, 127));
       end
       u_issue.issue(insn, rs1, rs2);
+      if (step_dumps)
+        dump_and_check($sformatf("decode sweep after #%0d 0x%08h", u_issue.accepted - 1, insn));
       if (i % 100 == 99) settle($sformatf("decode sweep, instruction %0d", i));
     end
     u_issue.frm = FRM_RNE;
