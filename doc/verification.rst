@@ -39,6 +39,7 @@ file                             contents
                                  page and the core's scalar accesses
 ``dv/tb/ev_seg_check_tests.svh`` unit-stride segment cases with a check after every
                                  access (design review rows R46 to R52)
+``dv/tb/ev_tlb_tests.svh``       MMU requests at the micro-TLB's 16-entry bound
 ``dv/tb/ev_trace_replay.svh``    the trace reader
 ``dv/tb/ev_tb_cov.sv``           the covergroups
 ``dv/tb/ev_tb_dpi.cpp``          writes the coverage data file before the testbench
@@ -67,8 +68,9 @@ test once as it is and once with another ``+BUS_SEED`` and more AXI latency,
 and fails unless both pass, end at different cycles and print one checksum.
 ``+ERROR_LINES=<n>`` prints the first n errors instead of 20, and
 ``+STEP_DUMPS`` runs a ``random_units`` or ``random_red`` program in step mode
-with a dump after every instruction, so the first wrong register write of a
-failing seed can be found. Both are for diagnosis only.
+with a dump after every instruction (``decode_sweep`` runs in step mode anyway
+and takes the same switch), so the first wrong register write of a failing
+seed can be found. Both are for diagnosis only.
 Verilator's own random
 initialization (``+verilator+rand+reset+2``) starts the vector register file
 and all uninitialized state at random values, so a test that depends on the
@@ -196,6 +198,15 @@ model-traces`` replays every committed trace on the model alone
 and the fflags of the trace comments. The traces ``fp_cvt_div`` and
 ``reductions`` clear fflags before each FP instruction, so their flags are
 compared exactly.
+
+The model's legality answers are checked on their own as well. ``make -f
+dv/tests/traces.mk model-legality`` (``dv/tb/ev_model_legality.sv``) runs the
+model on every load and store encoding (width, mew, mop, nf, vm, every vs2 or
+lumop value and 19 destination numbers) and on 40 arithmetic, permutation,
+mask and reduction forms with vd, vs1 and vs2 from the same 19 numbers, both
+vm, at every SEW and LMUL. A second reading of RVV 1.0 and the interface
+specification, written apart from the model with one rule per form, gives the
+expected answer, and any difference fails. It needs about a minute.
 
 A memory instruction walks its active elements in order, finds the first
 faulting byte and answers as the interface specification states, and only the
@@ -628,6 +639,24 @@ mmu_once_indexed        ``vluxei64``, ``vsoxei64`` and ``vsuxei64`` alone with t
                         visit (a run of consecutive elements on the page),
                         because the specification lets an indexed access ask
                         again only for a page that the micro-TLB has evicted
+tlb_bound_indexed       ``vluxei64``, ``vsoxei64`` and ``vsuxei64`` alone with the
+                        micro-TLB flushed, whose elements visit page P, then 15,
+                        16 or 17 other pages, then P and the first other page
+                        again, on a one-cycle and on a noisy MMU. The requests per
+                        page must equal those of a 16-entry table filled in turn
+                        (a page leaves once 16 others have been filled after it):
+                        with 15 others no page is asked for twice, with 16 P is
+                        asked for again and its new fill evicts the first other
+                        page, with 17 both have left. A last case hits P after 15
+                        others, fills a 16th page and comes back to P, which must
+                        be asked for again, because a hit does not renew an entry
+tlb_bound_strided       the same visits by strided loads or stores, split over two
+                        or three instructions because a strided walk never comes
+                        back to a page: the first walks P and the 15, 16 or 17
+                        pages after it, the second P and the next page (or P and
+                        the 16th page, then a third P alone), with the micro-TLB
+                        flushed before the first only. The requests of all of
+                        them must equal those of the same table
 two_timings             ``random_review_memwait`` (seed 77) under two bus timings
                         through ``run_two_timings.sh``; the program checksums must
                         be equal
@@ -1066,6 +1095,19 @@ encodings over every opcode group, SEW, LMUL, mask and tail policy, vstart,
 frm and the CSR and vset forms, each answer checked against the reference
 model. The top-level ``decode_sweep`` sends legal and illegal encodings
 through the issue port and checks every answer against the reference model.
+It then sends a list of reserved encodings and their legal neighbours, one
+rule of RVV 1.0 each (segment stores with sumop 10000, ``vcompress`` with a
+misaligned or masked form, whole-register and mask accesses of a reserved
+width or count, ``mew``, the overlap rules of slides, gathers, mask scans,
+narrowing and widening forms and indexed segment loads, ``vid.v`` and
+``vmv.x.s`` fields, FP conversions at SEW 8 and index and ``vrgatherei16``
+EMUL limits). There the design is compared with the model as everywhere, and
+the model's answer with the one the specification gives.
+
+Every test compares the design's answer with the model's for every accepted
+instruction. The issue model also keeps each instruction on whose legality
+the two differ, and the end of every test lists them all with the instruction
+word, vtype, vl, vstart, frm and both answers, and fails.
 
 CI and longer runs
 ~~~~~~~~~~~~~~~~~~
