@@ -221,28 +221,44 @@ netlist-sim: $(UNIT_SYN)/netlist.v
 	DVTOP_BIN=$(UNIT_DIR)/obj/ev_tb_netlist python3 dv/run_tests.py dv/netlist/$(UNIT).list \
 	  --known /dev/null --jobs 2 --logdir $(UNIT_DIR)/logs
 
-# Reset from X of the unit netlist alone, outputs listed in dv/netlist/xreset_outputs.list
+# Reset from X of the unit netlist alone, outputs listed in dv/netlist/xreset_outputs.list.
+# Every output bit the simulation leaves unknown must be proved 0 or 1 by netlist-reset-d
+# or netlist-reset-out, which the script runs for it.
 netlist-xreset: $(UNIT_SYN)/netlist.v
 	mkdir -p $(UNIT_DIR)
+	rm -rf $(UNIT_DIR)/proofs
 	python3 dv/netlist/xreset_tb.py --unit $(UNIT) --netlist $(UNIT_SYN)/netlist.v \
 	  --top $(UNIT_TOP) --out $(UNIT_DIR)/xreset_tb.v > $(UNIT_DIR)/xreset.log 2>&1 \
 	  || { cat $(UNIT_DIR)/xreset.log; exit 1; }
 	iverilog -g2012 -o $(UNIT_DIR)/xreset.vvp -s ev_xreset_unit_tb $(UNIT_DIR)/xreset_tb.v \
 	  $(UNIT_SYN)/netlist.v syn/netlist/fakeregfile_128x64.sv $(ASAP7_MODELS) \
 	  >> $(UNIT_DIR)/xreset.log 2>&1 || { tail -40 $(UNIT_DIR)/xreset.log; exit 1; }
-	vvp -n $(UNIT_DIR)/xreset.vvp | tee -a $(UNIT_DIR)/xreset.log | grep -q "^xreset: PASS" \
-	  || { grep "^xreset" $(UNIT_DIR)/xreset.log; exit 1; }
-	grep "^xreset" $(UNIT_DIR)/xreset.log
+	vvp -n $(UNIT_DIR)/xreset.vvp > $(UNIT_DIR)/xreset_sim.log 2>&1; cat $(UNIT_DIR)/xreset_sim.log >> $(UNIT_DIR)/xreset.log
+	python3 dv/netlist/xreset_tb.py --unit $(UNIT) --netlist $(UNIT_SYN)/netlist.v --top $(UNIT_TOP) \
+	  --decide $(UNIT_DIR)/xreset_sim.log --proof-dir $(UNIT_DIR)/proofs --make "$(MAKE)" \
+	  | tee -a $(UNIT_DIR)/xreset.log | grep -v "^xreset: checked"; \
+	  grep -q "^xreset: PASS" $(UNIT_DIR)/xreset.log
 
-# Proof that the D net D_NET of the unit netlist is 0 while rst_ni is low, from any state,
-# for an output that netlist-xreset finds unknown after the first reset edge
-.PHONY: netlist-reset-d
+# Proofs under reset for netlist-xreset, from any state, in Yosys. netlist-reset-d proves
+# that the D net D_NET is VALUE while rst_ni is low, whatever the inputs, so its flip-flop
+# takes VALUE at the first reset edge. netlist-reset-out proves that the output bit OUT_BIT
+# is VALUE in cycle CYCLE of netlist-xreset, with the inputs that check holds at 0.
+.PHONY: netlist-reset-d netlist-reset-out
+VALUE ?= 0
+PROOF_LOG ?= $(UNIT_DIR)/reset_d.log
 netlist-reset-d: $(UNIT_SYN)/netlist.v
 	@test -n "$(D_NET)" || { echo "D_NET is not set"; exit 1; }
-	mkdir -p $(UNIT_DIR)
-	SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) D_NET=$(D_NET) \
-	  yosys -q -l $(UNIT_DIR)/reset_d.log -c syn/netlist/reset_d.tcl
-	grep "SAT proof finished" $(UNIT_DIR)/reset_d.log
+	mkdir -p $(UNIT_DIR) $(dir $(PROOF_LOG))
+	SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) D_NET='$(D_NET)' VALUE=$(VALUE) \
+	  yosys -q -l $(PROOF_LOG) -c syn/netlist/reset_d.tcl
+	grep "SAT proof finished" $(PROOF_LOG)
+
+netlist-reset-out: $(UNIT_SYN)/netlist.v
+	@test -n "$(OUT_BIT)" -a -n "$(CYCLE)" || { echo "OUT_BIT or CYCLE is not set"; exit 1; }
+	mkdir -p $(UNIT_DIR) $(dir $(PROOF_LOG))
+	SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) OUT_BIT='$(OUT_BIT)' CYCLE=$(CYCLE) VALUE=$(VALUE) \
+	  yosys -q -l $(PROOF_LOG) -c syn/netlist/reset_d.tcl
+	grep "SAT proof finished" $(PROOF_LOG)
 
 endif
 

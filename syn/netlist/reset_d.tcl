@@ -1,21 +1,55 @@
-# Proves that one flip-flop's D input of a unit netlist is 0 whenever rst_ni is low,
-# whatever every other input and flip-flop holds. The flip-flops are cut open, so the
-# proof covers the first reset edge from any state. Run with yosys -c from the repository
-# root, with SYN_DIR, SYN_TOP and D_NET (the name of the D net in the netlist).
+# Proofs about a unit netlist under reset, run with yosys -c from the repository root,
+# with SYN_DIR, SYN_TOP and either D_NET or OUT_BIT and CYCLE. VALUE (0 or 1, default 0)
+# is the value to prove.
+#
+# With D_NET, the flip-flops are cut open and the D net is proved to hold VALUE whenever
+# rst_ni is low, whatever every other input and flip-flop holds, so the flip-flop takes
+# VALUE at the first reset edge from any state.
+#
+# With OUT_BIT (an output port bit, such as src_lim_o[147]), the output bit is proved to
+# hold VALUE in the cycle netlist-xreset checks: CYCLE 0 is the reset cycle after the
+# one reset edge, and CYCLE n the n-th cycle after release. The flip-flops start from any
+# state and every input other than clk_i and rst_ni is held at 0, as in netlist-xreset.
+# Yosys steps every flip-flop once per time step, which is the netlist's behaviour only
+# because every flip-flop is clocked by clk_i, which netlist-xreset checks first. Cells
+# without a function (the register file macro) leave their outputs free, which can only
+# make a proof fail.
 yosys -import
 
 set syn_dir $::env(SYN_DIR)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set value 0
+if {[info exists ::env(VALUE)]} { set value $::env(VALUE) }
+set timeout 1800
 
 foreach group {AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120} {
   read_liberty -ignore_miss_func $syn_dir/$group.lib
 }
 read_liberty -ignore_miss_func $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+read_liberty -lib $lib_dir/fakeregfile_128x64.lib
 read_verilog $syn_dir/netlist.v
 hierarchy -top $::env(SYN_TOP)
 flatten
 opt_clean
 dffunmap
-expose -evert-dff
-opt_clean
-sat -set rst_ni 0 -prove $::env(D_NET) 0 -verify
+
+if {[info exists ::env(D_NET)]} {
+  expose -evert-dff
+  opt_clean
+  sat -ignore-unknown-cells -timeout $timeout -set rst_ni 0 -prove $::env(D_NET) $value -verify
+} else {
+  set held {}
+  foreach port [split [string trim [tee -q -s result.string select -list i:*]] "\n"] {
+    set name [string range $port [expr {[string first / $port] + 1}] end]
+    if {$name ni {clk_i rst_ni}} { lappend held -set $name 0 }
+  }
+
+  # Step 1 holds the state before the reset edge
+  set steps [expr {$::env(CYCLE) + 2}]
+  set reset {-set-at 1 rst_ni 0}
+  for {set step 2} {$step <= $steps} {incr step} {
+    lappend reset -set-at $step rst_ni [expr {$::env(CYCLE) == 0 ? 0 : 1}]
+  }
+  sat -ignore-unknown-cells -timeout $timeout -seq $steps -prove-skip [expr {$steps - 1}] {*}$reset {*}$held \
+    -prove $::env(OUT_BIT) $value -verify
+}
