@@ -38,6 +38,8 @@ testbench. Of the tests these rows and R44 name, ``lane_unit`` (seven seeds),
 the checkers inside it, ``make ready-cone`` and ``make synth-lane`` were run
 on the new grant and pass. The top-level tests they name have not yet been
 run on it, because its top-level testbench had not finished building.
+R62 records a netlist reset check that failed on the X of the cell models
+rather than on the netlist, and the proofs that now decide such bits.
 
 .. list-table::
    :header-rows: 1
@@ -661,3 +663,19 @@ run on it, because its top-level testbench had not finished building.
      - ``lane_unit`` (shared write test, LSU and ``ev_perm`` in opposite
        banks), ``vrgather_rate``, ``seg_rate``, ``gather``,
        ``fma_loop_64``
+   * - R62
+     - The reset check of the ev_sb_core netlist (``make netlist-xreset
+       UNIT=sb``) failed on ``src_lim_o[147]``, which is X in Icarus after
+       the one reset edge. A proof in Yosys showed the D input of its
+       flip-flop 0 under reset, so the check failed on the X of the cell
+       models and gave no result for the netlist.
+     - minor
+     - The check proves every output bit and cycle that the simulation
+       leaves X, and passes only when each is proved 0 or 1. A bit driven by
+       a flip-flop is proved through the flip-flop's D input under reset
+       (``make netlist-reset-d``), and any other bit as the output bit itself
+       over the cycles from the reset edge, from any state of the
+       flip-flops (``make netlist-reset-out``). A proof without a result, an
+       unread log line or a missing netlist fails the check.
+     - ``make netlist-xreset UNIT=<unit>`` on cmt, seq, sb, red and perm
+       (all pass, sb with one proof)

@@ -196,29 +196,72 @@ It then runs `smoke` and one test that works the unit, from
 `dv/netlist/<unit>.list`. `make netlist-xreset UNIT=<unit>` compiles the
 unit netlist in Icarus with the platform's cell models, so every flip-flop
 starts at X. It holds `rst_ni` low for one rising edge, the shortest reset
-the specification allows, with every other input at 0, then releases it. The
-unit's control outputs listed in `dv/netlist/xreset_outputs.list` must be 0 or
-1 after that edge and in each of the 16 cycles after release. A listed output
-that the netlist lacks fails the check, and the log prints every checked
-output. `make netlist-units` runs both checks on every unit.
+the specification allows, with every other input at 0, then releases it.
+Every bit of the unit's control outputs listed in
+`dv/netlist/xreset_outputs.list` is checked after that edge (cycle 0) and in
+each of the 16 cycles after release (cycles 1 to 16), and the log names every
+bit that is X and its cycle.
 
-The netlists below were synthesized from the RTL of commit 06b6e67, one
-synthesis at a time on a machine shared with other builds. The sb netlist is
-ev_sb_core with the eight progress ports of `make synth-sb`, which replaces
-ev_sb_core inside ev_sb. The perm and red netlists are those of the flat-port
-synthesis wrappers, and `syn/netlist/ev_perm_net.sv` and `ev_red_net.sv` map
-them back onto the units' interfaces. The lane netlist is lane 0, and lanes 1
-to 3 stay RTL.
+The cell models give X wherever logic reconverges on an unknown value, so a
+bit can be X in simulation although the gates give it one value from every
+starting state. `dv/netlist/xreset_tb.py` therefore runs a proof in Yosys for
+every bit and cycle that is X, and the check passes only when each of them
+is proved 0 or 1. A bit that is X in cycle 0 and is driven by a flip-flop on
+`clk_i`, directly or through buffers and inverters, is decided by
+`make netlist-reset-d UNIT=<unit> D_NET=<net> VALUE=<v>`. It cuts the
+flip-flops open and proves that the D input is v whenever `rst_ni` is low,
+with every input and flip-flop free, so the flip-flop takes v at the reset
+edge from any state. Every other X bit, one driven through logic from several
+flip-flops or one that is X in a later cycle, is proved as the output bit
+itself by `make netlist-reset-out UNIT=<unit> OUT_BIT=<bit> CYCLE=<n>
+VALUE=<v>`. That proof unrolls the netlist over the reset edge and the n
+cycles after release, starts every flip-flop from a free value and holds the
+inputs at 0 as the simulation does. A value it proves is therefore the
+bit's value in that cycle from every state the netlist can power up in,
+which is what the simulation would show without the pessimism of X. We
+prove the output bit rather than every flip-flop in its input cone, because
+a cone often holds data flip-flops that are not reset and are masked by a
+control bit, and those would fail a proof that the output does not depend
+on. Yosys steps every flip-flop once per time step, which matches the
+netlist only when every flip-flop is clocked by `clk_i`, so the script
+refuses the output proof on a netlist with any other clock or sequential
+cell. Each value is tried as 0 and then as 1. A proof that ends without a
+result (a Yosys error or its 30-minute time-out), a bit that is proved
+neither 0 nor 1, more than 64 proofs, a simulation log without its end line
+and any line of it that the script does not read fail the check, as does a
+listed output that the netlist lacks. `make netlist-units` runs both checks
+on every unit.
 
-| unit | netlist (cells, flip-flops, worst slack) | synthesis time, peak memory | netlist-sim tests | netlist-sim result | xreset outputs checked | xreset result | make targets |
-|---|---|---|---|---|---|---|---|
-| ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 28 s, 0.16 GB | `smoke`, `flags` | pass (both) | 8: `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
-| ev_seq | 56,455 cells, 9,356 flip-flops, +624.8 ps | 18 min 20 s, 6.35 GB | `smoke`, `hazards` | not run | 13: `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
-| ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 15 min 9 s, 0.86 GB | `smoke`, `chaining` | not run | 2: every bit of `src_lim_o` and `dst_lim_o` | fail: `src_lim_o[147]` (ID 5, source slot 1, bit 0) is X after the reset edge and known from the second edge on | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
-| ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 16 min 51 s, 0.90 GB | `smoke`, `trace_reductions` | not run | 8: `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
-| ev_perm | 187,113 cells, 18,317 flip-flops, +680.6 ps | 35 min 26 s, 1.60 GB | `smoke`, `perm` | not run | 10: `instr_ready_o`, `busy_o`, both credits, and the valids of the read request, write, both progress ports, done and value | pass | `make synth-perm`, `make netlist-sim UNIT=perm`, `make netlist-xreset UNIT=perm` |
-| ev_lane (lane 0) | not synthesized here | not run | `smoke`, `fma_loop_64` | not run | 31, listed | not run | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
-| ev_lsu | not synthesized here | not run | `smoke`, `seg_access` | not run | 21, listed | not run | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
+No unit netlist has needed the output proof so far. It was run by hand on the
+ev_cmt netlist with a made-up simulation log that named four bits. A bit
+driven by a flip-flop was proved through its D input, `resp_in.ready` in
+cycle 0 and `drained_o` in cycle 2 were proved 0 as output bits, which
+agrees with the simulation, and bit 3 of `resp_value_o`, a data bit that is
+not reset, was proved neither 0 nor 1 and failed the check.
+
+The netlists below were synthesized from the RTL of commit d990599, one
+synthesis at a time on a machine shared with other builds, and the reset
+check was run on them. The netlist-sim results are of the netlists of commit
+06b6e67. The sb netlist is ev_sb_core with the eight progress ports of
+`make synth-sb`, which replaces ev_sb_core inside ev_sb. The perm and red
+netlists are those of the flat-port synthesis wrappers, and
+`syn/netlist/ev_perm_net.sv` and `ev_red_net.sv` map them back onto the
+units' interfaces. The lane netlist is lane 0, and lanes 1 to 3 stay RTL.
+
+| unit | netlist (cells, flip-flops, worst slack) | synthesis time, peak memory | netlist-sim tests | netlist-sim result | xreset outputs checked | bits X in simulation | bits proved | xreset result | make targets |
+|---|---|---|---|---|---|---|---|---|---|
+| ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 7 s, 0.16 GB | `smoke`, `flags` | pass (both) | 8 (8 bits): `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | none | none needed | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
+| ev_seq | 56,632 cells, 9,356 flip-flops, +668.4 ps | 3 min 24 s, not measured | `smoke`, `hazards` | not run | 13 (13 bits): `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | none | none needed | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
+| ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 2 min 44 s, 0.84 GB | `smoke`, `chaining` | not run | 2 (560 bits): every bit of `src_lim_o` and `dst_lim_o` | 1: `src_lim_o[147]` (ID 5, source slot 1, bit 0) in cycle 0 | 1, proved 0 through its flip-flop (`make netlist-reset-d UNIT=sb D_NET=src_lim_o_DFFHQx4_ASAP7_75t_R_Q_134_D VALUE=0`) | pass | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
+| ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 2 min 52 s, 0.88 GB | `smoke`, `trace_reductions` | not run | 8 (11 bits): `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | none | none needed | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
+| ev_perm | 188,925 cells, 18,317 flip-flops, +645.7 ps | 8 min 4 s, 1.60 GB | `smoke`, `perm` | not run | 10 (10 bits): `instr_ready_o`, `busy_o`, both credits, and the valids of the read request, write, both progress ports, done and value | none | none needed | pass | `make synth-perm`, `make netlist-sim UNIT=perm`, `make netlist-xreset UNIT=perm` |
+| ev_lane (lane 0) | not synthesized here | not run | `smoke`, `fma_loop_64` | not run | 31, listed | not run | not run | not run | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
+| ev_lsu | not synthesized here | not run | `smoke`, `seg_access` | not run | 21, listed | not run | not run | not run | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
+
+The times are those of `/usr/bin/time` around each synth target, except for
+seq, whose time is from the build slot's log and whose memory was not
+measured. They are about a fifth of the times of the earlier runs of the
+same targets, and the cause was not looked into.
 
 ### Code coverage
 
@@ -533,7 +576,8 @@ stores used single-beat transfers, and it passes with the store bursts.
   Both checks therefore run on the netlists of single units (`UNIT=<unit>`,
   see Netlist checks by unit). That checks each unit's gates, but the wiring
   between units stays RTL in every build, and a unit netlist is synthesized on
-  its own, with ideal port timing.
+  its own, with ideal port timing. Without `UNIT`, `make netlist-xreset` runs
+  no proofs and fails on any X bit.
 - `make netlist-sim` has run on one unit only. With the ev_cmt netlist in
   place of its RTL, `smoke` and `flags` pass (`make netlist-sim UNIT=cmt`).
   The testbench build took 56 minutes and 2.6 GB at a low priority on a
@@ -547,17 +591,14 @@ stores used single-beat transfers, and it passes with the store bursts.
   and fails on ev_sb (below). ev_lane and ev_lsu were not synthesized, because a
   unit synthesis runs one at a time here and each of these takes about an
   hour.
-- The reset check of the ev_sb_core netlist fails (`make netlist-xreset
-  UNIT=sb`). After the one reset edge, bit 147 of `src_lim_o` (ID 5, source
-  slot 1, bit 0) is X, and every bit is known from the second edge on, which
-  a two-edge reset showed. The RTL resets that register synchronously.
-  `make netlist-reset-d UNIT=sb
-  D_NET=src_lim_o_DFFHQx4_ASAP7_75t_R_Q_134_D` proves in Yosys that the D
-  input of its flip-flop is 0 whenever `rst_ni` is low, whatever every other
-  input and flip-flop holds, so the flip-flop takes 0 at the first reset edge
-  in the gates. The X comes from the platform's cell models, which give X
-  where the logic reconverges on an unknown value. The check still fails as
-  defined, and the other flip-flops of the netlist were not proved this way.
+- In the ev_sb_core netlist, bit 147 of `src_lim_o` (ID 5, source slot 1,
+  bit 0) is X in Icarus after the one reset edge and known from the next edge
+  on, although the RTL resets that register synchronously. The platform's
+  cell models give X where the logic reconverges on an unknown value. `make
+  netlist-xreset UNIT=sb` now proves the flip-flop's D input 0 under reset
+  through `make netlist-reset-d` and passes. The proof covers the gates'
+  functions from the Liberty files, and the X of the cell models in the
+  simulation is not a fault of the netlist.
 - ev_lsu is 206,216 cells (`make synth-lsu`), 55,082 more than before the
   segment buffer. Most of that is the buffer's read-out network, which picks
   every output byte out of 32 after a shift. Reading out 16 bytes per cycle,
