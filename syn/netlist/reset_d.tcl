@@ -1,19 +1,5 @@
-# Proofs about a unit netlist under reset, run with yosys -c from the repository root,
-# with SYN_DIR, SYN_TOP and either D_NET or OUT_BIT and CYCLE. VALUE (0 or 1, default 0)
-# is the value to prove.
-#
-# With D_NET, the flip-flops are cut open and the D net is proved to hold VALUE whenever
-# rst_ni is low, whatever every other input and flip-flop holds, so the flip-flop takes
-# VALUE at the first reset edge from any state.
-#
-# With OUT_BIT (an output port bit, such as src_lim_o[147]), the output bit is proved to
-# hold VALUE in the cycle netlist-xreset checks: CYCLE 0 is the reset cycle after the
-# one reset edge, and CYCLE n the n-th cycle after release. The flip-flops start from any
-# state and every input other than clk_i and rst_ni is held at 0, as in netlist-xreset.
-# Yosys steps every flip-flop once per time step, which is the netlist's behaviour only
-# because every flip-flop is clocked by clk_i, which netlist-xreset checks first. Cells
-# without a function (the register file macro) leave their outputs free, which can only
-# make a proof fail.
+# Proofs under reset on a unit netlist for netlist-reset-d and netlist-reset-out; run with
+# yosys -c from the repository root
 yosys -import
 
 set syn_dir $::env(SYN_DIR)
@@ -33,11 +19,17 @@ flatten
 opt_clean
 dffunmap
 
+# D_NET holds VALUE whenever rst_ni is low, with every input and cut-open flip-flop free
 if {[info exists ::env(D_NET)]} {
   expose -evert-dff
   opt_clean
   sat -ignore-unknown-cells -timeout $timeout -set rst_ni 0 -prove $::env(D_NET) $value -verify
 } else {
+  # OUT_BIT holds VALUE in cycle CYCLE of netlist-xreset (0 is the reset cycle after the
+  # edge), from any flip-flop state, with the inputs held at 0. Yosys steps every
+  # flip-flop once per time step, which is right only because netlist-xreset has checked
+  # that every flip-flop is clocked by clk_i. Cells without a function (the register file
+  # macro) leave their outputs free, which can only make a proof fail.
   set held {}
   foreach port [split [string trim [tee -q -s result.string select -list i:*]] "\n"] {
     set name [string range $port [expr {[string first / $port] + 1}] end]
