@@ -170,9 +170,7 @@ def read_simulation():
     return unknown
 
 
-# Netlist nets as sat names them, and the cell output driving each
 FLOPS = {"DFFHQNx1", "DFFHQNx2", "DFFHQNx3", "DFFHQx4"}
-SEQUENTIAL = re.compile(r"(DFF|DHL|DLL|ICG|SDF)")
 
 
 def net_name(expression):
@@ -187,18 +185,16 @@ def port_bit(name, index):
     return f"{name}[{low + index if high >= low else low - index}]"
 
 
+# Top-level nets as sat names them, and the cell output driving each
 def read_cells():
     drivers = {}
-    other_clocks = []
-    for match in re.finditer(r"^\s*(\w+)_ASAP7_75t_R\s+(\\\S+|\w+)\s*\((.*?)\);", body, re.M | re.S):
-        cell, instance, connections = match.groups()
+    for match in re.finditer(r"^\s*(\w+)_ASAP7_75t_R\s+(?:\\\S+|\w+)\s*\((.*?)\);", body, re.M | re.S):
+        cell, connections = match.groups()
         pins = {pin: net_name(net) for pin, net in re.findall(r"\.(\w+)\(([^()]*)\)", connections)}
         for pin in ("Y", "Q", "QN"):
             if pin in pins:
                 drivers[pins[pin]] = (cell, pin, pins)
-        if SEQUENTIAL.match(cell) and (cell not in FLOPS or pins.get("CLK") != "clk_i"):
-            other_clocks.append(f"{instance.lstrip(chr(92))} ({cell}, clock {pins.get('CLK', 'none')})")
-    return drivers, other_clocks
+    return drivers
 
 
 # Flip-flop driving a net straight or through buffers and inverters: its D net and the
@@ -247,7 +243,7 @@ def prove(kind, variables):
 
 # A bit in one cycle, first through its flip-flop's D input in the reset cycle, then as
 # the output bit itself
-def decide_bit(drivers, other_clocks, name, index, cycle):
+def decide_bit(drivers, name, index, cycle):
     bit = port_bit(name, index)
     flop = driving_flop(drivers, bit) if cycle == 0 else None
     if flop:
@@ -260,8 +256,6 @@ def decide_bit(drivers, other_clocks, name, index, cycle):
                 return value ^ inverted, target
             if result == "undecided":
                 return None, f"make {target} undecided"
-    if other_clocks:
-        return None, f"a flip-flop is not clocked by clk_i: {other_clocks[0]}"
     for value in (0, 1):
         if proof_count >= args.max_proofs:
             return None, f"over the limit of {args.max_proofs} proofs"
@@ -283,12 +277,12 @@ def decide():
         fail("unknown bits and no --proof-dir")
     pathlib.Path(args.proof_dir).mkdir(parents=True, exist_ok=True)
 
-    drivers, other_clocks = read_cells()
+    drivers = read_cells()
     proved = {0: 0, 1: 0}
     undecided = 0
     for (name, index), cycles in sorted(unknown.items()):
         for cycle in cycles:
-            value, how = decide_bit(drivers, other_clocks, name, index, cycle)
+            value, how = decide_bit(drivers, name, index, cycle)
             if value is None:
                 undecided += 1
                 print(f"xreset: {port_bit(name, index)} in cycle {cycle} is unknown and not proved: {how}")

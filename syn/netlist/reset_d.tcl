@@ -26,10 +26,14 @@ if {[info exists ::env(D_NET)]} {
   sat -ignore-unknown-cells -timeout $timeout -set rst_ni 0 -prove $::env(D_NET) $value -verify
 } else {
   # OUT_BIT holds VALUE in cycle CYCLE of netlist-xreset (0 is the reset cycle after the
-  # edge), from any flip-flop state, with the inputs held at 0. Yosys steps every
-  # flip-flop once per time step, which is right only because netlist-xreset has checked
-  # that every flip-flop is clocked by clk_i. Cells without a function (the register file
-  # macro) leave their outputs free, which can only make a proof fail.
+  # edge), from any flip-flop state, with the inputs held at 0. Cells without a function
+  # (the register file macro) leave their outputs free, which can only make a proof fail.
+
+  # Yosys steps every flip-flop once per time step, which is the netlist's behaviour only
+  # if each is a rising-edge flip-flop on clk_i
+  select -assert-none {*}{t:$_*DFF* t:$_DLATCH* %u t:$_SR_* %u t:$_*FF* %u t:$*ff* %u
+    t:$*latch* %u w:clk_i %co1:+[C] t:$_DFF_P_ %i %d}
+
   set held {}
   foreach port [split [string trim [tee -q -s result.string select -list i:*]] "\n"] {
     set name [string range $port [expr {[string first / $port] + 1}] end]
