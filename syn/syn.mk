@@ -243,20 +243,22 @@ netlist-xreset: $(UNIT_SYN)/netlist.v
 # that the D net D_NET is VALUE while rst_ni is low, whatever the inputs, so its flip-flop
 # takes VALUE at the first reset edge. netlist-reset-out proves that the output bit OUT_BIT
 # is VALUE in cycle CYCLE of netlist-xreset, with the inputs that check holds at 0.
+# A proof that needs more than PROOF_MEM_GB of memory stops and fails.
 .PHONY: netlist-reset-d netlist-reset-out
 VALUE ?= 0
 PROOF_LOG ?= $(UNIT_DIR)/reset_d.log
+PROOF_MEM_GB ?= 8
 netlist-reset-d: $(UNIT_SYN)/netlist.v
 	@test -n "$(D_NET)" || { echo "D_NET is not set"; exit 1; }
 	mkdir -p $(UNIT_DIR) $(dir $(PROOF_LOG))
-	SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) D_NET='$(D_NET)' VALUE=$(VALUE) \
+	ulimit -v $$(($(PROOF_MEM_GB) * 1048576)); SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) D_NET='$(D_NET)' VALUE=$(VALUE) \
 	  yosys -q -l $(PROOF_LOG) -c syn/netlist/reset_d.tcl
 	grep "SAT proof finished" $(PROOF_LOG)
 
 netlist-reset-out: $(UNIT_SYN)/netlist.v
 	@test -n "$(OUT_BIT)" -a -n "$(CYCLE)" || { echo "OUT_BIT or CYCLE is not set"; exit 1; }
 	mkdir -p $(UNIT_DIR) $(dir $(PROOF_LOG))
-	SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) OUT_BIT='$(OUT_BIT)' CYCLE=$(CYCLE) VALUE=$(VALUE) \
+	ulimit -v $$(($(PROOF_MEM_GB) * 1048576)); SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) OUT_BIT='$(OUT_BIT)' CYCLE=$(CYCLE) VALUE=$(VALUE) \
 	  yosys -q -l $(PROOF_LOG) -c syn/netlist/reset_d.tcl
 	grep "SAT proof finished" $(PROOF_LOG)
 

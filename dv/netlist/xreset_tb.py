@@ -281,7 +281,13 @@ def decide():
     proved = {0: 0, 1: 0}
     undecided = 0
     for (name, index), cycles in sorted(unknown.items()):
+        how = None
         for cycle in cycles:
+            # Later cycles of a bit that failed take longer proofs and cannot pass the check
+            if how and value is None:
+                undecided += 1
+                print(f"xreset: {port_bit(name, index)} in cycle {cycle} is unknown and not proved: not tried")
+                continue
             value, how = decide_bit(drivers, name, index, cycle)
             if value is None:
                 undecided += 1
