@@ -677,5 +677,7 @@ rather than on the netlist, and the proofs that now decide such bits.
        over the cycles from the reset edge, from any state of the
        flip-flops (``make netlist-reset-out``). A proof without a result, an
        unread log line or a missing netlist fails the check.
-     - ``make netlist-xreset UNIT=<unit>`` on cmt, seq, sb, red and perm
-       (all pass, sb with one proof)
+     - ``make netlist-xreset UNIT=<unit>`` on cmt, seq, sb, red, perm, lsu
+       and lane. All pass except lane, sb with one proof. The lane check
+       fails on ``fdiv_wr_ready_o``, which is proved 0 in the reset cycle
+       and not proved in the cycles after release (README, Known issues).

@@ -296,7 +296,7 @@ def decide():
                 proved[value] += 1
                 print(f"xreset: {port_bit(name, index)} in cycle {cycle} proved {value} by make {how}")
 
-    counts = (f"{len(unknown)} bits unknown in simulation at {sum(map(len, unknown.values()))} checks, "
+    counts = (f"{len(unknown)} of them unknown in simulation at {sum(map(len, unknown.values()))} checks, "
               f"{proved[0]} proved 0, {proved[1]} proved 1, {undecided} not proved, {proof_count} proofs run")
     if undecided:
         fail(f"{summary}, {counts}")

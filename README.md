@@ -223,16 +223,19 @@ prove the output bit rather than every flip-flop in its input cone, because
 a cone often holds data flip-flops that are not reset and are masked by a
 control bit, and those would fail a proof that the output does not depend
 on. Yosys steps every flip-flop once per time step, which matches the
-netlist only when every flip-flop is clocked by `clk_i`, so the script
-refuses the output proof on a netlist with any other clock or sequential
-cell. Each value is tried as 0 and then as 1. A proof that ends without a
-result (a Yosys error or its 30-minute time-out), a bit that is proved
+netlist only when every flip-flop is clocked by `clk_i`, so the output proof
+first asserts that every sequential cell is a rising-edge flip-flop on
+`clk_i` and fails otherwise. Each value is tried as 0 and then as 1. A
+proof that ends without a result (a Yosys error, its 30-minute time-out or
+more memory than `PROOF_MEM_GB`, 8 GB by default), a bit that is proved
 neither 0 nor 1, more than 64 proofs, a simulation log without its end line
 and any line of it that the script does not read fail the check, as does a
-listed output that the netlist lacks. `make netlist-units` runs both checks
+listed output that the netlist lacks. Once one cycle of a bit has failed,
+its later cycles are not tried, because their proofs are longer and the
+check has already failed. `make netlist-units` runs both checks
 on every unit.
 
-No unit netlist has needed the output proof so far. It was run by hand on the
+The output proof was also run by hand on the
 ev_cmt netlist with a made-up simulation log that named four bits. A bit
 driven by a flip-flop was proved through its D input, `resp_in.ready` in
 cycle 0 and `drained_o` in cycle 2 were proved 0 as output bits, which
@@ -255,8 +258,8 @@ units' interfaces. The lane netlist is lane 0, and lanes 1 to 3 stay RTL.
 | ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 2 min 44 s, 0.84 GB | `smoke`, `chaining` | not run | 2 (560 bits): every bit of `src_lim_o` and `dst_lim_o` | 1: `src_lim_o[147]` (ID 5, source slot 1, bit 0) in cycle 0 | 1, proved 0 through its flip-flop (`make netlist-reset-d UNIT=sb D_NET=src_lim_o_DFFHQx4_ASAP7_75t_R_Q_134_D VALUE=0`) | pass | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
 | ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 2 min 52 s, 0.88 GB | `smoke`, `trace_reductions` | not run | 8 (11 bits): `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | none | none needed | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
 | ev_perm | 188,925 cells, 18,317 flip-flops, +645.7 ps | 8 min 4 s, 1.60 GB | `smoke`, `perm` | not run | 10 (10 bits): `instr_ready_o`, `busy_o`, both credits, and the valids of the read request, write, both progress ports, done and value | none | none needed | pass | `make synth-perm`, `make netlist-sim UNIT=perm`, `make netlist-xreset UNIT=perm` |
-| ev_lane (lane 0) | not synthesized here | not run | `smoke`, `fma_loop_64` | not run | 31, listed | not run | not run | not run | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
-| ev_lsu | not synthesized here | not run | `smoke`, `seg_access` | not run | 21, listed | not run | not run | not run | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
+| ev_lane (lane 0) | 223,373 cells, 20,652 flip-flops, +624.7 ps | 9 min 30 s, 3.53 GB | `smoke`, `fma_loop_64` | not run | 31 (34 bits), listed | 1: `fdiv_wr_ready_o` in all 17 checks (cycles 0 to 16) | cycle 0 proved 0 as an output bit (`make netlist-reset-out UNIT=lane OUT_BIT=fdiv_wr_ready_o CYCLE=0 VALUE=0`), cycle 1 not proved because its proof ran over the 8 GB limit, cycles 2 to 16 not tried | fail | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
+| ev_lsu | 257,794 cells, 28,200 flip-flops, 21 register file macros, +759.6 ps | 18 min 8 s, 4.95 GB | `smoke`, `seg_access` | not run | 21 (21 bits), listed | none | none needed | pass | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
 
 The times are those of `/usr/bin/time` around each synth target, except for
 seq, whose time is from the build slot's log and whose memory was not
@@ -587,10 +590,18 @@ stores used single-beat transfers, and it passes with the store bursts.
   streamed into a netlist port was checked against Yosys in a small Verilator
   run. The hand-written wrappers of ev_perm and ev_red have not been compiled. The lane's wrapper, which keeps
   lanes 1 to 3 as RTL through a renamed copy of ev_lane, has not been run at
-  all. `make netlist-xreset` has passed on ev_cmt, ev_seq, ev_perm and ev_red
-  and fails on ev_sb (below). ev_lane and ev_lsu were not synthesized, because a
-  unit synthesis runs one at a time here and each of these takes about an
-  hour.
+  all. `make netlist-xreset` passes on ev_cmt, ev_seq, ev_sb, ev_red and
+  ev_perm and ev_lsu and fails on ev_lane (below, and see Netlist checks by
+  unit).
+- The reset check of the lane netlist fails (`make netlist-xreset
+  UNIT=lane`). `fdiv_wr_ready_o` is X in Icarus in every checked cycle, from
+  the reset edge to the 16th cycle after release. `make netlist-reset-out`
+  proved it 0 in cycle 0. The proof of cycle 1 unrolls the whole lane netlist
+  over three time steps (8.0 million variables and 20.6 million clauses) and
+  stopped at the 8 GB limit, so cycles 1 to 16 are undecided. Whether the X
+  after release is only that of the cell models or comes from a flip-flop
+  that holds an unknown value has not been traced. The check ran in a build
+  slot, because the lane proofs take 6 to 8 GB.
 - In the ev_sb_core netlist, bit 147 of `src_lim_o` (ID 5, source slot 1,
   bit 0) is X in Icarus after the one reset edge and known from the next edge
   on, although the RTL resets that register synchronously. The platform's
