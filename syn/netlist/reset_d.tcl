@@ -34,6 +34,11 @@ if {[info exists ::env(D_NET)]} {
   select -assert-none {*}{t:$_*DFF* t:$_DLATCH* %u t:$_SR_* %u t:$_*FF* %u t:$*ff* %u
     t:$*latch* %u w:clk_i %co1:+[C] t:$_DFF_P_ %i %d}
 
+  # Only the cone of the output's port, to keep the unrolled problem small
+  regexp {^[^\[]+} $::env(OUT_BIT) port
+  delete -output {*}[list o:* w:$port %d]
+  opt_clean
+
   set held {}
   foreach port [split [string trim [tee -q -s result.string select -list i:*]] "\n"] {
     set name [string range $port [expr {[string first / $port] + 1}] end]
