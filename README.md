@@ -216,7 +216,9 @@ flip-flops or one that is X in a later cycle, is proved as the output bit
 itself by `make netlist-reset-out UNIT=<unit> OUT_BIT=<bit> CYCLE=<n>
 VALUE=<v>`. That proof unrolls the netlist over the reset edge and the n
 cycles after release, starts every flip-flop from a free value and holds the
-inputs at 0 as the simulation does. A value it proves is therefore the
+inputs at 0 as the simulation does. Before unrolling, every logic cell that
+does not drive the bit's port, directly or through flip-flops, is removed,
+which leaves the bit's function unchanged. A value it proves is therefore the
 bit's value in that cycle from every state the netlist can power up in,
 which is what the simulation would show without the pessimism of X. We
 prove the output bit rather than every flip-flop in its input cone, because
@@ -601,7 +603,10 @@ stores used single-beat transfers, and it passes with the store bursts.
   stopped at the 8 GB limit, so cycles 1 to 16 are undecided. Whether the X
   after release is only that of the cell models or comes from a flip-flop
   that holds an unknown value has not been traced. The check ran in a build
-  slot, because the lane proofs take 6 to 8 GB.
+  slot, because the lane proofs take 6 to 8 GB. It ran before the output
+  proof was cut down to the cone of its port, which took the proof of
+  `busy_o` of ev_red in cycle 3 from 255,840 cells per step to 93,992, and it
+  has not been run again since.
 - In the ev_sb_core netlist, bit 147 of `src_lim_o` (ID 5, source slot 1,
   bit 0) is X in Icarus after the one reset edge and known from the next edge
   on, although the RTL resets that register synchronously. The platform's
