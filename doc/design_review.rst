@@ -40,6 +40,8 @@ on the new grant and pass. The top-level tests they name have not yet been
 run on it, because its top-level testbench had not finished building.
 A code review of the sequencer's split into micro-ops added R58, which changed
 the split of narrowing instructions at fractional LMUL.
+R62 records a netlist reset check that failed on the X of the cell models
+rather than on the netlist, and the proofs that now decide such bits.
 A review of the segment, write-owner and reduction landings added R63 and R64,
 which record gaps in the reference model and the tests.
 
@@ -736,6 +738,24 @@ which record gaps in the reference model and the tests.
      - ``make -f dv/unit/lsu/lsu.mk test-lsu`` (random segment loads, nf 1
        to 7, EEW 8 to 64), ``lsu-perf`` (32.0 bytes per cycle at nf 2 to 8, EEW 8 and 64),
        ``seg_rate``, ``seg_access``, ``seg_reset``
+   * - R62
+     - The reset check of the ev_sb_core netlist (``make netlist-xreset
+       UNIT=sb``) failed on ``src_lim_o[147]``, which is X in Icarus after
+       the one reset edge. A proof in Yosys showed the D input of its
+       flip-flop 0 under reset, so the check failed on the X of the cell
+       models and gave no result for the netlist.
+     - minor
+     - The check proves every output bit and cycle that the simulation
+       leaves X, and passes only when each is proved 0 or 1. A bit driven by
+       a flip-flop is proved through the flip-flop's D input under reset
+       (``make netlist-reset-d``), and any other bit as the output bit itself
+       over the cycles from the reset edge, from any state of the
+       flip-flops (``make netlist-reset-out``). A proof without a result, an
+       unread log line or a missing netlist fails the check.
+     - ``make netlist-xreset UNIT=<unit>`` on cmt, seq, sb, red, perm, lsu
+       and lane. All pass except lane, sb with one proof. The lane check
+       fails on ``fdiv_wr_ready_o``, which is proved 0 in the reset cycle
+       and not proved in the cycles after release (README, Known issues).
    * - R63
      - ``vsseg2e8.v`` to ``vsseg8e8.v`` with sumop 10000, and ``vcompress.vm``
        at LMUL 2 to 8 with a ``vs2`` group off its alignment. RVV 1.0
