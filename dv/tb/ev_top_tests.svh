@@ -1086,6 +1086,7 @@
   `include "ev_decode_tests.svh"
   `include "ev_sweep_tests.svh"
   `include "ev_wrport_tests.svh"
+  `include "ev_owner_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
