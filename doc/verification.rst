@@ -677,6 +677,32 @@ random_wrport_*         random streams (back-to-back and memory-wait, 500
                         instructions, stores, vset* at every SEW and LMUL with
                         random policies, vstart writes and a bus timing redrawn
                         every 60 instructions
+outside_row             instructions at a fractional LMUL (and a widening one at
+                        LMUL 1) with their sources in the top registers, behind a
+                        ``vfdiv`` at FP64 and LMUL 8 that writes the register just
+                        past their groups, either directly (v0 to v7) or through a
+                        move of its last register issued to another unit. The
+                        forms are the narrowing ``vnsrl``, ``vnsra``, ``vnclipu``,
+                        ``vnsrl.wv`` and ``vfncvt.f.f.w`` at SEW 8 to 32 and LMUL
+                        1/8 to 1/2 (vs2 in v31, and once in v30), the widening
+                        ``vwaddu.vv``, ``vwadd.wv``, ``vfwcvt.f.f.v`` and
+                        ``vfwmacc.vv``, ``vzext`` by 2, 4 and 8, ``vmseq``,
+                        ``vmadc``, ``vmand.mm``, ``viota.m``, ``vrgatherei16`` and
+                        two indexed loads, with the sources in v31 and v30. A store
+                        of the destination follows each, and its first W beat must
+                        come before the divide's fflags update, which marks its
+                        retirement, because the instruction needs nothing the
+                        divide or the move writes. Every register is compared with
+                        the model after each case
+owner_bubble            a ``vslidedown``, a ``vmand.mm`` into v0 and a ``vredsum``,
+                        each directly behind a unit-stride load, behind a load that
+                        has drained and behind a drained write of its own port, at
+                        SEW 32 and LMUL 1/2 and at SEW 64 and LMUL 1, with a store
+                        of the destination behind it; then one and eight chained
+                        ``vredsum``, ``vfredusum`` and ``vfredosum`` (each taking
+                        the one before as vs1). It prints the cycles (README, known
+                        issues), compares the results with the model and checks no
+                        rate, because the specification gives none
 trace                   replay of ``+TRACE=<file>``
 trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace

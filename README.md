@@ -522,6 +522,33 @@ stores used single-beat transfers, and it passes with the store bursts.
   the whole design now meets 2.5 ns is not known. The second run measured
   the tree before the store interleave and the pick change of R38. Outside
   the lanes' banks its worst slack is +280.1 ps.
+- The registered write owners cost a cycle where a shared port writes a bank
+  that another port owned last. `make test`, test `owner_bubble`, measures it
+  on a quiet bus with a store of the result behind each write. A
+  `vslidedown.vi`, a `vmand.mm` into v0 and a `vredsum.vs` behind a load that
+  has drained take one cycle more from acceptance to the store's first W beat
+  than behind a drained write of their own port, at SEW 32 and LMUL 1/2 and at
+  SEW 64 and LMUL 1 (slide 22 and 21 cycles, 23 and 22; `vmand.mm` 27 and 26
+  at both; `vredsum.vs` 30 and 29, 31 and 30). Directly behind the load the
+  slide takes 22 and 24 cycles and `vmand.mm` 32, because it also waits for
+  the load's v0 rows. For a chain of eight reductions, each taking the one
+  before as vs1, the figures include any owner cycle of each result and do
+  not separate it from the rest of a reduction. From the first acceptance to
+  drained, one `vredsum.vs` at SEW 64 and LMUL 1 takes 26 cycles and a chain
+  of eight 180 (22.0 for each further one), `vfredusum.vs` at SEW 32 and LMUL 8 95 and 725 (90.0), and
+  `vfredosum.vs` at SEW 64 and LMUL 1 56 and 413 (51.0). The specification
+  gives no figure for these, so the test checks the results against the
+  model and no rate.
+- `outside_row` passes on this design. In none of its 30 cases (narrowing,
+  widening, extension, compare, mask and index forms at fractional LMUL, and
+  one widening at LMUL 1, with their sources in v31, and one narrowing with
+  vs2 in v30) does the store of the result wait for the `vfdiv` at LMUL 8
+  that writes the register past the group, directly or through a move. The
+  store sends its first W beat 18 to 27 cycles after the instruction is
+  accepted (95 and 44 for the two indexed loads), 480 to 560 cycles before
+  the divide retires. A read of a row past the group, if a step makes one,
+  therefore holds nothing up at the ports, and only an assertion inside the
+  design can see it.
 - `make netlist-sim` and `make netlist-xreset` have no result on the whole
   netlist (1,508,338 cells, 853 MB of Verilog written by `make synth`). The
   first step of `make netlist-sim`, in which Yosys flattens the netlist and
