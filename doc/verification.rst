@@ -692,8 +692,13 @@ outside_row             instructions at a fractional LMUL (and a widening one at
                         of the destination follows each, and its first W beat must
                         come before the divide's fflags update, which marks its
                         retirement, because the instruction needs nothing the
-                        divide or the move writes. Every register is compared with
-                        the model after each case
+                        divide or the move writes. Then 25 cases with a hazard on
+                        the top register itself, which a step past the group must
+                        not lose: the divide and a move write it first (RAW), or
+                        the form waits in its unit behind a ``vadd`` at LMUL 8 that
+                        chains on the divide while a younger ``vfadd`` writes it
+                        (WAR). Every register is compared with the model after
+                        each case
 owner_bubble            a ``vslidedown``, a ``vmand.mm`` into v0 and a ``vredsum``,
                         each directly behind a unit-stride load, behind a load that
                         has drained and behind a drained write of its own port, at

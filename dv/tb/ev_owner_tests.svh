@@ -223,6 +223,55 @@
     dump_and_check(where);
   endtask
 
+  // The same forms with a hazard on their own top register, which a step that runs past the
+  // group must not lose. With war clear, the long divide and a move write the top register (RAW),
+  // and the form must read the moved value. With war set, the form waits in its unit behind an
+  // integer add at LMUL 8 that chains on the divide, and a younger FMA overwrites the top register
+  // at once (WAR), so the form must still read the old value.
+  task automatic own_source_case(input own_form_e form, input int sew, input int lcode,
+                                 input int top, input bit war);
+    longint unsigned va = OWN_AREA + 64'(own_case_count * 256);
+    int vd = 26;
+    int traps_before = u_issue.traps_seen;
+    longint form_accept;
+    longint vd_w;
+    string where = $sformatf("%s at SEW %0d %s, %s of v%0d", own_form_name(form, top), sew,
+                             lmul_name(lcode), war ? "younger writer" : "older writer", top);
+    own_case_count++;
+    u_issue.mode = MODE_STEP;
+    own_divide_operands();
+    vsetvli(sew, lcode, -1);
+    own_form_indices(form, top);
+    own_log_start();
+    u_issue.mode = MODE_B2B;
+    if (war) begin
+      vsetvli(64, 3, -1);
+      op_vv("vfdiv", 8, 16, 8);
+      op_vv("vadd", 0, 8, 8);
+    end else begin
+      own_blocker(top, 0, form);
+    end
+    vsetvli(sew, lcode, -1);
+    own_form_issue(form, vd, top);
+    form_accept = u_issue.last_accept_cycle;
+    if (war) begin
+      vsetvli(64, 0, -1);
+      fma_vv(OP_FADD, top, 20, 20);
+    end
+    u_issue.issue(enc_vsr(1, vd, X_BASE), va);
+    wait_drained();
+    own_log_on = 0;
+    u_issue.mode = MODE_STEP;
+    vd_w = own_first_w(va, VLENB);
+    tb_info($sformatf("outside row: %s: form accepted at %0d, vd store data at %0d (%0d later)",
+                      where, form_accept, vd_w, vd_w - form_accept));
+    if (u_issue.traps_seen != traps_before)
+      tb_error($sformatf("outside row: %s: an instruction of the case was answered with a trap",
+                         where));
+    check_flags(where);
+    dump_and_check(where);
+  endtask
+
   task automatic test_outside_row();
     init_registers();
     bus_quiet();
@@ -266,6 +315,33 @@
 
     tb_info($sformatf("outside row: %0d of %0d cases waited for the divide", own_case_failures,
                       own_case_count));
+
+    // hazards on the top register itself
+    own_source_case(OWN_NSRL_WI, 32, 7, 31, 0);
+    own_source_case(OWN_NSRL_WI, 8, 5, 31, 0);
+    own_source_case(OWN_NSRL_WV, 32, 7, 31, 0);
+    own_source_case(OWN_FNCVT, 32, 7, 31, 0);
+    own_source_case(OWN_WADDU_VV, 32, 7, 31, 0);
+    own_source_case(OWN_WADDU_VV, 32, 0, 31, 0);
+    own_source_case(OWN_ZEXT4, 32, 7, 31, 0);
+    own_source_case(OWN_FWMACC, 32, 7, 31, 0);
+    own_source_case(OWN_MSEQ, 8, 5, 31, 0);
+    own_source_case(OWN_MAND, 8, 7, 31, 0);
+    own_source_case(OWN_GATHER16, 8, 7, 31, 0);
+    own_source_case(OWN_LUXEI16, 8, 7, 31, 0);
+    own_source_case(OWN_NSRL_WI, 32, 7, 31, 1);
+    own_source_case(OWN_NSRL_WI, 16, 6, 31, 1);
+    own_source_case(OWN_NSRL_WI, 8, 5, 31, 1);
+    own_source_case(OWN_NSRL_WI, 32, 7, 30, 1);
+    own_source_case(OWN_NCLIPU_WI, 16, 7, 31, 1);
+    own_source_case(OWN_NSRL_WV, 32, 7, 31, 1);
+    own_source_case(OWN_WADDU_VV, 32, 7, 31, 1);
+    own_source_case(OWN_WADDU_VV, 32, 0, 31, 1);
+    own_source_case(OWN_WADD_WV, 16, 7, 31, 1);
+    own_source_case(OWN_ZEXT2, 16, 7, 31, 1);
+    own_source_case(OWN_ZEXT8, 64, 0, 31, 1);
+    own_source_case(OWN_MSEQ, 32, 7, 31, 1);
+    own_source_case(OWN_MADC, 16, 6, 31, 1);
   endtask
 
   // Registered write owners. A shared port that writes a bank owned by another port is turned

@@ -548,7 +548,8 @@ stores used single-beat transfers, and it passes with the store bursts.
   accepted (95 and 44 for the two indexed loads), 480 to 560 cycles before
   the divide retires. A read of a row past the group, if a step makes one,
   therefore holds nothing up at the ports, and only an assertion inside the
-  design can see it.
+  design can see it. The test's 25 further cases, with an older writer or a
+  younger writer of the top source register itself, match the model as well.
 - `make netlist-sim` and `make netlist-xreset` have no result on the whole
   netlist (1,508,338 cells, 853 MB of Verilog written by `make synth`). The
   first step of `make netlist-sim`, in which Yosys flattens the netlist and
