@@ -1087,6 +1087,7 @@
   `include "ev_sweep_tests.svh"
   `include "ev_wrport_tests.svh"
   `include "ev_tlb_tests.svh"
+  `include "ev_owner_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
