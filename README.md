@@ -398,6 +398,10 @@ larger cap would not change them.
 | `v0_bcast` | `ev_v0_bcast` | 692 | 2,399 | 258.8 | 22.2% | +1,517.0 / +8.6 | +1,771.2 / +28.6 | 0 | 17.1 min | pass |
 | `lane_join` | `ev_lane_join` | 12 | 68 | 3.7 | 19.3% | +1,369.4 / +102.2 | +1,441.5 / +95.9 | 0 | 3.5 min | pass |
 | `mask_join` | `ev_lane_mask_join` | 77 | 454 | 31.9 | 35.1% | +1,365.1 / +102.2 | +1,439.0 / +95.9 | 0 | 4.2 min | pass |
+| `fma` | `ev_fma_lane` | 42,614 | 45,112 | 5,306.9 | 41.8% | +467.9 / +52.7 | +1,371.3 / +26.4 | 0 | 22.3 min (detailed routing, resumed from global routing) | pass |
+| `cvt` | `ev_cvt_lane` | 24,123 | 24,878 | 2,929.9 | 41.2% | +945.7 / +42.6 | +1,539.2 / +33.5 | 0 | 28.6 min | pass |
+| `ialu` | `ev_ialu_lane` | 36,941 | 39,771 | 4,975.5 | 42.1% | +327.0 / +54.0 | +1,248.0 / +24.7 | 0 | 26.2 min | pass |
+| `fdiv` | `ev_fdiv_lane` | 35,884 | 36,983 | 4,162.3 | 41.0% | +59.7 / +91.6 | +1,353.4 / +48.9 | 0 | 35.7 min | pass |
 
 Every signal net of the five is routed. The router needed five passes on
 `red_int` (2,206, 320, 301, 3 and 0 violations). Its detailed routing was
