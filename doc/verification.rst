@@ -324,6 +324,11 @@ mem_overlap             loads and stores on the same bytes in both orders, also
                         through two virtual pages on one physical page
 axi_errors              SLVERR on a read and DECERR on a write: ``bus_error_o``, its
                         address and ``bus_error_clear_i``
+axi_write_slverr        SLVERR on a unit-stride, strided, segment and ordered indexed
+                        store, DECERR on a unit-stride and strided load and SLVERR on
+                        a load: ``bus_error_o`` and its address after each, then
+                        ``bus_error_clear_i``; a store outside the windows raises
+                        nothing
 tlb_flush               a flush while a load waits for its translation, then a page
                         moved after the acknowledge
 masked_unmapped         ``v0`` loaded with 16 bits, elements 0 to 7 active and 8 to
@@ -445,6 +450,11 @@ random_segidx_*         random streams (step, back-to-back and memory-wait) of
                         noisy AXI and MMU timing, SLVERR and DECERR windows and
                         faulting pages; index groups v24 to v31 hold 64-bit words
                         below 2^16, so every index EEW stays near the data area
+segidx_fields           ``vluxseg``/``vloxseg`` and ``vsuxseg``/``vsoxseg`` at nf 2 to
+                        8 and every index EEW, at every SEW with LMUL 1 and 1/2,
+                        masked and unmasked, back to back, with a fifth of the
+                        offsets repeated; registers compared after each index EEW
+                        and memory at the end
 seg_rate                twelve unit-stride ``vlseg`` or ``vsseg`` back to back at nf
                         2 to 8, EEW 8 and 64, LMUL 4, 2 or 1 (the largest group
                         with nf times LMUL at most 8), 64-byte aligned, at 40
@@ -913,7 +923,8 @@ test rows                           cover points
 ``seg_access``                      ``cg_plan.seg_fault_later``
 ``ff``, ``seg_ff``                  ``cg_plan.ff_fault_first``, ``cg_plan.ff_trim``,
                                     ``cg_segidx`` fault-only-first bins
-``axi_errors``                      ``cg_axi``, ``cg_plan.bus_error``
+``axi_errors``,                     ``cg_axi``, ``cg_plan.bus_error``
+``axi_write_slverr``
 ``tlb_flush``                       ``cg_plan.flush_translating``
 ``reset``, ``reset_units``,         ``cg_plan.reset_busy``, ``cg_plan.accept_after_reset``
 ``rev_red_reset``
@@ -926,7 +937,8 @@ test rows                           cover points
 ``perm``                            ``cg_insn`` permutation, mask and scalar classes
 ``idx_scatter_*``                   ``cg_segidx.x_indexed_dir_eew``,
                                     ``cg_plan.scatter_ordered_overlap``
-``random_segidx_*``                 ``cg_segidx``
+``random_segidx_*``,                ``cg_segidx``
+``segidx_fields``
 ``red_osum_nan``                    ``cg_plan.osum_nan_middle``, ``cg_plan.osum_vl_zero``
 ``wrport_*``, ``random_wrport_*``   ``cg_wrport``, ``cg_wrport_lane``
 ``wrport_reset``                    ``cg_plan.reset_busy``, ``cg_plan.accept_after_reset``

@@ -1088,6 +1088,7 @@
   `include "ev_wrport_tests.svh"
   `include "ev_tlb_tests.svh"
   `include "ev_owner_tests.svh"
+  `include "ev_cov_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
