@@ -1,36 +1,65 @@
 #!/usr/bin/env python3
 """Runs the tests named in list files and prints one summary line.
 
-A list line is `name | command`. A line `---` waits for everything above it.
-Names starting with `build:` are build steps: they must succeed but are not
-counted as tests. A `+` between list files starts a new chain: its lines wait
-only for the lines above them in their own chain. The chains share the jobs,
-and their first lines are queued in turn so that every chain starts at once.
-The lists after a `=` wait for every chain and run last.
+A list line is `name [Nc] [Mg] | command`. Nc is the number of cores the command keeps busy
+(1 if not given, never more than --jobs) and Mg the memory in GB that it may reach (1 if not
+given). A line starts only when both fit in what the running lines leave of --jobs and
+--mem, and the command sees its cores as $SLOT_CORES. A line `---` waits for everything above
+it. Names starting with `build:` are build steps: they must succeed but are not counted as
+tests. A `+` between list files starts a new chain: its lines wait only for the lines above
+them in their own chain. The chains share the cores, and their first lines are queued in
+turn so that every chain starts at once. The lists after a `=` wait for every chain and run
+last.
 """
 import argparse
-import concurrent.futures
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import time
+
+# a line that waited this long holds back lines queued behind it until it fits
+RESERVE_AFTER = 30.0
+# memory the machine keeps for everything that is not a line
+MEM_RESERVE_GB = 3.0
+# what a compiler or simulator prints when the kernel ended it for memory
+KILLED = re.compile(r"signal 9\b|Killed signal terminated|internal compiler error: Killed|^Killed$",
+                    re.MULTILINE)
+
+
+class Line:
+    def __init__(self, path, text):
+        head, _, command = text.partition("|")
+        fields = head.split()
+        if not command.strip() or not fields:
+            sys.exit(f"unparsed line in {path}: {text}")
+        self.name, self.command = fields[0], command.strip()
+        self.cores, self.mem = 1, 1.0
+        for field in fields[1:]:
+            if re.fullmatch(r"\d+c", field):
+                self.cores = int(field[:-1])
+            elif re.fullmatch(r"\d+(\.\d+)?g", field):
+                self.mem = float(field[:-1])
+            else:
+                sys.exit(f"unparsed line in {path}: {text}")
+        self.chain = 0
+        self.queued = 0.0
+        self.tries = 0
 
 
 def read_lists(paths):
     stages = [[]]
     for path in paths:
-        for line in pathlib.Path(path).read_text().splitlines():
-            line = line.strip()
-            if not line or line.startswith("#"):
+        for text in pathlib.Path(path).read_text().splitlines():
+            text = text.strip()
+            if not text or text.startswith("#"):
                 continue
-            if line == "---":
+            if text == "---":
                 stages.append([])
                 continue
-            name, _, command = line.partition("|")
-            if not command.strip():
-                sys.exit(f"unparsed line in {path}: {line}")
-            stages[-1].append((name.strip(), command.strip()))
+            stages[-1].append(Line(path, text))
     return [stage for stage in stages if stage]
 
 
@@ -52,24 +81,51 @@ def read_chains(paths):
 def read_known(path):
     known = set()
     if path and pathlib.Path(path).exists():
-        for line in pathlib.Path(path).read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                known.add(line.split()[0])
+        for text in pathlib.Path(path).read_text().splitlines():
+            text = text.strip()
+            if text and not text.startswith("#"):
+                known.add(text.split()[0])
     return known
 
 
-def run_one(name, command, logdir):
-    start = time.time()
-    log = logdir / f"{name.replace(':', '_')}.log"
-    with log.open("w") as out:
-        result = subprocess.run(command, shell=True, stdout=out, stderr=subprocess.STDOUT)
-    text = log.read_text(errors="replace")
-    # a test passes only when it exits 0 and says so itself
-    ok = result.returncode == 0
-    if not name.startswith("build:"):
-        ok = ok and re.search(r"\bpass", text, re.IGNORECASE) is not None
-    return name, ok, time.time() - start, log
+def mem_total_gb():
+    for text in pathlib.Path("/proc/meminfo").read_text().splitlines():
+        if text.startswith("MemTotal:"):
+            return int(text.split()[1]) / 2**20
+    return 8.0
+
+
+def mem_available_gb():
+    for text in pathlib.Path("/proc/meminfo").read_text().splitlines():
+        if text.startswith("MemAvailable:"):
+            return int(text.split()[1]) / 2**20
+    return 0.0
+
+
+class Running:
+    def __init__(self, line, cores, logdir):
+        self.line, self.cores = line, cores
+        self.start = time.time()
+        self.log = logdir / f"{line.name.replace(':', '_')}.log"
+        env = dict(os.environ, SLOT_CORES=str(cores))
+        with self.log.open("w") as out:
+            self.process = subprocess.Popen(line.command, shell=True, stdout=out,
+                                            stderr=subprocess.STDOUT, env=env,
+                                            start_new_session=True)
+
+    def poll(self):
+        """None while running, else (exit status, peak memory of its largest process in GB)."""
+        pid, status, usage = os.wait4(self.process.pid, os.WNOHANG)
+        if pid == 0:
+            return None
+        self.process.returncode = os.waitstatus_to_exitcode(status)
+        return self.process.returncode, usage.ru_maxrss / 2**20
+
+    def stop(self):
+        try:
+            os.killpg(self.process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
 
 
 def main():
@@ -78,12 +134,16 @@ def main():
     parser.add_argument("--known", default="dv/known_failures.list")
     parser.add_argument("--logdir", default="build/logs")
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--mem", type=float, default=0.0,
+                        help="GB that the lines may use together (default: memory less 3 GB)")
     args = parser.parse_args()
+    jobs = max(1, args.jobs)
+    mem_budget = args.mem or max(2.0, mem_total_gb() - MEM_RESERVE_GB)
 
     logdir = pathlib.Path(args.logdir)
     logdir.mkdir(parents=True, exist_ok=True)
     known = read_known(args.known)
-    passed, failed, known_failed, fixed = [], [], [], []
+    passed, failed, known_failed, fixed, rerun = [], [], [], [], []
     logs = {}
 
     begin = time.time()
@@ -91,13 +151,13 @@ def main():
     # the lists after = are one more chain, started when every other chain has ended
     joined = len(chains)
     chains.append(last)
-    names = [name for chain in chains for stage in chain for name, _ in stage]
+    names = [line.name for chain in chains for stage in chain for line in stage]
     if len(set(names)) != len(names):
         sys.exit("a name appears twice in the lists")
     position = [0] * len(chains)
     waiting = [0] * len(chains)
     broken = [False] * len(chains)
-    running = {}
+    queue, running = [], []
 
     def next_stage(number):
         # the chain's next stage, after failing at once every stage behind a failed build step
@@ -106,64 +166,108 @@ def main():
             position[number] += 1
             if not broken[number]:
                 waiting[number] = len(stage)
+                for line in stage:
+                    line.chain = number
                 return stage
-            for name, _ in stage:
-                failed.append(name)
-                print(f"{name:40s} {'FAIL (build step failed)':30s}", flush=True)
+            for line in stage:
+                failed.append(line.name)
+                print(f"{line.name:40s} {'FAIL (build step failed)':30s}", flush=True)
         return []
 
-    def submit(pool, number, name, command):
-        running[pool.submit(run_one, name, command, logdir)] = number
+    def enqueue(lines):
+        now = time.time()
+        for line in lines:
+            line.queued = now
+        queue.extend(lines)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # the first stages are queued in turn, one line of each chain at a time, so that every
-        # chain starts at once
-        first = [next_stage(number) for number in range(joined)]
-        for row in range(max((len(stage) for stage in first), default=0)):
-            for number, stage in enumerate(first):
-                if row < len(stage):
-                    submit(pool, number, *stage[row])
-        if not running:
-            for name, command in next_stage(joined):
-                submit(pool, joined, name, command)
-        while running:
-            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                number = running.pop(future)
-                name, ok, seconds, log = future.result()
-                logs[name] = log
-                if name.startswith("build:"):
+    def start_lines():
+        free_cores = jobs - sum(run.cores for run in running)
+        free_mem = mem_budget - sum(run.line.mem for run in running)
+        live_mem = mem_available_gb() - MEM_RESERVE_GB
+        now = time.time()
+        for line in list(queue):
+            cores = min(line.cores, jobs)
+            fits = cores <= free_cores and line.mem <= free_mem and line.mem <= live_mem
+            if fits or not running:
+                queue.remove(line)
+                running.append(Running(line, cores, logdir))
+                free_cores -= cores
+                free_mem -= line.mem
+                live_mem -= line.mem
+            elif now - line.queued > RESERVE_AFTER:
+                free_cores -= cores
+                free_mem -= line.mem
+                live_mem -= line.mem
+
+    # the first stages are queued in turn, one line of each chain at a time
+    first = [next_stage(number) for number in range(joined)]
+    enqueue([stage[row] for row in range(max((len(stage) for stage in first), default=0))
+             for stage in first if row < len(stage)])
+    if not queue:
+        enqueue(next_stage(joined))
+
+    try:
+        while queue or running:
+            start_lines()
+            time.sleep(0.5)
+            for run in list(running):
+                result = run.poll()
+                if result is None:
+                    continue
+                running.remove(run)
+                line, (code, peak) = run.line, result
+                seconds = time.time() - run.start
+                text = run.log.read_text(errors="replace")
+                logs[line.name] = run.log
+                # a line that the kernel ended for memory runs once more, alone if need be
+                if code != 0 and line.tries == 0 and (code in (-9, 137) or KILLED.search(text)):
+                    line.tries += 1
+                    rerun.append(line.name)
+                    print(f"{line.name:40s} {'killed from outside, rerun':30s} {seconds:7.1f} s",
+                          flush=True)
+                    line.queued = time.time() - RESERVE_AFTER
+                    queue.insert(0, line)
+                    continue
+                # a test passes only when it exits 0 and says so itself
+                ok = code == 0
+                if not line.name.startswith("build:"):
+                    ok = ok and re.search(r"\bpass", text, re.IGNORECASE) is not None
+                if line.name.startswith("build:"):
                     state = "done" if ok else "FAIL"
                     if not ok:
-                        broken[number] = True
-                        failed.append(name)
-                elif ok and name in known:
-                    fixed.append(name)
+                        broken[line.chain] = True
+                        failed.append(line.name)
+                elif ok and line.name in known:
+                    fixed.append(line.name)
                     state = "pass (listed as known failure)"
                 elif ok:
-                    passed.append(name)
+                    passed.append(line.name)
                     state = "pass"
-                elif name in known:
-                    known_failed.append(name)
+                elif line.name in known:
+                    known_failed.append(line.name)
                     state = "known failure"
                 else:
-                    failed.append(name)
+                    failed.append(line.name)
                     state = "FAIL"
-                print(f"{name:40s} {state:30s} {seconds:7.1f} s  {log}", flush=True)
-                waiting[number] -= 1
-                if waiting[number] == 0:
-                    print(f"chain {number + 1} stage {position[number]} done at "
+                print(f"{line.name:40s} {state:30s} {seconds:7.1f} s  {run.cores}c {peak:5.1f} GB  "
+                      f"{run.log}", flush=True)
+                waiting[line.chain] -= 1
+                if waiting[line.chain] == 0:
+                    print(f"chain {line.chain + 1} stage {position[line.chain]} done at "
                           f"{time.time() - begin:.0f} s", flush=True)
-                    for name, command in next_stage(number):
-                        submit(pool, number, name, command)
-                if not running and position[joined] == 0:
-                    for name, command in next_stage(joined):
-                        submit(pool, joined, name, command)
+                    enqueue(next_stage(line.chain))
+                if not running and not queue and position[joined] == 0:
+                    enqueue(next_stage(joined))
+    finally:
+        for run in running:
+            run.stop()
 
     for name in failed:
         if name in logs:
             print(f"--- tail of {name}")
             print("\n".join(logs[name].read_text(errors="replace").splitlines()[-15:]))
+    if rerun:
+        print(f"rerun after a kill from outside: {' '.join(rerun)}")
     print(f"known failures: {len(known_failed)} ({' '.join(sorted(known_failed))})")
     if fixed:
         print(f"listed as known but passing: {' '.join(sorted(fixed))}")
