@@ -1146,20 +1146,43 @@ CI and longer runs
 ``.ci/run`` is what CI calls on a clean clone. It checks for the tools,
 installs what the run needs (ccache from Debian, softfloatpy and docutils from
 PyPI), works with an empty or unwritable ``HOME``, and runs ``make ci`` with
-one job per core. ``make ci`` hands the lists to ``dv/run_tests.py`` in one
-run, so its last line (``N passed, N failed``) counts every check. The lists
-form four chains that share the jobs and run side by side:
+one core per job (``nproc``, which counts only the cores the run may use).
+``make ci`` hands the lists to ``dv/run_tests.py`` in one run, so its last
+line (``N passed, N failed``) counts every check. The lists form four chains
+that share the cores and run side by side:
 
 1. ``dv/tests/top_build.list`` and ``dv/tests/top.list``: the build of the
    top-level testbench, then the top-level tests, longest first,
 2. ``dv/tests.list``: the unit tests, then ``fp_ref_unit``, which reuses the
    FMA unit's model,
 3. ``dv/mutants/ci.list``: the mutant rows of the units in
-   ``dv/mutants/ci_units.txt``, with half as many copies at a time as there
-   are jobs, because every copy builds with two threads,
-4. ``dv/ci.list``: lint, elaboration, the proofs (three at a time) and the
-   documentation build (``make docs``, every page of ``doc/`` through docutils
-   with a warning counted as a failure).
+   ``dv/mutants/ci_units.txt``, with one copy at a time for every two cores
+   that the line is given, because every copy builds with two threads,
+4. ``dv/ci.list``: lint, elaboration, the proofs and the documentation build
+   (``make docs``, every page of ``doc/`` through docutils with a warning
+   counted as a failure).
+
+Each list line names the cores it keeps busy and the memory it can reach
+(``build:top 4c 4g``), and a line starts only when both fit beside the
+lines already running. The cores are the job count, and the memory is the
+machine's less 3 GB, which is also checked against what the kernel reports
+free. A line is told its cores in ``SLOT_CORES`` and sizes its own jobs from
+them, so on two cores the top-level build, the elaboration and the mutant
+copies each run with two threads and one line at a time. A line that has
+waited 30 seconds holds back the lines queued behind it until it fits, so a
+build that needs four cores is not starved by a stream of one-core tests.
+
+Verilator expands every call of a testbench task in place. A test that
+calls a long case task from many lines therefore becomes one huge coroutine,
+and the top-level tests run their cases from tables through a single call
+instead. ``outside_row`` once called its two case tasks from 55 lines, which
+made a 300,000-line function. Verilator's own pass then reached 11 GB, that
+one file compiled for over 25 minutes, and the run that put every CI line
+side by side lost the build to the kernel's out-of-memory killer. With the
+table the build (``make dvtop-build DVTOP_JOBS=4``) peaks at 2.8 GB and
+takes 10.3 minutes.
+A line that the kernel kills is run once more and named at the end
+of the summary.
 
 The top-level tests wait only for their own build, not for the unit tests.
 Within a chain a ``---`` line waits for everything above it, and a failed build

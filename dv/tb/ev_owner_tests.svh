@@ -272,76 +272,104 @@
     dump_and_check(where);
   endtask
 
+  // The cases run from tables, so that each case task is expanded once in the testbench
+  typedef struct {
+    own_form_e form;
+    int sew;
+    int lcode;
+    int top;
+    int outside;
+    bit direct;
+  } own_outside_t;
+
+  typedef struct {
+    own_form_e form;
+    int sew;
+    int lcode;
+    int top;
+    bit war;
+  } own_source_t;
+
   task automatic test_outside_row();
+    own_outside_t outside_cases[$];
+    own_source_t source_cases[$];
+
     init_registers();
     bus_quiet();
     u_issue.frm = FRM_RNE;
 
     // narrowing: vs2 in v31 runs into v0, vs2 in v30 into v31
-    own_outside_case(OWN_NSRL_WI, 32, 7, 31, 0, 1);
-    own_outside_case(OWN_NSRL_WI, 32, 7, 31, 0);
-    own_outside_case(OWN_NSRL_WI, 16, 6, 31, 0);
-    own_outside_case(OWN_NSRL_WI, 16, 7, 31, 0);
-    own_outside_case(OWN_NSRL_WI, 8, 5, 31, 0);
-    own_outside_case(OWN_NSRL_WI, 8, 6, 31, 0, 1);
-    own_outside_case(OWN_NSRL_WI, 8, 7, 31, 0);
-    own_outside_case(OWN_NSRL_WI, 32, 7, 30, 31);
-    own_outside_case(OWN_NSRA_WX, 8, 6, 31, 0);
-    own_outside_case(OWN_NCLIPU_WI, 16, 7, 31, 0);
-    own_outside_case(OWN_NSRL_WV, 32, 7, 31, 0);
-    own_outside_case(OWN_FNCVT, 32, 7, 31, 0);
-    own_outside_case(OWN_FNCVT, 16, 6, 31, 0);
+    outside_cases.push_back(own_outside_t'{OWN_NSRL_WI, 32, 7, 31, 0, 1'b1});
+    outside_cases.push_back(own_outside_t'{OWN_NSRL_WI, 32, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_NSRL_WI, 16, 6, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_NSRL_WI, 16, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_NSRL_WI, 8, 5, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_NSRL_WI, 8, 6, 31, 0, 1'b1});
+    outside_cases.push_back(own_outside_t'{OWN_NSRL_WI, 8, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_NSRL_WI, 32, 7, 30, 31, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_NSRA_WX, 8, 6, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_NCLIPU_WI, 16, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_NSRL_WV, 32, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_FNCVT, 32, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_FNCVT, 16, 6, 31, 0, 1'b0});
 
     // widening, extension and widening FMA with the narrow sources in v31
-    own_outside_case(OWN_WADDU_VV, 32, 7, 31, 0);
-    own_outside_case(OWN_WADDU_VV, 8, 5, 31, 0);
-    own_outside_case(OWN_WADDU_VV, 32, 0, 31, 0);
-    own_outside_case(OWN_WADD_WV, 16, 7, 31, 0);
-    own_outside_case(OWN_FWCVT, 16, 7, 31, 0);
-    own_outside_case(OWN_ZEXT2, 16, 7, 31, 0);
-    own_outside_case(OWN_ZEXT4, 32, 7, 31, 0);
-    own_outside_case(OWN_ZEXT8, 64, 0, 31, 0);
-    own_outside_case(OWN_FWMACC, 32, 7, 31, 0);
+    outside_cases.push_back(own_outside_t'{OWN_WADDU_VV, 32, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_WADDU_VV, 8, 5, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_WADDU_VV, 32, 0, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_WADD_WV, 16, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_FWCVT, 16, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_ZEXT2, 16, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_ZEXT4, 32, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_ZEXT8, 64, 0, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_FWMACC, 32, 7, 31, 0, 1'b0});
 
     // mask results and mask and index sources
-    own_outside_case(OWN_MSEQ, 8, 5, 31, 0);
-    own_outside_case(OWN_MSEQ, 32, 7, 31, 0);
-    own_outside_case(OWN_MADC, 16, 6, 31, 0);
-    own_outside_case(OWN_MAND, 8, 7, 31, 0);
-    own_outside_case(OWN_IOTA, 8, 7, 31, 0);
-    own_outside_case(OWN_GATHER16, 8, 7, 31, 0);
-    own_outside_case(OWN_LUXEI16, 8, 7, 31, 0);
-    own_outside_case(OWN_LUXEI64, 8, 5, 31, 0);
+    outside_cases.push_back(own_outside_t'{OWN_MSEQ, 8, 5, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_MSEQ, 32, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_MADC, 16, 6, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_MAND, 8, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_IOTA, 8, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_GATHER16, 8, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_LUXEI16, 8, 7, 31, 0, 1'b0});
+    outside_cases.push_back(own_outside_t'{OWN_LUXEI64, 8, 5, 31, 0, 1'b0});
 
-    tb_info($sformatf("outside row: %0d of %0d cases waited for the divide", own_case_failures,
-                      own_case_count));
 
     // hazards on the top register itself
-    own_source_case(OWN_NSRL_WI, 32, 7, 31, 0);
-    own_source_case(OWN_NSRL_WI, 8, 5, 31, 0);
-    own_source_case(OWN_NSRL_WV, 32, 7, 31, 0);
-    own_source_case(OWN_FNCVT, 32, 7, 31, 0);
-    own_source_case(OWN_WADDU_VV, 32, 7, 31, 0);
-    own_source_case(OWN_WADDU_VV, 32, 0, 31, 0);
-    own_source_case(OWN_ZEXT4, 32, 7, 31, 0);
-    own_source_case(OWN_FWMACC, 32, 7, 31, 0);
-    own_source_case(OWN_MSEQ, 8, 5, 31, 0);
-    own_source_case(OWN_MAND, 8, 7, 31, 0);
-    own_source_case(OWN_GATHER16, 8, 7, 31, 0);
-    own_source_case(OWN_LUXEI16, 8, 7, 31, 0);
-    own_source_case(OWN_NSRL_WI, 32, 7, 31, 1);
-    own_source_case(OWN_NSRL_WI, 16, 6, 31, 1);
-    own_source_case(OWN_NSRL_WI, 8, 5, 31, 1);
-    own_source_case(OWN_NSRL_WI, 32, 7, 30, 1);
-    own_source_case(OWN_NCLIPU_WI, 16, 7, 31, 1);
-    own_source_case(OWN_NSRL_WV, 32, 7, 31, 1);
-    own_source_case(OWN_WADDU_VV, 32, 7, 31, 1);
-    own_source_case(OWN_WADDU_VV, 32, 0, 31, 1);
-    own_source_case(OWN_WADD_WV, 16, 7, 31, 1);
-    own_source_case(OWN_ZEXT2, 16, 7, 31, 1);
-    own_source_case(OWN_ZEXT8, 64, 0, 31, 1);
-    own_source_case(OWN_MSEQ, 32, 7, 31, 1);
-    own_source_case(OWN_MADC, 16, 6, 31, 1);
+    source_cases.push_back(own_source_t'{OWN_NSRL_WI, 32, 7, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_NSRL_WI, 8, 5, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_NSRL_WV, 32, 7, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_FNCVT, 32, 7, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_WADDU_VV, 32, 7, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_WADDU_VV, 32, 0, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_ZEXT4, 32, 7, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_FWMACC, 32, 7, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_MSEQ, 8, 5, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_MAND, 8, 7, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_GATHER16, 8, 7, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_LUXEI16, 8, 7, 31, 1'b0});
+    source_cases.push_back(own_source_t'{OWN_NSRL_WI, 32, 7, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_NSRL_WI, 16, 6, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_NSRL_WI, 8, 5, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_NSRL_WI, 32, 7, 30, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_NCLIPU_WI, 16, 7, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_NSRL_WV, 32, 7, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_WADDU_VV, 32, 7, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_WADDU_VV, 32, 0, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_WADD_WV, 16, 7, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_ZEXT2, 16, 7, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_ZEXT8, 64, 0, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_MSEQ, 32, 7, 31, 1'b1});
+    source_cases.push_back(own_source_t'{OWN_MADC, 16, 6, 31, 1'b1});
+
+    foreach (outside_cases[i])
+      own_outside_case(outside_cases[i].form, outside_cases[i].sew, outside_cases[i].lcode,
+                       outside_cases[i].top, outside_cases[i].outside, outside_cases[i].direct);
+    tb_info($sformatf("outside row: %0d of %0d cases waited for the divide", own_case_failures,
+                      own_case_count));
+    foreach (source_cases[i])
+      own_source_case(source_cases[i].form, source_cases[i].sew, source_cases[i].lcode,
+                      source_cases[i].top, source_cases[i].war);
   endtask
 
   // Registered write owners. A shared port that writes a bank owned by another port is turned
