@@ -307,12 +307,14 @@ module ev_sb_chk #(
   int rows_to_search = NUM_ROWS;
   ext_t [NUM_IDS-1:0] low_unwritten;
   ext_t [NUM_IDS-1:0][NUM_SRC-1:0] low_unread;
+  logic [NUM_IDS-1:0][NUM_SRC-1:0][NUM_ROWS-1:0] unread_rows;
 
   always_comb begin
     for (int j = 0; j < NUM_IDS; j++) begin
       low_unwritten[j] = (dst_valid[j] && wr_cnt[j] < dst_rows[j]) ? dst_base[j] + wr_cnt[j] : NONE;
       for (int s = 0; s < NUM_SRC; s++) begin
-        low_unread[j][s] = NONE;
+        low_unread[j][s]  = NONE;
+        unread_rows[j][s] = '0;
         for (int r = rows_to_search - 1; r >= 0; r--) begin
           if (src_valid[j][s] && ext_t'(r) >= src_base[j][s] &&
               ext_t'(r) < src_base[j][s] + src_rows[j][s] &&
@@ -320,6 +322,7 @@ module ev_sb_chk #(
                   src_rate[j][s], ext_t'(r) - src_base[j][s], rd_cnt[j], steps[j]
               )) begin
             low_unread[j][s] = ext_t'(r);
+            unread_rows[j][s][r] = 1'b1;
           end
         end
       end
@@ -391,8 +394,88 @@ module ev_sb_chk #(
   end
 
 `ifndef FORMAL
+  // Row-level hazard freedom for every consumer, producer and slot at once.
+  // These are the proof's f_raw_row, f_waw_row and f_war_row over every
+  // choice of its picks, with each row set held as a bit vector.
+  typedef logic [NUM_ROWS-1:0] rows_t;
+
+  localparam rows_t ALL_ROWS = '1;
+
+  // Rows in [base, base + count); a shift past the width gives no rows
+  function automatic rows_t row_span(ext_t base, ext_t count);
+    return (ALL_ROWS << base) & ~(ALL_ROWS << (base + count));
+  endfunction
+
+  function automatic rows_t rows_below(ext_t limit);
+    return ~(ALL_ROWS << limit);
+  endfunction
+
+  logic [NUM_IDS-1:0] raw_rows_ok;
+  logic [NUM_IDS-1:0] waw_rows_ok;
+  logic [NUM_IDS-1:0] war_rows_ok;
+
+  always_comb begin
+    logic [ID_W-1:0] age_i;
+    logic [ID_W-1:0] age_j;
+    logic older;
+    rows_t dst_span_i;
+    rows_t dst_open_i;
+    rows_t src_open_i;
+    rows_t dst_span_j;
+    rows_t unwritten_j;
+
+    for (int i = 0; i < NUM_IDS; i++) begin
+      raw_rows_ok[i] = 1'b1;
+      waw_rows_ok[i] = 1'b1;
+      war_rows_ok[i] = 1'b1;
+      age_i = ID_W'(i) - head;
+      dst_span_i = row_span(dst_base[i], dst_rows[i]);
+      dst_open_i = dst_span_i & rows_below(EXT_W'(dst_lim_o[i]));
+      for (int j = 0; j < NUM_IDS; j++) begin
+        age_j = ID_W'(j) - head;
+        older = live[i] && live[j] && (age_j < age_i);
+        dst_span_j = row_span(dst_base[j], dst_rows[j]);
+        unwritten_j = dst_span_j & ~row_span(dst_base[j], wr_cnt[j]);
+
+        // WAW
+        if (older && dst_valid[i] && dst_valid[j] && |(dst_open_i & unwritten_j)) begin
+          waw_rows_ok[i] = 1'b0;
+        end
+
+        for (int s = 0; s < NUM_SRC; s++) begin
+          src_open_i = row_span(src_base[i][s], src_rows[i][s]) &
+              rows_below(EXT_W'(src_lim_o[i][s]));
+
+          // RAW
+          if (older && src_valid[i][s] && dst_valid[j] && |(src_open_i & unwritten_j)) begin
+            raw_rows_ok[i] = 1'b0;
+          end
+
+          // WAR
+          if (older && dst_valid[i] && src_valid[j][s] && |(dst_open_i & unread_rows[j][s])) begin
+            war_rows_ok[i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar i = 0; i < NUM_IDS; i++) begin : g_id
-    // no row is allowed before every older overlapping producer has passed it
+    // a source row below src_lim is written by every older writer of it
+    a_raw_row :
+    assert property (@(posedge clk_i) !rst_ni || raw_rows_ok[i]);
+
+    // a destination row below dst_lim is written by every older writer of it
+    a_waw_row :
+    assert property (@(posedge clk_i) !rst_ni || waw_rows_ok[i]);
+
+    // and read by every older reader of it
+    a_war_row :
+    assert property (@(posedge clk_i) !rst_ni || war_rows_ok[i]);
+
+    // no row is allowed before every older overlapping producer has passed
+    // it. This is stronger than the three above, because the bound is the
+    // producer's lowest open row even where the consumer's range ends below it.
     a_limit_safe :
     assert property (@(posedge clk_i) !rst_ni || !live[i] || lim_safe[i]);
 
@@ -408,8 +491,9 @@ module ev_sb_chk #(
 
 `ifdef FORMAL
   // The proof states hazard freedom row by row for one arbitrary consumer,
-  // producer, slot and row, held constant over the run. Over all choices this
-  // is a_limit_safe, which simulation checks for every ID at once.
+  // producer, slot and row, held constant over the run. Over all choices
+  // these are a_raw_row, a_waw_row, a_war_row and a_idle_zero, which
+  // simulation checks for every ID at once.
   localparam int unsigned SRC_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
 
   logic [ID_W-1:0] pick_i;
