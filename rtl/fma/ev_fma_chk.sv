@@ -14,7 +14,10 @@ module ev_fma_chk
     input logic       [    LANE_W-1:0]               out_result_o,
     input logic       [           3:0][FFLAGS_W-1:0] out_fflags_o,
     input logic       [     TAG_W-1:0]               out_tag_o,
-    input logic       [           4:3]               valid_q,
+    input logic       [           4:2]               valid_q,
+    input logic       [   FRAME_W-1:0]               lop_a,
+    input logic       [   FRAME_W-1:0]               lop_b,
+    input logic       [   FRAME_W-1:0]               seg_lsb,
     input fp_fmt_e                                   fmt_q4,
     input logic       [   FRAME_W-1:0]               mag,
     input logic       [MAX_SLICES-1:0]               mag_zero,
@@ -49,6 +52,17 @@ module ev_fma_chk
     a_no_dz :
     assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !out_fflags_o[k][FLAG_DZ]);
   end
+
+  // The leading-one proof takes A and B with a zero top bit, so that no
+  // transfer leaves the top column. Here every segment of the frame must
+  // meet it.
+  logic [FRAME_W-1:0] seg_top;
+
+  assign seg_top = {1'b1, {(FRAME_W - 1) {1'b0}}} | (seg_lsb >> 1);
+
+  a_lop_top_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[2] |-> ((lop_a | lop_b) & seg_top) == '0);
 
   // Leading-one prediction per region
   function automatic int unsigned lead_zeros(logic [FRAME_W-1:0] value, int unsigned base,
@@ -115,7 +129,10 @@ bind ev_fma ev_fma_chk #(
     .out_result_o (out_result_o),
     .out_fflags_o (out_fflags_o),
     .out_tag_o    (out_tag_o),
-    .valid_q      (valid_q[4:3]),
+    .valid_q      (valid_q[4:2]),
+    .lop_a        (lop_a),
+    .lop_b        (lop_b),
+    .seg_lsb      (seg_lsb),
     .fmt_q4       (fmt_q4),
     .mag          (mag),
     .mag_zero     (mag_zero),
