@@ -1636,33 +1636,106 @@ properties to depth 9. Simulation checks the same invariants at the full size
 in the scoreboard unit test and in every top-level test.
 
 Every proved property also runs in simulation as a concurrent assertion of a
-bound checker, as the table shows. The leading-one twins check the lane FMA on
-live data at the full sum width, in the FMA unit test and every top-level test.
-The scoreboard's row properties are proved for one chosen consumer, producer,
-slot and row, and their twin ``a_limit_safe`` checks the limits of every ID
-against the RAW, WAR and WAW bounds of the shadow model at once, in the
-scoreboard unit test and every top-level test. The input rules that the proof
-assumes (``m_*``) are asserted in simulation (``a_alloc_in_order``,
-``a_free_oldest``, ``a_prog_live_monotonic``), so the proof's environment is
+bound checker. The table gives the twin of each and the tests whose
+testbenches compile that checker (``rtl/ev_top_chk.f`` for the top level).
+These tests build with ``--assert``, and a failing assertion stops the test.
+
+The leading-one twins check the lane FMA on live data, per region of every
+format at the full sum width, against the true leading zeros of the sum
+magnitude. The proof feeds A and B with a zero top bit and one segment.
+``a_lop_top_zero`` asserts that the FMA meets this in every segment of the
+frame, so the proof's environment is the one the design gives the predictor.
+Note that the proof covers one segment only. The narrower formats split the
+frame into several, and those are checked by the simulation twins alone.
+
+The scoreboard proof picks one consumer, producer, slot and row. Its twins
+``a_raw_row``, ``a_waw_row`` and ``a_war_row`` state the same thing for every
+consumer, producer, slot and row at once, with each row set held as a bit
+vector. ``a_limit_safe`` is stronger than these three, because it bounds a
+limit by the producer's lowest open row even where the consumer's own range
+ends below that row, so it is kept beside them and is not counted as a twin.
+The invariants that make the proof inductive are the same assertions in both,
+because they sit outside the ``FORMAL`` guard. The input rules that the proof
+assumes (``m_*``) are asserted in simulation, so the proof's environment is
 checked too.
 
-=================== ================================ ==========================================
-proof               property                         concurrent SVA twin in simulation
-=================== ================================ ==========================================
-``lop_bound``       ``a_within_one``                 ``a_lop_within_one`` (``ev_fma_chk``)
-``lop_bound``       ``a_exact``                      ``a_lop_exact`` (``ev_fma_chk``)
-``sb_hazard_*``     ``f_raw_row``                    ``a_limit_safe`` (``ev_sb_chk``)
-``sb_hazard_*``     ``f_waw_row``                    ``a_limit_safe`` (``ev_sb_chk``)
-``sb_hazard_*``     ``f_war_row``                    ``a_limit_safe`` (``ev_sb_chk``)
-``sb_hazard_*``     ``f_idle_zero``                  ``a_idle_zero`` (``ev_sb_chk``)
-``sb_hazard_*``     ``a_front_matches``,             the same assertions, which are compiled
-                    ``a_mask_matches``,              in both (``ev_sb_chk``)
-                    ``a_stage_below_fronts``,
-                    ``a_live_contiguous``,
-                    ``a_head_matches``
-=================== ================================ ==========================================
+=============== ========================= ========================= ============== ===========================
+proof           property                  twin                      checker        tests
+=============== ========================= ========================= ============== ===========================
+``lop_bound``   ``a_within_one``          ``a_lop_within_one``      ``ev_fma_chk`` ``fma_unit``, ``red_unit``,
+                                                                                   top level
+``lop_bound``   ``a_exact``               ``a_lop_exact``           ``ev_fma_chk`` ``fma_unit``, ``red_unit``,
+                                                                                   top level
+``lop_bound``   A and B with a zero top   ``a_lop_top_zero``        ``ev_fma_chk`` ``fma_unit``, ``red_unit``,
+                bit (assumed)                                                      top level
+``sb_hazard_*`` ``f_raw_row``             ``a_raw_row``             ``ev_sb_chk``  ``sb_unit``, top level
+``sb_hazard_*`` ``f_waw_row``             ``a_waw_row``             ``ev_sb_chk``  ``sb_unit``, top level
+``sb_hazard_*`` ``f_war_row``             ``a_war_row``             ``ev_sb_chk``  ``sb_unit``, top level
+``sb_hazard_*`` ``f_idle_zero``           ``a_idle_zero``           ``ev_sb_chk``  ``sb_unit``, top level
+``sb_hazard_*`` ``a_front_matches``,      the same assertions       ``ev_sb_chk``  ``sb_unit``, top level
+                ``a_mask_matches``,
+                ``a_stage_below_fronts``,
+                ``a_live_contiguous``,
+                ``a_head_matches``
+``sb_hazard_*`` ``m_alloc_in_order``,     ``a_alloc_in_order``,     ``ev_sb_chk``  ``sb_unit``, top level
+                ``m_free_oldest``,        ``a_free_oldest``,
+                ``m_prog_live_monotonic`` ``a_prog_live_monotonic``
+                (assumed)
+=============== ========================= ========================= ============== ===========================
 
-No twin was missing, so no assertion was added.
+The sb harness also assumes that the run starts in reset, which every
+testbench does. The ``prove`` task of ``ev_sb.sby`` (abc pdr) is not in
+``formal/formal.list`` and was not run.
+
+Each twin was shown to run by a one-line fault on a copy of the tree. The unit
+testbench was built from the copy and run with ``+verilator+error+limit`` so
+that every failing assertion is listed. In a plain run another assertion may
+stop the test first (``a_stage_below_fronts`` does for the RAW fault).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 30
+
+   * - fault on a copy
+     - run
+     - fired
+   * - ``ev_sb_core.sv``: ``raw_cand[s][j] = raw_mask_q[i][s][j] ? wr_front_q[j] : NO_LIMIT;`` made ``raw_cand[s][j] = NO_LIMIT;``
+     - ``test-sb`` binary, seeds 1 to 3
+     - ``a_raw_row``
+   * - ``ev_sb_core.sv``: ``waw_cand[j] = waw_mask_q[i][j] ? wr_front_q[j] : NO_LIMIT;`` made ``waw_cand[j] = NO_LIMIT;``
+     - seeds 1 to 3
+     - ``a_waw_row``
+   * - ``ev_sb_core.sv``: ``war_cand[s][j] = war_mask_q[i][s][j] ? rd_front_q[j][s] : NO_LIMIT;`` made ``war_cand[s][j] = NO_LIMIT;``
+     - seeds 1 to 3
+     - ``a_war_row``
+   * - ``ev_sb_core.sv``: ``if (shift) head_q <= free_id_i + 1'b1;`` made ``if (shift) head_q <= free_id_i;``
+     - seeds 1 to 3
+     - ``a_head_matches``, ``a_mask_matches``, ``a_front_matches``, ``a_idle_zero``
+   * - ``ev_sb_core.sv``: ``front = dst_base_q[j] + EXT_W'(wr_count[j]);`` with ``-`` for ``+``
+     - seeds 1 to 3
+     - ``a_front_matches``, ``a_stage_below_fronts``
+   * - ``ev_fma_add3.sv``: ``lop_a_o    = a_fmt[f];`` made ``lop_a_o    = ~a_fmt[f];``
+     - ``test-fma`` binary, ``fma_directed.vec``
+     - ``a_lop_top_zero``
+   * - ``ev_lop3.sv``: ``assign neg_o       = nonzero & ~plus_below;`` with ``|`` for ``&``
+     - ``fma_directed.vec``
+     - ``a_lop_within_one``, ``a_lop_exact``
+   * - ``ev_fma_lopfix.sv``: ``assign first_bad_o = bad_i[0];`` made ``assign first_bad_o = 1'b0;``
+     - ``fma_directed.vec``
+     - ``a_lop_exact``
+
+``a_live_contiguous`` reads only the checker's shadow state, so no fault in the
+core can fire it. It fails only on an input order that ``a_alloc_in_order`` or
+``a_free_oldest`` reports as well. The three input-rule assertions check
+whatever drives the core (the testbench in ``sb_unit``, the sequencer at the
+top level), and none of these faults touched it, so they were not fault-tested.
+
+With these assertions ``make formal`` (``JOBS=2``) passed all three proofs
+(``lop_bound`` 16.5 s, ``sb_hazard_bmc`` 105 s, ``sb_hazard_induction``
+107 s, 123 s in all), and ``test-sb`` (seeds 1 to 3), ``test-fma`` and
+``test-red`` passed. The top-level tests compile the same checkers but have
+not been run with ``a_lop_top_zero``, ``a_raw_row``, ``a_waw_row`` and
+``a_war_row`` in them.
 
 Trace format
 ------------

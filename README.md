@@ -748,3 +748,9 @@ stores used single-beat transfers, and it passes with the store bursts.
 - The rows of the first mutant draw were committed after their first run had
   started. The table those runs used is byte for byte the committed one. The
   rows of the later draws were committed before they ran.
+- `make lint` reads `rtl/ev_top.f` only, so the bound checkers of
+  `rtl/ev_top_chk.f` are linted by no make target. slang over both lists
+  reports no error or warning, run by hand and not in CI.
+- The twins of the proofs (`doc/verification.rst`, Proofs) have run in the
+  sb, FMA and reduction unit tests. `a_lop_top_zero`, `a_raw_row`,
+  `a_waw_row` and `a_war_row` have not yet run in a top-level test.
