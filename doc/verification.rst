@@ -960,9 +960,23 @@ An instruction that its vtype makes illegal (a widening instruction at SEW 64
 or LMUL 8, an FP instruction at SEW 8, a segment group past eight registers) is
 still accepted and answered, so it is counted at that SEW and LMUL. Its bins
 are reachable and are not listed. ``class_sweep`` sends one instruction of
-every class at each of them. It and ``large_page_faults`` pass on the plain
-testbench (seed 1), but they have not run on an instrumented one, so which of
-the open bins they hit has not been measured.
+every class at each of them.
+
+The bins were measured on the plain top-level testbench, which always collects
+the covergroups: the 117 tests of ``dv/tests/top.list`` at the time ran with
+``DVTOP_COVDIR`` set and ``cov_report.py --no-code`` read their files. All 117
+passed, and every bin was hit or listed except
+``cg_wrport.x_perm_red.held_x_held``, in which ``ev_perm`` and ``ev_red`` are
+both held off in one cycle. Seeds 139, 143 and 144 of ``random_wrport_b2b``
+hit it, so it is reachable, and seeds 143 and 144 were added to the list. Of
+the 128 bins left open by the earlier partial run (see Code coverage),
+``class_sweep`` alone hits 69 class, SEW and LMUL bins, ``large_page_faults``
+alone the four faults on 2 MiB and 1 GiB pages, ``red_osum_nan``,
+``rev_red_window`` and a trace hit ``osum_vl_zero``, and the indexed segment
+stores at nf 5 and 6 come from ``class_sweep`` and the random segment streams.
+The SLVERR answer to a write was hit once, by ``random_segidx_memwait``, and
+``axi_write_slverr`` was written to hit it on purpose. ``axi_write_slverr`` and
+``segidx_fields`` were checked with slang but have not been built or run.
 
 Code coverage
 ~~~~~~~~~~~~~
@@ -1097,8 +1111,8 @@ pages, three ``cg_segidx`` bins of indexed segment stores at nf 5 and 6,
 ``cg_axi``. Some of them belong to the 30 top-level tests that had not finished
 (``red_osum_nan`` is the test for ``osum_vl_zero``), and the rest were not
 checked one by one, so whether each is reachable, and which test would hit it,
-is still open. Until they are hit or listed with a reason, ``make coverage``
-fails on them, and ``make ci`` does not run the report.
+was open then. The cover points section gives the later measurement, in
+which every one of them is hit.
 
 After the function change
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1131,6 +1145,11 @@ code, none of slow code) when it was stopped after 63 minutes to free its
 build slot for other builds. So no top-level test has run on an instrumented
 testbench of this RTL. ``class_sweep`` and ``large_page_faults`` have still
 not run instrumented, and which of the open bins they hit is not known.
+A later whole ``make coverage`` (four jobs) got through the Verilator pass of
+the instrumented top-level testbench and had compiled 16 of the model's 46
+compile units after about seven minutes, when it was stopped to free the build
+slot. No test ran in it, so the line and branch figures of the current RTL are
+still not measured.
 
 ev_seq's own unit test has 163 legality cases, with their answers from the RVV
 specification and the interface specification, and a random sweep of

@@ -295,6 +295,26 @@ of `make coverage`) and hit the arms of all six functions. In them ev_ialu has
 again, because the instrumented top-level testbench of the rewritten RTL has
 not been built.
 
+A whole `make coverage` on the current RTL was started and did not complete.
+It was stopped in its instrumented top-level build, with 16 of the 46 compile
+units of the model built, to free the build slot, so no line or branch figure of
+the current RTL has been measured and the table below is still the earlier
+partial one. The cover bins were measured apart: the 117 top-level tests of
+`dv/tests/top.list` were run on the plain top-level testbench of this RTL,
+which always collects the covergroups, each writing its counts
+(`DVTOP_COVDIR` set, as `make coverage` does), and `dv/tb/cov_report.py
+--no-code` read them. All 117 passed. Every bin is hit or listed except
+`cg_wrport.x_perm_red.held_x_held` (`ev_perm` and `ev_red` held off in one
+cycle). It is reachable, because seeds 139, 143 and 144 of `random_wrport_b2b`
+hit it, and seeds 143 and 144 are now in `dv/tests/top.list`, which holds 121
+tests with them and the two new tests. So the 128 bins that the earlier run left open
+are all hit by tests of the list, 69 of the class, SEW and LMUL bins by
+`class_sweep` alone and the four large-page fault bins by `large_page_faults`
+alone. The new tests `axi_write_slverr` and `segidx_fields` and the two new
+seeds have not run on this version (the new tests need a testbench build that
+did not happen, and were only checked with slang), so the report has not
+passed a run that includes them.
+
 | unit | lines hit | branches hit | make target |
 |---|---|---|---|
 | ev_cmt | 84 / 86 (97.7%) | 40 / 41 (97.6%) | `make coverage` |
@@ -703,11 +723,12 @@ stores used single-beat transfers, and it passes with the store bursts.
   90% of the RTL's lines or branches or on a test-plan cover bin that is
   neither hit nor listed in `dv/coverage_exclusions.txt`. The figures per
   unit are under Code coverage in Measured results. The line and branch
-  limits are met, but 128 cover bins were neither hit nor listed, so the
-  report fails until they are hit or shown unreachable, and `make ci` does
-  not run coverage yet. Some belong to top-level tests that had not
-  finished, and `class_sweep` and `large_page_faults`, which were written
-  for most of them, have not yet run on an instrumented testbench. Two
+  limits were met in the earlier partial run, which left 128 cover bins
+  neither hit nor listed. A later run of the top-level tests on the plain
+  testbench hits all of them, and one newer bin only with seeds now added to
+  the list (see Code coverage). A whole `make coverage` run on the current
+  RTL has not completed (it was stopped in its top-level build), so the report
+  has not passed, and `make ci` does not run coverage yet. Two
   builds of that testbench were stopped by the machine's memory guard, and a
   third was stopped half compiled to free its build slot. Verilator 5.052
   never counts a `case` or `if` arm whose body is a `return` inside a
