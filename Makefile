@@ -41,8 +41,9 @@ endif
 all: ci
 
 # Lint, elaboration, the tests and the mutants in one run, with one summary line. The
-# top-level build and tests, the unit tests, the mutants and the checks are four chains side
-# by side, so the top-level tests wait only for their own build. With CI_COVERAGE=1 the tests
+# top-level build and tests, the mutants, the unit tests and the checks are four chains side
+# by side, so the top-level tests wait only for their own build. The mutant chain is the
+# longest, so it is queued second and starts beside the top-level build. With CI_COVERAGE=1 the tests
 # run on instrumented testbenches, and the coverage report runs once every chain has ended.
 COV_ENV = COVERAGE=1 DVTOP_COVDIR=$(abspath $(BUILD))/coverage
 TEST_CHAINS = dv/tests/top_build.list $(DVTOP_LIST) + dv/tests.list
@@ -53,7 +54,8 @@ ci:
 	rm -rf $(BUILD)/coverage
 	mkdir -p $(BUILD)/coverage
 	$(CI_ENV) BUILD=$(BUILD) JOBS=$(JOBS) DVTOP_BIN=$(DVTOP_BIN) python3 dv/run_tests.py \
-	  $(TEST_CHAINS) + dv/mutants/ci.list + dv/ci.list $(CI_REPORT) --jobs $(JOBS) \
+	  dv/tests/top_build.list $(DVTOP_LIST) + dv/mutants/ci.list + dv/tests.list + dv/ci.list \
+	  $(CI_REPORT) --jobs $(JOBS) \
 	  --logdir $(BUILD)/logs
 
 lint: lint-verilator lint-slang

@@ -1153,11 +1153,13 @@ that share the cores and run side by side:
 
 1. ``dv/tests/top_build.list`` and ``dv/tests/top.list``: the build of the
    top-level testbench, then the top-level tests, longest first,
-2. ``dv/tests.list``: the unit tests, then ``fp_ref_unit``, which reuses the
+2. ``dv/mutants/ci.list``: the mutant rows of the units in
+   ``dv/mutants/ci_units.txt``. A copy builds with two threads and then runs
+   its test on one, so the line runs three copies at a time on four cores
+   and one on two. It is the longest chain, so it is queued second and starts
+   beside the top-level build,
+3. ``dv/tests.list``: the unit tests, then ``fp_ref_unit``, which reuses the
    FMA unit's model,
-3. ``dv/mutants/ci.list``: the mutant rows of the units in
-   ``dv/mutants/ci_units.txt``, with one copy at a time for every two cores
-   that the line is given, because every copy builds with two threads,
 4. ``dv/ci.list``: lint, elaboration, the proofs and the documentation build
    (``make docs``, every page of ``doc/`` through docutils with a warning
    counted as a failure).
@@ -1187,7 +1189,7 @@ of the summary.
 The top-level tests wait only for their own build, not for the unit tests.
 Within a chain a ``---`` line waits for everything above it, and a failed build
 step fails the rest of its own chain. Lists given after a ``=`` wait for every
-chain and run last. ``make test`` runs the first two chains.
+chain and run last. ``make test`` runs the top-level chain and the unit tests.
 
 ``CI_COVERAGE`` decides whether ``make ci`` includes coverage. Its default is
 0, because the coverage report has not yet passed a whole run (see Code
