@@ -255,7 +255,20 @@ byte known again, and from then on it is compared. The AXI write check accepts
 any value on a byte that such a store wrote until the next reset, because the
 store's beat can reach the port after the model has already executed a younger
 store to the same byte. A load of a byte whose latest store wrote an unknown
-byte gives an unknown register byte. ``wild_overwrite`` checks the model's
+byte gives an unknown register byte. An unknown byte keeps a placeholder value in
+the model, which the design's byte need not match, so the model never takes an
+address, a mask bit or a selector from it as if it were known. An element of a
+load or store under an unknown mask bit may or may not take effect, so its
+register bytes, or the memory bytes it would write, become unknown. The same
+holds for an element of an indexed access with an unknown index byte, though
+the model can only place it at the address its placeholder gives. An unknown
+mask bit also makes the element unknown in a slide, gather or ``viota``, and an
+unknown selector bit of ``vcompress`` makes every later destination element up
+to vl unknown. Whether such an access faults, and the scalar answer of
+``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` or ``vfirst.m`` read from unknown bytes,
+cannot be predicted at all. ``unknown_operand`` in the model names those
+instructions, and ``decode_sweep`` draws none of them (it counts the skipped
+draws in its log). ``wild_overwrite`` checks the model's
 bookkeeping for a unit-stride and a segment store of known bytes over part of
 two such spans. For example, in the second round of ``seg_reset`` the reads of
 ``vlseg2e64.v v8`` are cut off by the reset, so v8 keeps whatever it held, the
@@ -1126,6 +1139,14 @@ encodings over every opcode group, SEW, LMUL, mask and tail policy, vstart,
 frm and the CSR and vset forms, each answer checked against the reference
 model. The top-level ``decode_sweep`` sends legal and illegal encodings
 through the issue port and checks every answer against the reference model.
+It skips a drawn instruction whose address, mask or scalar answer rests on
+register bytes the model does not know (see the reference model above). Such
+bytes come from loads of bytes that an unordered indexed store wrote with
+different values, and before the skip the long runs of seeds 101 and 102 failed
+on them. ``idx_unknown`` is the short form of that failure: an index written
+under an unknown mask bit to the same value either way, where the design loads
+from that index and the old model loaded from its placeholder and compared the
+result as known.
 It then sends a list of reserved encodings and their legal neighbours, one
 rule of RVV 1.0 each (segment stores with sumop 10000, ``vcompress`` with a
 misaligned or masked form, whole-register and mask accesses of a reserved

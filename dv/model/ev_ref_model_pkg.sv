@@ -432,20 +432,23 @@ package ev_ref_model_pkg;
       end
     end
 
-    // elements below the fault
+    // elements below the fault; one under an unknown mask bit may or may not take effect
     for (int i = int'(vstart); i < ((fault_index < 0) ? evl : fault_index); i++) begin
       longint unsigned address = rs1_value + longint'(i) * stride;
-      if (!vm && !mask_bit(i)) continue;
+      bit certain = vm || mask_known(i);
+      if (certain && !vm && !mask_bit(i)) continue;
       for (int k = 0; k < eb; k++) begin
         logic [3:0] cause;
         longint unsigned pa = translate(address + longint'(k), store, cause);
+        bit byte_known = certain && group_known(vd, i * eb + k);
+        if (cause != 0) continue;
         if (store) begin
           model_write(pa, group_byte(vd, i * eb + k));
-          mark_stored(pa, group_known(vd, i * eb + k));
-          if (!group_known(vd, i * eb + k)) unknown_bytes[pa] = 1;
+          mark_stored(pa, byte_known);
+          if (!byte_known) unknown_bytes[pa] = 1;
         end else begin
           set_group_byte(vd, i * eb + k, model_read(pa),
-                         !undecided.exists(pa) && !unknown_bytes.exists(pa));
+                         certain && !undecided.exists(pa) && !unknown_bytes.exists(pa));
         end
       end
     end
@@ -520,6 +523,7 @@ package ev_ref_model_pkg;
     logic [3:0] fault_cause = 0;
     longint unsigned fault_addr = 0;
     longint unsigned seg_addr[];
+    bit seg_certain[];
     byte unsigned writes[longint unsigned][$];
     bit writes_wild[longint unsigned];
     r = '0;
@@ -557,16 +561,18 @@ package ev_ref_model_pkg;
 
     // segment addresses, and the first segment with a faulting byte
     seg_addr = new[vl];
+    seg_certain = new[vl];
     for (int i = int'(vstart); i < int'(vl); i++) begin
       longint unsigned address;
       longint unsigned last;
       logic [3:0] cause;
       longint unsigned pa;
-      bit known;
+      bit known = 1;
       if (indexed) address = rs1_value + get_elem(vs2, i, index_eb, known);
       else if (mop == 2) address = rs1_value + longint'(i) * longint'(rs2_value);
       else address = rs1_value + longint'(i) * longint'(segment_bytes);
       seg_addr[i] = address;
+      seg_certain[i] = known && (vm || mask_known(i));
       if (!vm && !mask_bit(i)) continue;
       last = address + longint'(segment_bytes - 1);
       pa = translate(address, store, cause);
@@ -587,25 +593,31 @@ package ev_ref_model_pkg;
       end
     end
 
-    // every field of the segments below the fault, in segment and field order
+    // every field of the segments below the fault, in segment and field order. A segment under
+    // an unknown mask bit or with an unknown index byte leaves its bytes unknown, at the address
+    // the model has; where the design puts an unknown index is not modelled.
     for (int i = int'(vstart); i < ((fault_index < 0) ? int'(vl) : fault_index); i++) begin
-      if (!vm && !mask_bit(i)) continue;
+      if (vm || mask_known(i)) begin
+        if (!vm && !mask_bit(i)) continue;
+      end
       for (int f = 0; f < nf; f++) begin
         for (int k = 0; k < data_eb; k++) begin
           logic [3:0] cause;
           longint unsigned pa = translate(seg_addr[i] + longint'(f * data_eb + k), store, cause);
           int group = vd + f * field_regs;
+          bit byte_known = seg_certain[i] && group_known(group, i * data_eb + k);
+          if (cause != 0) continue;
           if (store) begin
             writes[pa].push_back(group_byte(group, i * data_eb + k));
-            if (!group_known(group, i * data_eb + k)) writes_wild[pa] = 1;
+            if (!byte_known) writes_wild[pa] = 1;
             if (!unordered) begin
               model_write(pa, group_byte(group, i * data_eb + k));
-              mark_stored(pa, group_known(group, i * data_eb + k));
-              if (!group_known(group, i * data_eb + k)) unknown_bytes[pa] = 1;
+              mark_stored(pa, byte_known);
+              if (!byte_known) unknown_bytes[pa] = 1;
             end
           end else begin
             set_group_byte(group, i * data_eb + k, model_read(pa),
-                           !undecided.exists(pa) && !unknown_bytes.exists(pa));
+                           seg_certain[i] && !undecided.exists(pa) && !unknown_bytes.exists(pa));
           end
         end
       end
@@ -1477,23 +1489,39 @@ package ev_ref_model_pkg;
       "vcompress": begin
         int j = 0;
         for (int i = 0; i < int'(vl); i++) begin
+          // an unknown selector bit leaves the place of every later element open
+          if (!src_known[vs1][i/8]) begin
+            for (int e = j; e < int'(vl); e++) set_elem(vd, e, nb, 0, 0);
+            break;
+          end
           if (!src_mask(vs1, i)) continue;
           value = src_elem(vs2, i, nb, known);
-          set_elem(vd, j, nb, value, known && src_known[vs1][i/8]);
+          set_elem(vd, j, nb, value, known);
           j++;
         end
       end
       "viota": begin
         longint sum = 0;
+        bit sum_known = 1;
         for (int i = 0; i < int'(vl); i++) begin
+          if (!vm && !mask_known(i)) begin
+            set_elem(vd, i, nb, 0, 0);
+            sum_known = 0;
+            continue;
+          end
           if (!vm && !mask_bit(i)) continue;
-          set_elem(vd, i, nb, 64'(sum) & sew_mask, 1);
+          set_elem(vd, i, nb, 64'(sum) & sew_mask, sum_known);
+          if (!src_known[vs2][i/8]) sum_known = 0;
           if (src_mask(vs2, i)) sum++;
         end
       end
       default: begin
         for (int i = int'(vstart); i < int'(vl); i++) begin
           logic [63:0] index;
+          if (!vm && !mask_known(i)) begin
+            set_elem(vd, i, nb, 0, 0);
+            continue;
+          end
           if (!vm && !mask_bit(i)) continue;
           known = 1;
           case (op)
@@ -1759,6 +1787,44 @@ package ev_ref_model_pkg;
   endfunction
 
   // One instruction, as accepted on the issue port
+  // Whether the address, the activity or the scalar answer of an instruction rests on register
+  // bytes the model does not know (after an undecided load, a reset or an unknown mask). The
+  // model cannot predict such an answer, so the random streams skip the instruction.
+  function automatic bit unknown_operand(logic [31:0] insn);
+    if (is_mem_insn(insn) && !insn[28] && !vill()) begin
+      int mop = int'(insn[27:26]);
+      bit vm = insn[25];
+      int vs2 = int'(insn[24:20]);
+      int eb;
+      bit whole = (mop == 0 && insn[24:20] == 5'b01000);
+      case (insn[14:12])
+        3'b000: eb = 1;
+        3'b101: eb = 2;
+        3'b110: eb = 4;
+        default: eb = 8;
+      endcase
+      if (whole) return 0;
+      for (int i = int'(vstart); i < int'(vl); i++) begin
+        if (!vm && !mask_known(i)) return 1;
+        if (!vm && !mask_bit(i)) continue;
+        if (mop == 1 || mop == 3)
+          for (int k = 0; k < eb; k++) if (!group_known(vs2, i * eb + k)) return 1;
+      end
+      return 0;
+    end
+    if (insn[6:0] == OPC_OPV && insn[14:12] != F3_OPCFG && !vill()) begin
+      bit vm = insn[25];
+      int vs2 = int'(insn[24:20]);
+      string op = opv_name(insn[14:12], insn[31:26], int'(insn[19:15]), vs2, vm);
+      if (in_list(op, "vmv.x.s vfmv.f.s"))
+        for (int k = 0; k < sew() / 8; k++) if (!vrf_known[vs2][k]) return 1;
+      if (in_list(op, "vcpop vfirst"))
+        for (int i = 0; i < int'(vl); i++)
+        if (!mask_bit_known(vs2, i) || (!vm && !mask_known(i))) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic resp_t execute(logic [31:0] insn, logic [63:0] rs1_value,
                                     logic [63:0] rs2_value, logic [2:0] frm, logic [1:0] vxrm);
     resp_t r;

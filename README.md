@@ -745,6 +745,18 @@ stores used single-beat transfers, and it passes with the store bursts.
   `dv/mutants/moved.txt` to the text of the line above their drawn
   statement, so the pins hold when lines move. M010 had been planted on the
   other line since its text doubled, and it is killed on the pinned one.
+- The reference model cannot predict an indexed access whose index bytes it
+  does not know, a memory access under an unknown mask bit, or the scalar answer
+  of `vmv.x.s`, `vfmv.f.s`, `vcpop.m` and `vfirst.m` read from unknown bytes.
+  Such bytes follow loads of bytes that an unordered indexed store wrote with
+  different values. `decode_sweep` therefore skips these draws and logs how
+  many it skipped. Before the model marked the loaded bytes unknown, it compared
+  a load from its placeholder index as known, which failed `decode_sweep` at
+  seed 101 with 2,450 instructions and seeds 101 and 102 with 10,000
+  (`idx_unknown` is the short case). The fixed model has passed
+  `make -f dv/tests/traces.mk model-traces` and `model-legality`, and the
+  top-level testbench has not been rebuilt with it, so those seeds have not
+  been run again.
 - The rows of the first mutant draw were committed after their first run had
   started. The table those runs used is byte for byte the committed one. The
   rows of the later draws were committed before they ran.
