@@ -8,12 +8,66 @@ set value 0
 if {[info exists ::env(VALUE)]} { set value $::env(VALUE) }
 set timeout 1800
 
+set libs {}
 foreach group {AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120} {
-  read_liberty -ignore_miss_func $syn_dir/$group.lib
+  lappend libs $syn_dir/$group.lib
 }
-read_liberty -ignore_miss_func $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+lappend libs $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+# The cells stay black boxes until the cone is cut, because their functions
+# flattened over a whole lane took 6 GB before the proof began
+foreach lib $libs { read_liberty -lib $lib }
 read_liberty -lib $lib_dir/fakeregfile_128x64.lib
 read_verilog $syn_dir/netlist.v
+hierarchy -top $::env(SYN_TOP)
+flatten
+opt_clean
+
+# Cone traversal stops at the D pin of the rising-edge flip-flops. Any other
+# sequential cell is traversed like a gate, so its whole cone stays in the
+# proof.
+set flops {}
+set stop {}
+set through {}
+foreach flop {DFFHQNx1 DFFHQNx2 DFFHQNx3 DFFHQx4} {
+  lappend flops t:${flop}_ASAP7_75t_R
+  append stop ":-${flop}_ASAP7_75t_R\[D\]"
+  append through ":+${flop}_ASAP7_75t_R\[D\]"
+}
+select -set flops {*}$flops
+
+if {[info exists ::env(D_NET)]} {
+  # Only the gates between the flip-flops and D_NET, which has no port to keep it
+  select -set cone w:$::env(D_NET) %ci*$stop
+  setattr -set keep 1 w:$::env(D_NET)
+} else {
+  # A flip-flop n flip-flops back from the port (n = 1 when only gates lie
+  # between) reaches the bit in cycle CYCLE through its value at the first
+  # step at the earliest, and only when n is CYCLE + 2. We keep the logic of
+  # the D inputs up to n = CYCLE + 1 and delete the rest, which leaves the D
+  # inputs beyond undriven and so free in every step. Freeing a D input can
+  # only add behaviours, so a proof still holds, and the bit's function in
+  # that cycle does not change.
+  regexp {^[^\[]+} $::env(OUT_BIT) port
+  select -set cone w:$port %ci*$stop
+  select -set expanded w:$port
+  for {set level 1} {$level <= $::env(CYCLE) + 1} {incr level} {
+    select -set front @cone @flops %i @expanded %d
+    if {[lindex [tee -q -s result.string select -count @front] 0] == 0} break
+    select -set expanded @expanded @front %u
+    select -set cone @cone @front %ci1$through %ci*$stop %u
+  }
+}
+delete {*}{t:* @cone %d}
+opt_clean
+set kept [lindex [tee -q -s result.string select -count @flops] 0]
+log "Cone kept: [lindex [tee -q -s result.string select -count t:*] 0] cells, $kept flip-flops"
+if {![info exists ::env(D_NET)]} {
+  log "Flip-flops with their D logic: [lindex [tee -q -s result.string select -count @expanded @flops %i] 0]"
+}
+
+# The cells of the cone get their Liberty functions
+foreach lib $libs { read_liberty -overwrite -ignore_miss_func $lib }
 hierarchy -top $::env(SYN_TOP)
 flatten
 opt_clean
@@ -33,11 +87,6 @@ if {[info exists ::env(D_NET)]} {
   # if each is a rising-edge flip-flop on clk_i
   select -assert-none {*}{t:$_*DFF* t:$_DLATCH* %u t:$_SR_* %u t:$_*FF* %u t:$*ff* %u
     t:$*latch* %u w:clk_i %co1:+[C] t:$_DFF_P_ %i %d}
-
-  # Only the cone of the output's port, to keep the unrolled problem small
-  regexp {^[^\[]+} $::env(OUT_BIT) port
-  delete -output {*}[list o:* w:$port %d]
-  opt_clean
 
   set held {}
   foreach port [split [string trim [tee -q -s result.string select -list i:*]] "\n"] {

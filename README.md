@@ -221,11 +221,22 @@ flip-flops or one that is X in a later cycle, is proved as the output bit
 itself by `make netlist-reset-out UNIT=<unit> OUT_BIT=<bit> CYCLE=<n>
 VALUE=<v>`. That proof unrolls the netlist over the reset edge and the n
 cycles after release, starts every flip-flop from a free value and holds the
-inputs at 0 as the simulation does. Before unrolling, every logic cell that
-does not drive the bit's port, directly or through flip-flops, is removed,
-which leaves the bit's function unchanged. A value it proves is therefore the
-bit's value in that cycle from every state the netlist can power up in,
-which is what the simulation would show without the pessimism of X. We
+inputs at 0 as the simulation does. Before unrolling, the netlist is cut
+down to the part that can reach the bit by then. A flip-flop n stages back
+from the port (n = 1 when only gates lie between) can reach the bit in
+cycle n - 2 at the earliest, and then only through the value it powered up
+with. The proof keeps the gates to the port, and the logic of the D inputs
+of the flip-flops up to n = CYCLE + 1, and deletes every other cell. The D
+inputs of the flip-flops at the cut are then free in every step, which can
+only add behaviours, so the cut never makes a false proof and leaves the
+bit's function in that cycle unchanged. The cut is made with the cells as
+black boxes, and only the remaining cells are given their Liberty
+functions, because flattening those functions over the whole lane netlist
+took 6 GB before the proof began. `make netlist-reset-d` is cut the same
+way, to the gates between the flip-flops and the D net. A value the output
+proof finds is therefore the bit's value in that cycle from every state the
+netlist can power up in, which is what the simulation would show without
+the pessimism of X. We
 prove the output bit rather than every flip-flop in its input cone, because
 a cone often holds data flip-flops that are not reset and are masked by a
 control bit, and those would fail a proof that the output does not depend
