@@ -245,7 +245,7 @@ netlist-xreset: $(UNIT_SYN)/netlist.v
 # takes VALUE at the first reset edge. netlist-reset-out proves that the output bit OUT_BIT
 # is VALUE in cycle CYCLE of netlist-xreset, with the inputs that check holds at 0.
 # A proof that needs more than PROOF_MEM_GB of memory stops and fails.
-.PHONY: netlist-reset-d netlist-reset-out
+.PHONY: netlist-reset-d netlist-reset-out netlist-reset-hold
 VALUE ?= 0
 PROOF_LOG ?= $(UNIT_DIR)/reset_d.log
 PROOF_MEM_GB ?= 8
@@ -253,6 +253,15 @@ netlist-reset-d: $(UNIT_SYN)/netlist.v
 	@test -n "$(D_NET)" || { echo "D_NET is not set"; exit 1; }
 	mkdir -p $(UNIT_DIR) $(dir $(PROOF_LOG))
 	ulimit -v $$(($(PROOF_MEM_GB) * 1048576)); SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) D_NET='$(D_NET)' VALUE=$(VALUE) \
+	  yosys -q -l $(PROOF_LOG) -c syn/netlist/reset_d.tcl
+	grep "SAT proof finished" $(PROOF_LOG)
+
+# netlist-reset-hold proves one step after release: if every net of HOLD ('net=v ...')
+# has its value with the inputs at 0, each has it in the next cycle and OUT_BIT is VALUE.
+netlist-reset-hold: $(UNIT_SYN)/netlist.v
+	@test -n "$(OUT_BIT)" -a -n "$(HOLD)" || { echo "OUT_BIT or HOLD is not set"; exit 1; }
+	mkdir -p $(UNIT_DIR) $(dir $(PROOF_LOG))
+	ulimit -v $$(($(PROOF_MEM_GB) * 1048576)); SYN_DIR=$(UNIT_SYN) SYN_TOP=$(UNIT_TOP) OUT_BIT='$(OUT_BIT)' HOLD='$(HOLD)' VALUE=$(VALUE) \
 	  yosys -q -l $(PROOF_LOG) -c syn/netlist/reset_d.tcl
 	grep "SAT proof finished" $(PROOF_LOG)
 

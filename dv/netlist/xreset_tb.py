@@ -13,6 +13,7 @@ parser.add_argument("--unit", required=True)
 parser.add_argument("--netlist", required=True, help="netlist.v of the unit's synth target")
 parser.add_argument("--top", required=True, help="top module of that netlist")
 parser.add_argument("--outputs", default="dv/netlist/xreset_outputs.list")
+parser.add_argument("--holds", default="dv/netlist/xreset_hold.list")
 parser.add_argument("--out", help="testbench to write")
 parser.add_argument("--decide", help="output of the testbench")
 parser.add_argument("--proof-dir", help="folder for the proof logs")
@@ -267,8 +268,50 @@ def decide_bit(drivers, name, index, cycle):
     return None, "neither 0 nor 1 holds from every state"
 
 
+# Nets whose values after release carry an output bit by induction, per unit and port bit
+def read_holds():
+    holds = {}
+    path = pathlib.Path(args.holds)
+    if not path.exists():
+        return holds
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        nets = [field.rsplit("=", 1) for field in fields[2:]]
+        if len(fields) < 3 or any(len(net) != 2 or net[1] not in ("0", "1") for net in nets):
+            fail(f"unparsed line in {args.holds}: {line}")
+        if fields[0] == args.unit:
+            holds[fields[1]] = [(net, int(value)) for net, value in nets]
+    return holds
+
+
+# Every cycle from 2 on at once: each held net is proved in cycle 1 as an output
+# bit, then one step shows that the held values carry over to the next cycle and
+# give the bit its value there
+def decide_by_hold(bit, hold):
+    for net, held in hold:
+        if proof_count >= args.max_proofs:
+            return None, f"over the limit of {args.max_proofs} proofs"
+        result, target = prove("out", {"OUT_BIT": net, "CYCLE": 1, "VALUE": held})
+        if result != "proved":
+            return None, f"make {target} {result}"
+    nets = " ".join(f"{net}={held}" for net, held in hold)
+    for value in (0, 1):
+        if proof_count >= args.max_proofs:
+            return None, f"over the limit of {args.max_proofs} proofs"
+        result, target = prove("hold", {"OUT_BIT": bit, "HOLD": nets, "VALUE": value})
+        if result == "proved":
+            return value, target
+        if result == "undecided":
+            return None, f"make {target} undecided"
+    return None, "the held nets give the bit neither 0 nor 1"
+
+
 def decide():
     unknown = read_simulation()
+    holds = read_holds()
     summary = f"{len(checked)} outputs ({checked_bits} bits) of {args.unit}"
     if not unknown:
         print(f"xreset: PASS, {summary} known in simulation, no proof needed")
@@ -282,6 +325,19 @@ def decide():
     undecided = 0
     for (name, index), cycles in sorted(unknown.items()):
         how = None
+        bit = port_bit(name, index)
+        later = [cycle for cycle in cycles if cycle >= 2]
+        if bit in holds and later:
+            value, how = decide_by_hold(bit, holds[bit])
+            for cycle in later:
+                if value is None:
+                    undecided += 1
+                    print(f"xreset: {bit} in cycle {cycle} is unknown and not proved: {how}")
+                else:
+                    proved[value] += 1
+                    print(f"xreset: {bit} in cycle {cycle} proved {value} by make {how} and its held nets")
+            cycles = [cycle for cycle in cycles if cycle < 2]
+            how = None
         for cycle in cycles:
             # Later cycles of a bit that failed take longer proofs and cannot pass the check
             if how and value is None:

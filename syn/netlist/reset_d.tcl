@@ -40,6 +40,24 @@ if {[info exists ::env(D_NET)]} {
   # Only the gates between the flip-flops and D_NET, which has no port to keep it
   select -set cone w:$::env(D_NET) %ci*$stop
   setattr -set keep 1 w:$::env(D_NET)
+} elseif {[info exists ::env(HOLD)]} {
+  # One cycle from the held nets: the gates to them and to the port, and the
+  # D logic of the flip-flops those gates read
+  set hold {}
+  set roots {}
+  foreach item $::env(HOLD) {
+    lassign [split $item =] net held_value
+    lappend hold $net $held_value
+    regexp {^[^\[]+} $net wire
+    lappend roots w:$wire
+  }
+  regexp {^[^\[]+} $::env(OUT_BIT) port
+  set union w:$port
+  foreach root $roots { lappend union $root %u }
+  select -set cone {*}$union %ci*$stop
+  select -set front @cone @flops %i
+  select -set cone @cone @front %ci1$through %ci*$stop %u
+  foreach root $roots { setattr -set keep 1 $root }
 } else {
   # A flip-flop n flip-flops back from the port (n = 1 when only gates lie
   # between) reaches the bit in cycle CYCLE through its value at the first
@@ -50,6 +68,7 @@ if {[info exists ::env(D_NET)]} {
   # that cycle does not change.
   regexp {^[^\[]+} $::env(OUT_BIT) port
   select -set cone w:$port %ci*$stop
+  setattr -set keep 1 w:$port
   select -set expanded w:$port
   for {set level 1} {$level <= $::env(CYCLE) + 1} {incr level} {
     select -set front @cone @flops %i @expanded %d
@@ -62,7 +81,7 @@ delete {*}{t:* @cone %d}
 opt_clean
 set kept [lindex [tee -q -s result.string select -count @flops] 0]
 log "Cone kept: [lindex [tee -q -s result.string select -count t:*] 0] cells, $kept flip-flops"
-if {![info exists ::env(D_NET)]} {
+if {![info exists ::env(D_NET)] && ![info exists ::env(HOLD)]} {
   log "Flip-flops with their D logic: [lindex [tee -q -s result.string select -count @expanded @flops %i] 0]"
 }
 
@@ -78,6 +97,23 @@ if {[info exists ::env(D_NET)]} {
   expose -evert-dff
   opt_clean
   sat -ignore-unknown-cells -timeout $timeout -set rst_ni 0 -prove $::env(D_NET) $value -verify
+} elseif {[info exists ::env(HOLD)]} {
+  # Induction step after release. If the held nets have their values in a cycle
+  # with rst_ni high and the inputs at 0, they have them in the next cycle and
+  # OUT_BIT is VALUE there, from any state of the other flip-flops.
+  set held {}
+  foreach port [split [string trim [tee -q -s result.string select -list i:*]] "\n"] {
+    set name [string range $port [expr {[string first / $port] + 1}] end]
+    if {$name ni {clk_i rst_ni}} { lappend held -set $name 0 }
+  }
+  set assumed {}
+  set proved {}
+  foreach {net held_value} $hold {
+    lappend assumed -set-at 1 $net $held_value
+    lappend proved -prove $net $held_value
+  }
+  sat -ignore-unknown-cells -timeout $timeout -seq 2 -prove-skip 1 -set rst_ni 1 {*}$held {*}$assumed \
+    {*}$proved -prove $::env(OUT_BIT) $value -verify
 } else {
   # OUT_BIT holds VALUE in cycle CYCLE of netlist-xreset (0 is the reset cycle after the
   # edge), from any flip-flop state, with the inputs held at 0. Cells without a function
