@@ -754,8 +754,10 @@ which record gaps in the reference model and the tests.
        unread log line or a missing netlist fails the check.
      - ``make netlist-xreset UNIT=<unit>`` on cmt, seq, sb, red, perm, lsu
        and lane. All pass except lane, sb with one proof. The lane check
-       fails on ``fdiv_wr_ready_o``, which is proved 0 in the reset cycle
-       and not proved in the cycles after release (README, Known issues).
+       fails on ``fdiv_wr_ready_o``, which is proved 0 in cycles 0 to 4.
+       Its later cycles are left to an induction over held nets
+       (``make netlist-reset-hold``) that has not run on the lane netlist
+       (README, Known issues).
    * - R63
      - ``vsseg2e8.v`` to ``vsseg8e8.v`` with sumop 10000, and ``vcompress.vm``
        at LMUL 2 to 8 with a ``vs2`` group off its alignment. RVV 1.0

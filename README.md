@@ -253,6 +253,25 @@ its later cycles are not tried, because their proofs are longer and the
 check has already failed. `make netlist-units` runs both checks
 on every unit.
 
+The unrolled proof grows with every cycle, because each step brings in the
+D logic of one more stage of flip-flops. On the lane netlist it took 15,211
+variables in cycle 0 and 5.35 million in cycle 4, with 5.2 GB, so cycle 16
+is out of reach. For a bit listed in `dv/netlist/xreset_hold.list`, the
+cycles from 2 on are therefore proved by induction. The list names nets of
+the netlist and the value each holds after release. Each of those nets is
+first proved to have its value in cycle 1 by `make netlist-reset-out`. Then
+`make netlist-reset-hold UNIT=<unit> OUT_BIT=<bit> HOLD='<net>=<v> ...'
+VALUE=<v>` proves one step from any state in which the held nets have their
+values, with `rst_ni` high and the inputs at 0: in the next cycle they have
+them again and the bit is v. Together these give the bit's value in every
+cycle from 2 on, not only up to cycle 16. We choose the nets by reading the
+RTL, which decides only whether the proof can succeed. A net that does not
+keep its value, or a set that leaves the bit open, fails the check. For
+`fdiv_wr_ready_o` of the lane they are the divide buffer's owner bits of
+both banks and of v0 and its wait bit, because the buffer can take a bank
+only after it has waited on it (`fdiv_wr_next_i`). Synthesis removed its
+hold bits as constant.
+
 The output proof was also run by hand on the
 ev_cmt netlist with a made-up simulation log that named four bits. A bit
 driven by a flip-flop was proved through its D input, `resp_in.ready` in
@@ -268,6 +287,10 @@ check was run on them. The netlist-sim results are of the netlists of commit
 netlists are those of the flat-port synthesis wrappers, and
 `syn/netlist/ev_perm_net.sv` and `ev_red_net.sv` map them back onto the
 units' interfaces. The lane netlist is lane 0, and lanes 1 to 3 stay RTL.
+The lane was synthesized again from the RTL of commit f1bb71f, beside a
+layout and a testbench build, and its row gives that run. The reset checks
+of the other units were not run again after the proofs were cut down, and
+of them only the sb check needed a proof.
 
 | unit | netlist (cells, flip-flops, worst slack) | synthesis time, peak memory | netlist-sim tests | netlist-sim result | xreset outputs checked | bits X in simulation | bits proved | xreset result | make targets |
 |---|---|---|---|---|---|---|---|---|---|
@@ -276,7 +299,7 @@ units' interfaces. The lane netlist is lane 0, and lanes 1 to 3 stay RTL.
 | ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 2 min 44 s, 0.84 GB | `smoke`, `chaining` | not run | 2 (560 bits): every bit of `src_lim_o` and `dst_lim_o` | 1: `src_lim_o[147]` (ID 5, source slot 1, bit 0) in cycle 0 | 1, proved 0 through its flip-flop (`make netlist-reset-d UNIT=sb D_NET=src_lim_o_DFFHQx4_ASAP7_75t_R_Q_134_D VALUE=0`) | pass | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
 | ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 2 min 52 s, 0.88 GB | `smoke`, `trace_reductions` | not run | 8 (11 bits): `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | none | none needed | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
 | ev_perm | 188,925 cells, 18,317 flip-flops, +645.7 ps | 8 min 4 s, 1.60 GB | `smoke`, `perm` | not run | 10 (10 bits): `instr_ready_o`, `busy_o`, both credits, and the valids of the read request, write, both progress ports, done and value | none | none needed | pass | `make synth-perm`, `make netlist-sim UNIT=perm`, `make netlist-xreset UNIT=perm` |
-| ev_lane (lane 0) | 223,373 cells, 20,652 flip-flops, +624.7 ps | 9 min 30 s, 3.53 GB | `smoke`, `fma_loop_64` | not run | 31 (34 bits), listed | 1: `fdiv_wr_ready_o` in all 17 checks (cycles 0 to 16) | cycle 0 proved 0 as an output bit (`make netlist-reset-out UNIT=lane OUT_BIT=fdiv_wr_ready_o CYCLE=0 VALUE=0`), cycle 1 not proved because its proof ran over the 8 GB limit, cycles 2 to 16 not tried | fail | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
+| ev_lane (lane 0) | 223,303 cells, 20,652 flip-flops, +782.5 ps | 22 min 38 s, 3.49 GB | `smoke`, `fma_loop_64` | not run | 31 (34 bits), listed | 1: `fdiv_wr_ready_o` in all 17 checks (cycles 0 to 16) | cycles 0 to 4 proved 0 as an output bit (`make netlist-reset-out UNIT=lane OUT_BIT=fdiv_wr_ready_o CYCLE=<n> VALUE=0`), then the run was stopped to use the induction for cycles 2 to 16, which has not run on this netlist | fail (no result for cycles 5 to 16) | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
 | ev_lsu | 257,794 cells, 28,200 flip-flops, 21 register file macros, +759.6 ps | 18 min 8 s, 4.95 GB | `smoke`, `seg_access` | not run | 21 (21 bits), listed | none | none needed | pass | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
 
 The times are those of `/usr/bin/time` around each synth target, except for
@@ -640,8 +663,10 @@ stores used single-beat transfers, and it passes with the store bursts.
 - `make netlist-sim` has run on one unit only. With the ev_cmt netlist in
   place of its RTL, `smoke` and `flags` pass (`make netlist-sim UNIT=cmt`).
   The testbench build took 56 minutes and 2.6 GB at a low priority on a
-  loaded machine. The builds of the other units did not get a build slot on
-  the shared machine. The generated wrappers of ev_cmt
+  loaded machine. The builds of ev_seq, ev_sb, ev_red, ev_perm, the lane and
+  ev_lsu have not run. Each needs a unit synthesis and a testbench build in
+  the build slot that the layouts also use, and the slot was not free for
+  them on the shared machine. The generated wrappers of ev_cmt
   and ev_seq were read, and the order in which the unpacked row limits are
   streamed into a netlist port was checked against Yosys in a small Verilator
   run. The hand-written wrappers of ev_perm and ev_red have not been compiled. The lane's wrapper, which keeps
@@ -651,16 +676,20 @@ stores used single-beat transfers, and it passes with the store bursts.
   unit).
 - The reset check of the lane netlist fails (`make netlist-xreset
   UNIT=lane`). `fdiv_wr_ready_o` is X in Icarus in every checked cycle, from
-  the reset edge to the 16th cycle after release. `make netlist-reset-out`
-  proved it 0 in cycle 0. The proof of cycle 1 unrolls the whole lane netlist
-  over three time steps (8.0 million variables and 20.6 million clauses) and
-  stopped at the 8 GB limit, so cycles 1 to 16 are undecided. Whether the X
-  after release is only that of the cell models or comes from a flip-flop
-  that holds an unknown value has not been traced. The check ran in a build
-  slot, because the lane proofs take 6 to 8 GB. It ran before the output
-  proof was cut down to the cone of its port, which took the proof of
-  `busy_o` of ev_red in cycle 3 from 255,840 cells per step to 93,992, and it
-  has not been run again since.
+  the reset edge to the 16th cycle after release. With the cone cut to the
+  flip-flops that can reach the bit by the proved cycle, `make
+  netlist-reset-out` proved it 0 in cycles 0 to 4 in 45 to 113 seconds
+  each, but the proof grows by about 1.9 million variables a cycle (5.35
+  million and 5.2 GB in cycle 4), so cycle 16 would not fit the 8 GB limit.
+  The induction over the divide buffer's owner and wait bits
+  (`dv/netlist/xreset_hold.list`) decides cycles 2 to 16 and every later
+  cycle at once. It passed on a small netlist of the same form and failed
+  there, as it must, with one held net left out, but it has not run on the
+  lane netlist, because the build slot was not free again in time. The RTL
+  gives the reason to expect 0: the buffer owns a bank or v0 only after
+  waiting on it through `fdiv_wr_next_i`, which the check holds at 0, and
+  its owner bits are reset. Until the check runs to its end, cycles 5 to 16
+  are undecided and the check fails.
 - In the ev_sb_core netlist, bit 147 of `src_lim_o` (ID 5, source slot 1,
   bit 0) is X in Icarus after the one reset edge and known from the next edge
   on, although the RTL resets that register synchronously. The platform's
