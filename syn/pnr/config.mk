@@ -44,6 +44,7 @@ TOP_red = ev_red
 MACROS_red = u_fsum:red_fsum u_int:red_int
 TOP_lsu_chk = ev_lsu_chk
 TOP_lsu_rd_req = ev_lsu_rd_req
+UTIL_lsu_rd_req = 24
 TOP_lsu_rd_asm = ev_lsu_rd_asm
 TOP_lsu_rd_row = ev_lsu_rd_row
 TOP_lsu_rd_pick = ev_lsu_seg_pick

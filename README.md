@@ -382,7 +382,9 @@ places as macros beside the page checker and the write pipe, with the wiring
 of ev_lsu_rd and ev_lsu's own logic, as `lane` does with the register banks.
 The v0 broadcast and the two lane joins have far more pins than cells, so
 their core utilization is set low (12%, 5% and 8%) to give the pins room
-around the die.
+around the die. The request side of the read pipe (`lsu_rd_req`) has 5,525
+port bits, which did not fit around the die at the default 40% (4,520 pin
+positions), so it is laid out at 24%.
 
 Blocks laid out to the end, each with `make pnr-<block>` (figures from
 `syn/pnr/report.py`), on a machine shared with other builds. `cmt` and the
@@ -403,7 +405,7 @@ larger cap would not change them.
 | `ialu` | `ev_ialu_lane` | 36,941 | 39,771 | 4,975.5 | 42.1% | +327.0 / +54.0 | +1,248.0 / +24.7 | 0 | 26.2 min | pass |
 | `fdiv` | `ev_fdiv_lane` | 35,884 | 36,983 | 4,162.3 | 41.0% | +59.7 / +91.6 | +1,353.4 / +48.9 | 0 | 35.7 min | pass |
 
-Every signal net of the five is routed. The router needed five passes on
+Every signal net of these blocks is routed. The router needed five passes on
 `red_int` (2,206, 320, 301, 3 and 0 violations). Its detailed routing was
 stopped once when the memory that the machine had free fell under 3 GB, and
 restarted from the global routing result. The run time counts the restarted
@@ -426,15 +428,24 @@ same port, gate and flip-flop paths into the lanes and the LSU.
 
 The other blocks have not passed:
 
-- `fma` (42,614 cells after synthesis) and `cvt` (24,123) were started
-  together on a machine loaded to about two and a half times its cores, and
-  both were stopped in detailed routing because the time for the run had
-  ended. After global routing (the flow's metrics of `make pnr-fma` and
-  `make pnr-cvt`, WC), `fma` had a worst setup slack of +447.8 ps and hold
-  slack of +26.9 ps with 2,641 hold buffers from clock tree synthesis, and
-  `cvt` +953.5 ps and +19.3 ps with 966. `fma` was stopped 10 minutes into
-  detailed routing, so that `cvt` had the cores, and `cvt` in the second pass
-  of detailed routing, after 8,375 violations in the first.
+- `lsu_rd_req` (29,093 cells after synthesis) was started twice with
+  `make pnr-lsu_rd_req`. The first run stopped in pin placement (PPL-0024),
+  because its 5,525 port bits did not fit around a die of 40% utilization.
+  The second, at 24%, was ended by the out-of-memory killer at 14.3 GB in
+  the second pass of detailed routing (7,826 violations after the first),
+  while a CI run shared the machine. After global routing (the flow's
+  metrics, WC) it had 38,588 cells, a worst setup slack of +10.2 ps and hold
+  slack of +9.6 ps, with 2,798 hold buffers from clock tree synthesis. The
+  worst setup path runs from a flip-flop of the address generator's output
+  (`u_ag.out_o`) through about 30 gates of the ready logic to the output
+  `addr_ready_o`, and reaches the port at 1,989.8 ps against 2,000 ps. It was
+  not run again, because the time for the run had ended.
+- `lsu_rd_asm` (15,334 cells after synthesis) was started once with
+  `make pnr-lsu_rd_asm` and stopped in the second pass of detailed routing
+  (3,993 violations after the first), because the time for the run had
+  ended. After global routing (the flow's metrics, WC) it had 17,425 cells,
+  a worst setup slack of +782.4 ps and hold slack of +20.2 ps, with 1,470
+  hold buffers from clock tree synthesis.
 - `perm_cmp` was started once `v0_bcast` had finished and was stopped 10
   minutes later, still in the technology mapping of its synthesis, when the
   memory that the machine had free fell under 3 GB. It has no cell count yet.
@@ -449,24 +460,23 @@ The other blocks have not passed:
   `make pnr-lsu_rd_pick` counted 31,609 cells (3,076.8 µm²) for the network
   that shifted the bank and then chose each output byte among 32 positions,
   and counts 12,717 cells (1,423.9 µm²) for the present one, which takes each
-  output byte straight from its source bytes. The other three blocks of the
-  read pipe have not been through the flow's synthesis, so whether each is
-  under the limit is not known. The synthesis of `lsu_wr`
-  was stopped after 27 minutes, still in its coarse optimization, so it has
-  no count with the store interleave yet. These counts come from the
-  synthesis step of `make pnr-<block>`.
+  output byte straight from its source bytes. `lsu_rd_row` has not been
+  through the flow's synthesis, so whether it is under the limit is not
+  known. The synthesis of `lsu_wr` was stopped after 27 minutes, still in
+  its coarse optimization, so it has no count with the store interleave yet.
+  These counts come from the synthesis step of `make pnr-<block>`.
 - `perm_plan`, `perm_pass` and `red_fsum` were synthesized only, in an
   earlier run. The flow's synthesis of the whole of `ev_seq` was ended by the
   out-of-memory killer at 11.7 GB in an earlier run. The `seq` block leaves
   out the instruction queue but still holds the decoder, and its synthesis
   was not tried again.
-- `sb`, `ialu`, `fdiv`, `lane_red`, `vrf_bank`, `perm_mwr`, `lsu_chk`,
-  the other three blocks of the read pipe, `lsu_wr`, `seq`, `vrf`, `lane`, `perm`, `red` and `lsu` were not started.
-  The parents need their children's abstracts first. `make synth` (before
-  placement, about 7% below the flow's own count on `ev_cmt`) counts 17,615
-  cells for `ev_vrf_bank`, 20,122 for `ev_lsu_chk`, 35,492 for `ev_fdiv` and
-  35,679 for `ev_ialu`, and 30,537 for `ev_lsu_wr` before the store
-  interleave.
+- `sb`, `lane_red`, `vrf_bank`, `perm_mwr`, `lsu_chk`, `lsu_rd_row`,
+  `lsu_rd_pick`, `lsu_wr`, `seq`, `vrf`, `lane`, `perm`, `red` and `lsu` were
+  not laid out in this run, because its time had ended. The parents need
+  their children's abstracts first. `make synth` (before placement, about 7%
+  below the flow's own count on `ev_cmt`) counts 17,615 cells for
+  `ev_vrf_bank` and 20,122 for `ev_lsu_chk`, and 30,537 for `ev_lsu_wr`
+  before the store interleave.
 
 The top level's own logic (the AND of the lanes' ready signals and the divide
 issue and write agreement) is in no block.
@@ -670,12 +680,13 @@ stores used single-beat transfers, and it passes with the store bursts.
   row buffer (8 rows, 2,472 bits), the segment buffer and the store
   interleave (2 banks of 8 rows, 4,096 bits each) are at or under the
   4,096-bit limit and stay in flip-flops.
-- `make pnr` has laid out five blocks to the end, ev_cmt, ev_red_int,
-  ev_v0_bcast and the lane joins. ev_v0_bcast meets hold only with 806 hold
-  buffers, because one minimum input delay serves both corners. Most blocks
-  have not been laid out. `ev_seq` and `ev_lsu_rd` are over the 50,000-cell
-  limit and are laid out as their children, whose cells have not all been
-  counted (see Place and route).
+- `make pnr` has laid out nine blocks to the end, ev_cmt, ev_red_int,
+  ev_v0_bcast, the lane joins and the lane's four arithmetic units.
+  ev_v0_bcast meets hold only with 806 hold buffers, because one minimum
+  input delay serves both corners. Most blocks have not been laid out. The detailed routing of ev_lsu_rd_req needed more
+  than 14 GB and was ended by the out-of-memory killer. `ev_seq` and
+  `ev_lsu_rd` are over the 50,000-cell limit and are laid out as their
+  children, whose cells have not all been counted (see Place and route).
 - CI has not been timed since its stages were made cheaper, so whether it
   meets its budgets is not known. The last `.ci/run` (56.5 minutes, 390
   minutes of CPU) missed them. Since then `make elab` runs in parts side by
