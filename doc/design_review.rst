@@ -753,11 +753,10 @@ which record gaps in the reference model and the tests.
        flip-flops (``make netlist-reset-out``). A proof without a result, an
        unread log line or a missing netlist fails the check.
      - ``make netlist-xreset UNIT=<unit>`` on cmt, seq, sb, red, perm, lsu
-       and lane. All pass except lane, sb with one proof. The lane check
-       fails on ``fdiv_wr_ready_o``, which is proved 0 in cycles 0 to 4.
-       Its later cycles are left to an induction over held nets
-       (``make netlist-reset-hold``) that has not run on the lane netlist
-       (README, Known issues).
+       and lane. All pass, sb with one proof. The lane check proves
+       ``fdiv_wr_ready_o`` 0 in cycles 0 and 1 as an output bit and in
+       cycles 2 to 16 by an induction over four held owner and wait bits
+       (``make netlist-reset-hold``).
    * - R63
      - ``vsseg2e8.v`` to ``vsseg8e8.v`` with sumop 10000, and ``vcompress.vm``
        at LMUL 2 to 8 with a ``vs2`` group off its alignment. RVV 1.0

@@ -1265,7 +1265,7 @@ same run. Each row runs only the test of its own row, and every unit test ends
 at its first failing seed or check, so a killed row costs one failing run. The
 first row of each unit starts at once and the unit's other rows when it has
 ended. The copies compile their models at ``-O0``, except the units of
-``dv/mutants/optimized.txt`` (the reduction unit), which keep their test's own
+``dv/mutants/optimized.txt`` (the reduction unit and the LSU), which keep their test's own
 flags and start first. Every Verilator build compiles through ccache, so the
 runtime library and every model file that a mutant leaves unchanged are
 compiled once and then shared by the rows of a unit. The unit tests of the
@@ -1300,6 +1300,51 @@ parallel.
 
 Stage times
 ~~~~~~~~~~~
+
+The latest ``.ci/run`` on a clean clone, with an empty ``HOME`` and eight
+cores, was stopped after 77 minutes. A layout and other test runs shared the
+machine for all of it, at a load of 5 to 10. By then 140 checks had passed and
+none had failed, and every mutant row had been killed except four of ev_lsu.
+Its lines ended as follows (wall time of the line, and when its chain
+ended):
+
+================================== ============ ==================
+line                               time (s)     chain ended (s)
+================================== ============ ==================
+``build:top``, four cores          980
+top-level tests, 122 lines                      3,367
+``red_unit``                       807
+``lane_unit``                      311
+other unit tests                   6 to 160     3,315
+``lint``                           235
+``elab``, four parts at a time     592
+``formal``                         122
+``docs``                           4            2,504
+``mutants``, three copies          stopped      (77 min)
+================================== ============ ==================
+
+The lines held their declared cores for their whole run, although the
+elaboration and the mutant chain used fewer for most of it, so the
+top-level tests started only at 2,756 s. The mutant chain was longest,
+because the ev_lsu copies were compiled at ``-O0`` and ran over a hundred
+times slower than at the test's own flags. M022 needed 47.7 minutes before
+the test's check caught it, and M023, M027 and M028 were still running after
+25 minutes, on their way to the one-hour guard. The LSU copies now keep their
+test's own flags (``dv/mutants/optimized.txt``). All nine ev_lsu rows were run
+that way on their own (``dv/mutants/run.py --units lsu --jobs 3``, @LSU@), and
+M022 was killed in 3.7 minutes. The whole chain has not run with them.
+
+A ``.ci/run`` pinned to two cores (``taskset -c 0,1``) was stopped after 62
+minutes, because at that rate it could not end within 90. The top-level build
+had taken 1,107 s, ``red_unit`` 951 s and the first mutant row (M045) 10.1
+minutes, while other jobs of the shared machine also ran on those two cores.
+With one copy at a time, the mutant rows alone need well over an hour on two
+cores. The 117 top-level tests of that tree took 1,028 s at two jobs in a
+separate run.
+
+The estimate below, of about 4,700 s of CPU and 15 minutes on eight cores,
+was far too low. It assumed about 30 s per mutant row, and the ev_red rows
+take 13 to 16 minutes and the ev_lsu rows at ``-O0`` up to 48.
 
 The figures below were measured on the shared eight-core build machine at a
 load of 7 to 13, with the job counts given. CPU time is user plus system time.

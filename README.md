@@ -157,7 +157,8 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and the registered owners of the shared write ports | positive slack | 223,837 cells (20,652 flip-flops), +755.4 ps worst slack and no failing endpoint, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_perm and ev_red (design review R45). Every bank flip-flop has more than 1 ns of slack. The run before the write owners, also before the pick change of R38, gave 222,132 cells and +626.4 ps on the same path (223,512 cells and +502.1 ps before the registered read grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | not run since the stages were made cheaper (an estimate of about 15 minutes, not measured, is in the CI section of `doc/verification.rst`). Before that, 56.5 minutes for a `.ci/run` without coverage (missed), on a clean clone, with another testbench build and a small Yosys run beside it for most of the run. 132 checks passed and none failed, among them all 41 mutant rows (40 killed, M042 waived). The top-level testbench took 35 minutes to build, lint 18, elaboration 43 (8.4 GB), the proofs 14, and the top-level tests ended 46 minutes into the run. The mutant chain ended last, at 56 minutes, set by ev_red: its unmutated run took 18 minutes and M045 and M046 then 23 minutes each, every one of its three seeds running on to the whole-run watchdog. The unit test of ev_red now ends at its first failing seed, which was not in that run. The tree that landed adds only documents, layout settings, a netlist proof target and that change to the run. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
+| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | missed. A `.ci/run` on a clean clone with an empty `HOME`, with one layout and other test runs beside it, was stopped after 77 minutes. By then all 140 other checks had passed (the top-level chain ended at 3,367 s with its build taking 980 s, the unit tests at 3,315 s, and the checks at 2,504 s with lint 235 s, `make elab` 592 s and the proofs 122 s), and every mutant row had been killed except four ev_lsu rows. Their copies, compiled at `-O0`, ran over a hundred times slower than at the test's own flags (M022 took 47.7 minutes to be killed), so those four rows would have reached the one-hour guard. The LSU copies now keep their test's own flags, and all nine ev_lsu rows were run that way on their own (`dv/mutants/run.py --units lsu`, @LSU@). Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
+| CI on two cores (`taskset -c 0,1 bash .ci/run`, empty `HOME`) | under 90 minutes | missed, and not run to its end. The run was stopped after 62 minutes, with the top-level build (1,107 s), `red_unit` (951 s) and one mutant row (M045, 10.1 minutes) done. Other jobs of the shared machine also ran on those two cores. At one mutant copy at a time the mutant chain alone takes well over 90 minutes | `.ci/run` |
 | RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests, on the RTL before the functions with a `return` in each arm were rewritten (not yet measured again) | `make coverage` |
 | RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
@@ -299,7 +300,7 @@ of them only the sb check needed a proof.
 | ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 2 min 44 s, 0.84 GB | `smoke`, `chaining` | not run | 2 (560 bits): every bit of `src_lim_o` and `dst_lim_o` | 1: `src_lim_o[147]` (ID 5, source slot 1, bit 0) in cycle 0 | 1, proved 0 through its flip-flop (`make netlist-reset-d UNIT=sb D_NET=src_lim_o_DFFHQx4_ASAP7_75t_R_Q_134_D VALUE=0`) | pass | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
 | ev_red | 69,647 cells, 4,866 flip-flops, +876.7 ps | 2 min 52 s, 0.88 GB | `smoke`, `trace_reductions` | not run | 8 (11 bits): `instr_ready_o`, `busy_o`, the valids of the read request, write, both progress ports and done, and the four `lane_row_valid_o` bits | none | none needed | pass | `make synth-red`, `make netlist-sim UNIT=red`, `make netlist-xreset UNIT=red` |
 | ev_perm | 188,925 cells, 18,317 flip-flops, +645.7 ps | 8 min 4 s, 1.60 GB | `smoke`, `perm` | not run | 10 (10 bits): `instr_ready_o`, `busy_o`, both credits, and the valids of the read request, write, both progress ports, done and value | none | none needed | pass | `make synth-perm`, `make netlist-sim UNIT=perm`, `make netlist-xreset UNIT=perm` |
-| ev_lane (lane 0) | 223,303 cells, 20,652 flip-flops, +782.5 ps | 22 min 38 s, 3.49 GB | `smoke`, `fma_loop_64` | not run | 31 (34 bits), listed | 1: `fdiv_wr_ready_o` in all 17 checks (cycles 0 to 16) | cycles 0 to 4 proved 0 as an output bit (`make netlist-reset-out UNIT=lane OUT_BIT=fdiv_wr_ready_o CYCLE=<n> VALUE=0`), then the run was stopped to use the induction for cycles 2 to 16, which has not run on this netlist | fail (no result for cycles 5 to 16) | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
+| ev_lane (lane 0) | 223,303 cells, 20,652 flip-flops, +782.5 ps | 22 min 38 s, 3.49 GB | `smoke`, `fma_loop_64` | not run | 31 (34 bits), listed | 1: `fdiv_wr_ready_o` in all 17 checks (cycles 0 to 16) | cycles 0 and 1 proved 0 as an output bit (`make netlist-reset-out UNIT=lane OUT_BIT=fdiv_wr_ready_o CYCLE=<n> VALUE=0`), cycles 2 to 16 proved 0 by the induction over the four held owner and wait bits of `dv/netlist/xreset_hold.list` (`make netlist-reset-hold UNIT=lane`), 7 proofs, 8 min 43 s and 2.5 GB for the whole check | pass | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
 | ev_lsu | 257,794 cells, 28,200 flip-flops, 21 register file macros, +759.6 ps | 18 min 8 s, 4.95 GB | `smoke`, `seg_access` | not run | 21 (21 bits), listed | none | none needed | pass | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
 
 The times are those of `/usr/bin/time` around each synth target, except for
@@ -700,25 +701,10 @@ stores used single-beat transfers, and it passes with the store bursts.
   streamed into a netlist port was checked against Yosys in a small Verilator
   run. The hand-written wrappers of ev_perm and ev_red have not been compiled. The lane's wrapper, which keeps
   lanes 1 to 3 as RTL through a renamed copy of ev_lane, has not been run at
-  all. `make netlist-xreset` passes on ev_cmt, ev_seq, ev_sb, ev_red and
-  ev_perm and ev_lsu and fails on ev_lane (below, and see Netlist checks by
-  unit).
-- The reset check of the lane netlist fails (`make netlist-xreset
-  UNIT=lane`). `fdiv_wr_ready_o` is X in Icarus in every checked cycle, from
-  the reset edge to the 16th cycle after release. With the cone cut to the
-  flip-flops that can reach the bit by the proved cycle, `make
-  netlist-reset-out` proved it 0 in cycles 0 to 4 in 45 to 113 seconds
-  each, but the proof grows by about 1.9 million variables a cycle (5.35
-  million and 5.2 GB in cycle 4), so cycle 16 would not fit the 8 GB limit.
-  The induction over the divide buffer's owner and wait bits
-  (`dv/netlist/xreset_hold.list`) decides cycles 2 to 16 and every later
-  cycle at once. It passed on a small netlist of the same form and failed
-  there, as it must, with one held net left out, but it has not run on the
-  lane netlist, because the build slot was not free again in time. The RTL
-  gives the reason to expect 0: the buffer owns a bank or v0 only after
-  waiting on it through `fdiv_wr_next_i`, which the check holds at 0, and
-  its owner bits are reset. Until the check runs to its end, cycles 5 to 16
-  are undecided and the check fails.
+  all. `make netlist-xreset` passes on ev_cmt, ev_seq, ev_sb, ev_red,
+  ev_perm, ev_lsu and ev_lane (see Netlist checks by unit). The checks of the
+  first six ran before the proofs were cut to the bit's cone and were not run
+  again.
 - In the ev_sb_core netlist, bit 147 of `src_lim_o` (ID 5, source slot 1,
   bit 0) is X in Icarus after the one reset edge and known from the next edge
   on, although the RTL resets that register synchronously. The platform's
@@ -746,22 +732,22 @@ stores used single-beat transfers, and it passes with the store bursts.
   than 14 GB and was ended by the out-of-memory killer. `ev_seq` and
   `ev_lsu_rd` are over the 50,000-cell limit and are laid out as their
   children, whose cells have not all been counted (see Place and route).
-- CI has not been timed since its stages were made cheaper, so whether it
-  meets its budgets is not known. The last `.ci/run` (56.5 minutes, 390
-  minutes of CPU) missed them. Since then `make elab` runs in parts side by
-  side (169 s, 347 s of CPU, 3.7 GB at most, `make elab`), the top-level
-  testbench builds at `-O1` (303 s, 612 s of CPU at three jobs, `make
-  dvtop-build`), its 113 tests took 717 s of CPU (`make test-top`), the unit
-  tests 790 s of CPU (`make test`, unit chain one test at a time, ev_seq at
-  `-O0`, the lane and ev_red at `-O1`), and a mutant row runs only its own test
-  up to the first failure, with no unmutated run of its own. 19 rows of eight
-  units were run that way (`dv/mutants/run.py`, all killed). The rows of
-  fma, lsu, lsu_chk and ev_red were not. From these figures we estimate, without having measured it, about
-  4,700 s of CPU for `make ci`, so about 45 to 50 minutes for `.ci/run` on two
-  cores and about 15 minutes on eight idle cores. With `CI_COVERAGE=1`,
-  `make ci` runs every test once on instrumented testbenches and then the
-  coverage report. The default is 0, because the report has not passed a
-  whole run. The CI section of `doc/verification.rst` gives the stage times.
+- CI misses its budgets. A `.ci/run` on eight cores, beside a layout and
+  other test runs, was stopped after 77 minutes with every check passed but
+  four ev_lsu mutant rows still running, against the half hour, and one
+  pinned to two cores was stopped after 62 minutes (see Measured
+  results and the CI section of `doc/verification.rst`). Most of it is
+  compile time (the top-level build, about 1,650 s of CPU at four jobs, and
+  a Verilator build of each mutant copy) and the mutant rows of ev_red and
+  ev_lsu. `dv/run_tests.py` keeps a line's declared cores for its whole run,
+  so the elaboration's single cross-unit pass and a mutant chain down to its
+  last copy hold cores that stand idle, and the top-level tests queued
+  behind the unit tests started only 46 minutes into that run. The ev_lsu
+  mutant copies now keep the test's own flags, which cut M022 from 47.7 to
+  3.7 minutes (`dv/mutants/run.py --ids M022`), not yet in a whole run. With
+  `CI_COVERAGE=1`, `make ci` runs every test once on instrumented
+  testbenches and then the coverage report. The default is 0, because the
+  report has not passed a whole run.
 - Every access other than an indexed one asks the MMU once per page
   (`make -f dv/unit/lsu_chk/lsu_chk.mk test-lsu-chk` counts the requests of
   every check, and `mmu_once_per_page` those of strided accesses over up to 48
