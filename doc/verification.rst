@@ -1331,7 +1331,7 @@ times slower than at the test's own flags. M022 needed 47.7 minutes before
 the test's check caught it, and M023, M027 and M028 were still running after
 25 minutes, on their way to the one-hour guard. The LSU copies now keep their
 test's own flags (``dv/mutants/optimized.txt``). All nine ev_lsu rows were run
-that way on their own (``dv/mutants/run.py --units lsu --jobs 3``, @LSU@), and
+that way on their own (``dv/mutants/run.py --units lsu --jobs 3``, 8 killed and M042 waived as the table says, at most 4.1 minutes a row, 26.2 minutes summed), and
 M022 was killed in 3.7 minutes. The whole chain has not run with them.
 
 A ``.ci/run`` pinned to two cores (``taskset -c 0,1``) was stopped after 62
