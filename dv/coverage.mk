@@ -7,9 +7,11 @@ COV_DIR := $(abspath $(BUILD))/coverage
 COV_MODE := $(BUILD)/coverage.mode
 
 # The model of a coverage build is compiled at -O1, because -Os took over twice as long on
-# the instrumented code
+# the instrumented code. Its run-once code goes at -O0: the top-level model's coverage setup is
+# one function of 27,000 lines, which GCC at -O1 had not compiled after 55 minutes and at -O0
+# compiles in under a minute. The unit makefiles put these flags after their own.
 ifeq ($(COVERAGE),1)
-COV_VFLAGS := --coverage-line dv/coverage.vlt -MAKEFLAGS "OPT_FAST=-O1"
+COV_VFLAGS := --coverage-line dv/coverage.vlt -MAKEFLAGS "OPT_FAST=-O1" -MAKEFLAGS "OPT_SLOW=-O0"
 COV_RUN = +verilator+coverage+file+$$(mktemp -u $(COV_DIR)/unit-XXXXXXXX.dat)
 $(shell mkdir -p $(COV_DIR))
 else

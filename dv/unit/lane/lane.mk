@@ -20,7 +20,7 @@ LANE_UNITS := $(wildcard rtl/ialu/* rtl/cvt/* rtl/fdiv/*)
 $(LANE_SIM): $(COV_MODE) dv/unit/lane/tb.f $(wildcard dv/unit/lane/*.sv) $(wildcard rtl/lane/*) $(LANE_UNITS) \
     rtl/ev_pkg.sv
 	mkdir -p $(LANE_DIR)
-	$(VERILATOR) $(COV_VFLAGS) $(LANE_VFLAGS) -Mdir $(LANE_DIR)/obj -o tb_ev_lane -f dv/unit/lane/tb.f \
+	$(VERILATOR) $(LANE_VFLAGS) $(COV_VFLAGS) -Mdir $(LANE_DIR)/obj -o tb_ev_lane -f dv/unit/lane/tb.f \
 	  > $(LANE_DIR)/build.log 2>&1 || { tail -40 $(LANE_DIR)/build.log; exit 1; }
 
 # the real FMA replaces the behavioral one
@@ -29,7 +29,7 @@ $(LANE_FMA_SIM): $(COV_MODE) dv/unit/lane/tb.f $(wildcard dv/unit/lane/*.sv) $(w
 	mkdir -p $(LANE_DIR)
 	sed -e 's|^dv/unit/lane/ev_fma_beh.sv|-f rtl/fma/ev_fma.f|' -e '/^rtl\/fma\/ev_lzc.sv/d' \
 	  dv/unit/lane/tb.f > $(LANE_DIR)/tb_fma.f
-	$(VERILATOR) $(COV_VFLAGS) $(LANE_VFLAGS) -Mdir $(LANE_DIR)/obj_fma -o tb_ev_lane -f $(LANE_DIR)/tb_fma.f \
+	$(VERILATOR) $(LANE_VFLAGS) $(COV_VFLAGS) -Mdir $(LANE_DIR)/obj_fma -o tb_ev_lane -f $(LANE_DIR)/tb_fma.f \
 	  > $(LANE_DIR)/build_fma.log 2>&1 || { tail -40 $(LANE_DIR)/build_fma.log; exit 1; }
 
 test-lane: $(LANE_SIM)

@@ -19,8 +19,8 @@ $(RED_SIM): $(COV_MODE) dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv dv/unit/red/tb
   $(wildcard rtl/red/*) $(wildcard rtl/fma/*) $(wildcard rtl/ialu/*) $(wildcard rtl/cvt/*) \
   rtl/lane/ev_lane_pkg.sv rtl/lane/ev_lane_red.sv rtl/if/ev_red_lane_if.sv rtl/ev_pkg.sv
 	mkdir -p $(RED_DIR)
-	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module tb_ev_red $(MODEL_OPT) -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \
+	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_ev_red $(MODEL_OPT) $(COV_VFLAGS) -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \
 	  > $(RED_DIR)/build.log 2>&1 || { tail -40 $(RED_DIR)/build.log; exit 1; }
 
 # Each seed draws its own cases; seed 2 also resets the unit in mid-instruction. The first
