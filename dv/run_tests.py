@@ -10,6 +10,15 @@ tests. A `+` between list files starts a new chain: its lines wait only for the 
 them in their own chain. The chains share the cores, and their first lines are queued in
 turn so that every chain starts at once. The lists after a `=` wait for every chain and run
 last.
+
+Every line prints its wall time and its CPU time (user plus system time of its whole process
+tree, which the shell collects from its children), and the summary prints both for the run.
+
+A line holds its declared cores for its whole run, even while it uses fewer (a serial pass, the
+tail of a parallel step), so a line may also start on cores that /proc/stat shows idle over the
+last ten seconds, within the memory rules and up to twice --jobs in declared cores. A line that
+has waited 30 seconds stops this for the lines queued behind it, so a wide line gets its cores
+once the running lines end.
 """
 import argparse
 import os
@@ -24,6 +33,10 @@ import time
 RESERVE_AFTER = 30.0
 # memory the machine keeps for everything that is not a line
 MEM_RESERVE_GB = 3.0
+# idle cores are measured over this many seconds, and only while no line started in them
+IDLE_WINDOW = 10.0
+# lines started on idle cores may bring the declared cores up to this many times the jobs
+BORROW_LIMIT = 2
 # what a compiler or simulator prints when the kernel ended it for memory
 KILLED = re.compile(r"signal 9\b|Killed signal terminated|internal compiler error: Killed|^Killed$",
                     re.MULTILINE)
@@ -102,6 +115,46 @@ def mem_available_gb():
     return 0.0
 
 
+class IdleCores:
+    """Cores of this process's CPU set that stood idle over the last IDLE_WINDOW seconds."""
+
+    def __init__(self):
+        self.cpus = {f"cpu{cpu}" for cpu in os.sched_getaffinity(0)}
+        self.samples = []
+
+    def read(self):
+        idle = total = 0
+        try:
+            text = pathlib.Path("/proc/stat").read_text()
+        except OSError:
+            return None
+        for row in text.splitlines():
+            fields = row.split()
+            if fields and fields[0] in self.cpus:
+                ticks = [int(value) for value in fields[1:9]]
+                idle += ticks[3] + ticks[4]
+                total += sum(ticks)
+        return (idle, total) if total else None
+
+    def sample(self, now):
+        ticks = self.read()
+        if ticks is None:
+            self.samples = []
+            return
+        self.samples.append((now, ticks))
+        while len(self.samples) > 2 and now - self.samples[1][0] >= IDLE_WINDOW:
+            self.samples.pop(0)
+
+    def idle(self, since):
+        """Idle cores over the window, or 0 when a line started inside it."""
+        if len(self.samples) < 2:
+            return 0.0
+        (first, (idle0, total0)), (last, (idle1, total1)) = self.samples[0], self.samples[-1]
+        if last - first < IDLE_WINDOW or first < since or total1 <= total0:
+            return 0.0
+        return len(self.cpus) * (idle1 - idle0) / (total1 - total0)
+
+
 class Running:
     def __init__(self, line, cores, logdir):
         self.line, self.cores = line, cores
@@ -114,12 +167,13 @@ class Running:
                                             start_new_session=True)
 
     def poll(self):
-        """None while running, else (exit status, peak memory of its largest process in GB)."""
+        """None while running, else (exit status, peak memory of its largest process in GB,
+        CPU seconds of its process tree)."""
         pid, status, usage = os.wait4(self.process.pid, os.WNOHANG)
         if pid == 0:
             return None
         self.process.returncode = os.waitstatus_to_exitcode(status)
-        return self.process.returncode, usage.ru_maxrss / 2**20
+        return self.process.returncode, usage.ru_maxrss / 2**20, usage.ru_utime + usage.ru_stime
 
     def stop(self):
         try:
@@ -147,6 +201,9 @@ def main():
     logs = {}
 
     begin = time.time()
+    cpu_total = 0.0
+    idle_cores = IdleCores()
+    last_start = begin
     chains, last = read_chains(args.lists)
     # the lists after = are one more chain, started when every other chain has ended
     joined = len(chains)
@@ -181,23 +238,37 @@ def main():
         queue.extend(lines)
 
     def start_lines():
-        free_cores = jobs - sum(run.cores for run in running)
+        nonlocal last_start
+        declared = sum(run.cores for run in running)
+        free_cores = jobs - declared
         free_mem = mem_budget - sum(run.line.mem for run in running)
         live_mem = mem_available_gb() - MEM_RESERVE_GB
         now = time.time()
+        idle = idle_cores.idle(last_start)
+        held = False
         for line in list(queue):
             cores = min(line.cores, jobs)
-            fits = cores <= free_cores and line.mem <= free_mem and line.mem <= live_mem
-            if fits or not running:
+            fits_mem = line.mem <= free_mem and line.mem <= live_mem
+            fits = cores <= free_cores and fits_mem
+            # declared cores taken, but enough of them measured idle
+            borrow = (not fits and not held and fits_mem and cores <= idle
+                      and declared + cores <= BORROW_LIMIT * jobs)
+            if fits or borrow or not running:
                 queue.remove(line)
                 running.append(Running(line, cores, logdir))
                 free_cores -= cores
                 free_mem -= line.mem
                 live_mem -= line.mem
+                declared += cores
+                last_start = now
+                if borrow:
+                    print(f"{line.name:40s} started on idle cores ({idle:.1f} idle)", flush=True)
+                idle -= cores
             elif now - line.queued > RESERVE_AFTER:
                 free_cores -= cores
                 free_mem -= line.mem
                 live_mem -= line.mem
+                held = True
 
     # the first stages are queued in turn, one line of each chain at a time
     first = [next_stage(number) for number in range(joined)]
@@ -208,6 +279,7 @@ def main():
 
     try:
         while queue or running:
+            idle_cores.sample(time.time())
             start_lines()
             time.sleep(0.5)
             for run in list(running):
@@ -215,16 +287,17 @@ def main():
                 if result is None:
                     continue
                 running.remove(run)
-                line, (code, peak) = run.line, result
+                line, (code, peak, cpu) = run.line, result
                 seconds = time.time() - run.start
+                cpu_total += cpu
                 text = run.log.read_text(errors="replace")
                 logs[line.name] = run.log
                 # a line that the kernel ended for memory runs once more, alone if need be
                 if code != 0 and line.tries == 0 and (code in (-9, 137) or KILLED.search(text)):
                     line.tries += 1
                     rerun.append(line.name)
-                    print(f"{line.name:40s} {'killed from outside, rerun':30s} {seconds:7.1f} s",
-                          flush=True)
+                    print(f"{line.name:40s} {'killed from outside, rerun':30s} {seconds:7.1f} s "
+                          f"{cpu:8.1f} s CPU", flush=True)
                     line.queued = time.time() - RESERVE_AFTER
                     queue.insert(0, line)
                     continue
@@ -249,8 +322,8 @@ def main():
                 else:
                     failed.append(line.name)
                     state = "FAIL"
-                print(f"{line.name:40s} {state:30s} {seconds:7.1f} s  {run.cores}c {peak:5.1f} GB  "
-                      f"{run.log}", flush=True)
+                print(f"{line.name:40s} {state:30s} {seconds:7.1f} s {cpu:8.1f} s CPU  "
+                      f"{run.cores}c {peak:5.1f} GB  {run.log}", flush=True)
                 waiting[line.chain] -= 1
                 if waiting[line.chain] == 0:
                     print(f"chain {line.chain + 1} stage {position[line.chain]} done at "
@@ -271,6 +344,7 @@ def main():
     print(f"known failures: {len(known_failed)} ({' '.join(sorted(known_failed))})")
     if fixed:
         print(f"listed as known but passing: {' '.join(sorted(fixed))}")
+    print(f"run: {time.time() - begin:.0f} s wall, {cpu_total:.0f} s CPU on {jobs} jobs")
     print(f"{len(passed) + len(fixed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
