@@ -1226,6 +1226,18 @@ copies each run with two threads and one line at a time. A line that has
 waited 30 seconds holds back the lines queued behind it until it fits, so a
 build that needs four cores is not starved by a stream of one-core tests.
 
+A line holds its declared cores for its whole run, even where it uses fewer,
+as in the serial pass of the elaboration or the last copies of the mutant
+chain. So ``dv/run_tests.py`` also reads ``/proc/stat`` for the cores it may
+use and counts how many of them stood idle, on average, over the last ten
+seconds. When no line started in that time, the next queued line that fits in
+that count and in memory starts, up to twice the job count in declared cores. Such a start is printed
+as ``started on idle cores``. Nothing starts this way behind a line that has
+waited 30 seconds, so the wide line still gets its cores once the running
+lines end. Every line prints its CPU time beside its wall time (user and
+system time of its whole process tree), and the run ends with its wall time
+and the sum of the CPU times.
+
 Verilator expands every call of a testbench task in place. A test that
 calls a long case task from many lines therefore becomes one huge coroutine,
 and the top-level tests run their cases from tables through a single call
