@@ -1233,8 +1233,8 @@ use and counts how many of them stood idle, on average, over the last ten
 seconds. When no line started in that time, the next queued line that fits in
 that count and in memory starts, up to twice the job count in declared cores. Such a start is printed
 as ``started on idle cores``. Nothing starts this way behind a line that has
-waited 30 seconds, so the wide line still gets its cores once the running
-lines end. Every line prints its CPU time beside its wall time (user and
+waited five minutes, so a wide line still gets its cores once the lines
+running then have ended. Every line prints its CPU time beside its wall time (user and
 system time of its whole process tree), and the run ends with its wall time
 and the sum of the CPU times.
 

@@ -17,7 +17,7 @@ tree, which the shell collects from its children), and the summary prints both f
 A line holds its declared cores for its whole run, even while it uses fewer (a serial pass, the
 tail of a parallel step), so a line may also start on cores that /proc/stat shows idle over the
 last ten seconds, within the memory rules and up to twice --jobs in declared cores. A line that
-has waited 30 seconds stops this for the lines queued behind it, so a wide line gets its cores
+has waited five minutes stops this for the lines queued behind it, so a wide line gets its cores
 once the running lines end.
 """
 import argparse
@@ -31,6 +31,8 @@ import time
 
 # a line that waited this long holds back lines queued behind it until it fits
 RESERVE_AFTER = 30.0
+# and after this long, it also stops the lines behind it from starting on idle cores
+HOLD_AFTER = 300.0
 # memory the machine keeps for everything that is not a line
 MEM_RESERVE_GB = 3.0
 # idle cores are measured over this many seconds, and only while no line started in them
@@ -268,7 +270,7 @@ def main():
                 free_cores -= cores
                 free_mem -= line.mem
                 live_mem -= line.mem
-                held = True
+                held = held or now - line.queued > HOLD_AFTER
 
     # the first stages are queued in turn, one line of each chain at a time
     first = [next_stage(number) for number in range(joined)]
