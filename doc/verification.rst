@@ -981,7 +981,9 @@ the covergroups: the 117 tests of ``dv/tests/top.list`` at the time ran with
 passed, and every bin was hit or listed except
 ``cg_wrport.x_perm_red.held_x_held``, in which ``ev_perm`` and ``ev_red`` are
 both held off in one cycle. Seeds 139, 143 and 144 of ``random_wrport_b2b``
-hit it, so it is reachable, and seeds 143 and 144 were added to the list. Of
+hit it, so it is reachable. Seed 143 is in the list, and seed 144 is in
+``dv/tests/top_long.list``, because every bin it hits is also hit by other
+tests of the list. Of
 the 128 bins left open by the earlier partial run (see Code coverage),
 ``class_sweep`` alone hits 69 class, SEW and LMUL bins, ``large_page_faults``
 alone the four faults on 2 MiB and 1 GiB pages, ``red_osum_nan``,

@@ -14,6 +14,18 @@ traces: $(TRACE_CASES) dv/tests/cases/ev_test.inc dv/tests/gen_traces.py
 	done
 	$(PYTHON) dv/tests/gen_traces.py --cases dv/tests/cases --out dv/tests/traces \
 	  --build $(BUILD)/traces
+	$(MAKE) -f dv/tests/traces.mk trace-heads
+
+# CI replays the first 543 instructions of int_fixed (its SEW 8 and SEW 16 parts), and make
+# test-top-long the whole trace
+TRACE_HEADS := dv/tests/traces/int_fixed_head.trace
+
+.PHONY: trace-heads
+
+trace-heads: $(TRACE_HEADS)
+
+dv/tests/traces/int_fixed_head.trace: dv/tests/traces/int_fixed.trace dv/tests/trace_head.py
+	$(PYTHON) dv/tests/trace_head.py $< 543 $@
 
 # The reference model alone against every committed trace
 MODEL_TRACE_BIN := $(BUILD)/model_trace/obj/ev_model_trace

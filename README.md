@@ -341,7 +341,7 @@ which always collects the covergroups, each writing its counts
 --no-code` read them. All 117 passed. Every bin is hit or listed except
 `cg_wrport.x_perm_red.held_x_held` (`ev_perm` and `ev_red` held off in one
 cycle). It is reachable, because seeds 139, 143 and 144 of `random_wrport_b2b`
-hit it, and seeds 143 and 144 are now in `dv/tests/top.list`. So the 128 bins that the earlier run left open
+hit it. Seed 143 is in `dv/tests/top.list`, and seed 144 moved to `dv/tests/top_long.list`, since its bins are all hit by other tests of the list. So the 128 bins that the earlier run left open
 are all hit by tests of the list, 69 of the class, SEW and LMUL bins by
 `class_sweep` alone and the four large-page fault bins by `large_page_faults`
 alone. The new tests `axi_write_slverr` and `segidx_fields` and the two new
