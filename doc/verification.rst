@@ -1356,6 +1356,28 @@ With one copy at a time, the mutant rows alone need well over an hour on two
 cores. The 117 top-level tests of that tree took 1,028 s at two jobs in a
 separate run.
 
+The 122 top-level tests of that list were then timed on a plain build of
+the same tree, two at a time, with ``DVTOP_COVDIR`` set as ``make coverage``
+sets it, while other jobs kept the machine at a load of 7 to 12. They took
+1,811 s of wall time and 3,175 s of CPU together (``dv/run_tests.py
+dv/tests/top.list --jobs 2``, the lines of ``make test-top``). The longest
+were ``red_widen_limits`` (252 s of CPU), ``trace_int_fixed`` (242 s),
+``segidx_fields`` (234 s), ``trace_fp_cvt_div`` (111 s) and
+``seg_fault_page`` (102 s). CI now replays the first 543 instructions of the
+``int_fixed`` trace, its SEW 8 and SEW 16 parts (117.6 s of CPU, passed), and
+the whole trace runs as ``trace_int_fixed_full`` in
+``dv/tests/top_long.list``. Seed 144 of ``random_wrport_b2b`` (about 20 s) moved
+there too, and ``random_review_memwait`` at seed 77 (27 s) has no line of its
+own, because ``two_timings`` runs exactly that test and seed first. With
+these three changes the runs of the list hit the same 1,275 cover bins as
+before, and ``dv/tb/cov_report.py --no-code`` passes on them.
+``red_widen_limits`` and ``segidx_fields`` have a fixed length in the
+testbench and no plusarg to shorten them, so they still run whole.
+
+Lint is almost all Verilator's pass: ``make lint-verilator`` took 247 s of
+CPU in one thread (439 s of wall time at that load, 2.0 GB) and ``make
+lint-slang`` 4.6 s. Neither was changed.
+
 The estimate below, of about 4,700 s of CPU and 15 minutes on eight cores,
 was far too low. It assumed about 30 s per mutant row, and the ev_red rows
 take 13 to 16 minutes and the ev_lsu rows at ``-O0`` up to 48.

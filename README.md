@@ -111,9 +111,10 @@ limits. The default is `CI_COVERAGE=0` (plain tests, no report) until the
 report has passed a whole run. `.ci/run` installs what the run needs and calls `make ci` with one job
 per core it may use (`nproc`, which follows `taskset`). The 5,000-instruction
 streams `random_long`, `random_units_long`, `random_segidx_long`,
-`random_review_long` and `random_wrport_long` run only in
-`dv/tests/top_long.list` (`make test-top-long`), beside further seeds of tests
-that CI runs with one seed. Other targets are `make synth` and the
+`random_review_long` and `random_wrport_long` and the whole `int_fixed` trace
+(`trace_int_fixed_full`, of which CI replays the first 543 instructions as
+`trace_int_fixed`) run only in `dv/tests/top_long.list` (`make test-top-long`),
+beside further seeds of tests that CI runs with fewer seeds. Other targets are `make synth` and the
 single-unit runs `make synth-seq`, `synth-sb`, `synth-cmt`, `synth-fma`,
 `synth-fdiv`, `synth-perm`, `synth-red`, `synth-lane` and `synth-lsu`,
 `make ready-cone` (the input cones of one lane's shared port readies in
@@ -157,7 +158,7 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and the registered owners of the shared write ports | positive slack | 223,837 cells (20,652 flip-flops), +755.4 ps worst slack and no failing endpoint, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_perm and ev_red (design review R45). Every bank flip-flop has more than 1 ns of slack. The run before the write owners, also before the pick change of R38, gave 222,132 cells and +626.4 ps on the same path (223,512 cells and +502.1 ps before the registered read grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | missed. A `.ci/run` on a clean clone with an empty `HOME`, with one layout and other test runs beside it, was stopped after 77 minutes. By then all 140 other checks had passed (the top-level chain ended at 3,367 s with its build taking 980 s, the unit tests at 3,315 s, and the checks at 2,504 s with lint 235 s, `make elab` 592 s and the proofs 122 s), and every mutant row had been killed except four ev_lsu rows. Their copies, compiled at `-O0`, ran over a hundred times slower than at the test's own flags (M022 took 47.7 minutes to be killed), so those four rows would have reached the one-hour guard. The LSU copies now keep their test's own flags, and all nine ev_lsu rows were run that way on their own (`dv/mutants/run.py --units lsu`, 8 killed and M042 waived as the table says, at most 4.1 minutes a row, 26.2 minutes summed). Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
+| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | missed. A `.ci/run` on a clean clone with an empty `HOME`, with one layout and other test runs beside it, was stopped after 77 minutes. By then all 140 other checks had passed (the top-level chain ended at 3,367 s with its build taking 980 s, the unit tests at 3,315 s, and the checks at 2,504 s with lint 235 s, `make elab` 592 s and the proofs 122 s), and every mutant row had been killed except four ev_lsu rows. Their copies, compiled at `-O0`, ran over a hundred times slower than at the test's own flags (M022 took 47.7 minutes to be killed), so those four rows would have reached the one-hour guard. The LSU copies now keep their test's own flags, and all nine ev_lsu rows were run that way on their own (`dv/mutants/run.py --units lsu`, 8 killed and M042 waived as the table says, at most 4.1 minutes a row, 26.2 minutes summed). The 122 top-level tests of that run's list took 3,175 s of CPU, two at a time on a plain build (`make test-top` lines), and `make lint-verilator` 247 s. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
 | CI on two cores (`taskset -c 0,1 bash .ci/run`, empty `HOME`) | under 90 minutes | missed, and not run to its end. The run was stopped after 62 minutes, with the top-level build (1,107 s), `red_unit` (951 s) and one mutant row (M045, 10.1 minutes) done. Other jobs of the shared machine also ran on those two cores. At one mutant copy at a time the mutant chain alone takes well over 90 minutes | `.ci/run` |
 | RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests, on the RTL before the functions with a `return` in each arm were rewritten (not yet measured again) | `make coverage` |
 | RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
