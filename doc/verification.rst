@@ -1356,8 +1356,8 @@ With one copy at a time, the mutant rows alone need well over an hour on two
 cores. The 117 top-level tests of that tree took 1,028 s at two jobs in a
 separate run.
 
-The 122 top-level tests of that list were then timed on a plain build of
-the same tree, two at a time, with ``DVTOP_COVDIR`` set as ``make coverage``
+The 122 top-level tests of ``dv/tests/top.list`` as it stood for that run were
+then timed on a plain build of the same tree, two at a time, with ``DVTOP_COVDIR`` set as ``make coverage``
 sets it, while other jobs kept the machine at a load of 7 to 12. They took
 1,811 s of wall time and 3,175 s of CPU together (``dv/run_tests.py
 dv/tests/top.list --jobs 2``, the lines of ``make test-top``). The longest
