@@ -1378,6 +1378,12 @@ Lint is almost all Verilator's pass: ``make lint-verilator`` took 247 s of
 CPU in one thread (439 s of wall time at that load, 2.0 GB) and ``make
 lint-slang`` 4.6 s. Neither was changed.
 
+In the same conditions, with ``ELAB_JOBS=1``, the pass of ``make elab``
+across units (``syn/elab_top.tcl``) alone took 663 s of CPU and 912 s of
+wall time at 3.7 GB, against 156 s in the earlier measurement below. Yosys
+puts 47% of it in ``proc_prune`` and 11% in ``opt_expr``. The elaboration
+scripts are unchanged.
+
 The estimate below, of about 4,700 s of CPU and 15 minutes on eight cores,
 was far too low. It assumed about 30 s per mutant row, and the ev_red rows
 take 13 to 16 minutes and the ev_lsu rows at ``-O0`` up to 48.
