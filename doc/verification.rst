@@ -981,7 +981,9 @@ the covergroups: the 117 tests of ``dv/tests/top.list`` at the time ran with
 passed, and every bin was hit or listed except
 ``cg_wrport.x_perm_red.held_x_held``, in which ``ev_perm`` and ``ev_red`` are
 both held off in one cycle. Seeds 139, 143 and 144 of ``random_wrport_b2b``
-hit it, so it is reachable, and seeds 143 and 144 were added to the list. Of
+hit it, so it is reachable. Seed 143 is in the list, and seed 144 is in
+``dv/tests/top_long.list``, because every bin it hits is also hit by other
+tests of the list. Of
 the 128 bins left open by the earlier partial run (see Code coverage),
 ``class_sweep`` alone hits 69 class, SEW and LMUL bins, ``large_page_faults``
 alone the four faults on 2 MiB and 1 GiB pages, ``red_osum_nan``,
@@ -1226,6 +1228,18 @@ copies each run with two threads and one line at a time. A line that has
 waited 30 seconds holds back the lines queued behind it until it fits, so a
 build that needs four cores is not starved by a stream of one-core tests.
 
+A line holds its declared cores for its whole run, even where it uses fewer,
+as in the serial pass of the elaboration or the last copies of the mutant
+chain. So ``dv/run_tests.py`` also reads ``/proc/stat`` for the cores it may
+use and counts how many of them stood idle, on average, over the last ten
+seconds. When no line started in that time, the next queued line that fits in
+that count and in memory starts, up to twice the job count in declared cores. Such a start is printed
+as ``started on idle cores``. Nothing starts this way behind a line that has
+waited five minutes, so a wide line still gets its cores once the lines
+running then have ended. Every line prints its CPU time beside its wall time (user and
+system time of its whole process tree), and the run ends with its wall time
+and the sum of the CPU times.
+
 Verilator expands every call of a testbench task in place. A test that
 calls a long case task from many lines therefore becomes one huge coroutine,
 and the top-level tests run their cases from tables through a single call
@@ -1341,6 +1355,34 @@ minutes, while other jobs of the shared machine also ran on those two cores.
 With one copy at a time, the mutant rows alone need well over an hour on two
 cores. The 117 top-level tests of that tree took 1,028 s at two jobs in a
 separate run.
+
+The 122 top-level tests of ``dv/tests/top.list`` as it stood for that run were
+then timed on a plain build of the same tree, two at a time, with ``DVTOP_COVDIR`` set as ``make coverage``
+sets it, while other jobs kept the machine at a load of 7 to 12. They took
+1,811 s of wall time and 3,175 s of CPU together (``dv/run_tests.py
+dv/tests/top.list --jobs 2``, the lines of ``make test-top``). The longest
+were ``red_widen_limits`` (252 s of CPU), ``trace_int_fixed`` (242 s),
+``segidx_fields`` (234 s), ``trace_fp_cvt_div`` (111 s) and
+``seg_fault_page`` (102 s). CI now replays the first 543 instructions of the
+``int_fixed`` trace, its SEW 8 and SEW 16 parts (117.6 s of CPU, passed), and
+the whole trace runs as ``trace_int_fixed_full`` in
+``dv/tests/top_long.list``. Seed 144 of ``random_wrport_b2b`` (about 20 s) moved
+there too, and ``random_review_memwait`` at seed 77 (27 s) has no line of its
+own, because ``two_timings`` runs exactly that test and seed first. With
+these three changes the runs of the list hit the same 1,275 cover bins as
+before, and ``dv/tb/cov_report.py --no-code`` passes on them.
+``red_widen_limits`` and ``segidx_fields`` have a fixed length in the
+testbench and no plusarg to shorten them, so they still run whole.
+
+Lint is almost all Verilator's pass: ``make lint-verilator`` took 247 s of
+CPU in one thread (439 s of wall time at that load, 2.0 GB) and ``make
+lint-slang`` 4.6 s. Neither was changed.
+
+In the same conditions, with ``ELAB_JOBS=1``, the pass of ``make elab``
+across units (``syn/elab_top.tcl``) alone took 663 s of CPU and 912 s of
+wall time at 3.7 GB, against 156 s in the earlier measurement below. Yosys
+puts 47% of it in ``proc_prune`` and 11% in ``opt_expr``. The elaboration
+scripts are unchanged.
 
 The estimate below, of about 4,700 s of CPU and 15 minutes on eight cores,
 was far too low. It assumed about 30 s per mutant row, and the ev_red rows
