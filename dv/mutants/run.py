@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Apply each mutant of mutants.tsv to its own copy of the tree and run the row's test there."""
+"""Run the mutants of mutants.tsv: the rows of a unit share one copy of the tree, in which every
+row's line is a schema that takes the row's new text when the copy's selection names the row."""
 
 import argparse
 import os
@@ -24,7 +25,8 @@ CHECK_FAILED = re.compile(
     r"^(ERROR|FAIL|MISMATCH)|%Fatal|%Error:.*Assertion|Assertion failed|mismatch|time-?out|"
     r"[1-9]\d* errors", re.I | re.M)
 NOT_A_CHECK = re.compile(
-    r"didn't converge|Segmentation fault|core dumped|Aborted|terminate called|Internal Error",
+    r"didn't converge|Segmentation fault|core dumped|Aborted|terminate called|Internal Error|"
+    r"mutant selection file",
     re.I)
 RUNNING = set()
 MAKE_ERROR = re.compile(r"^make(\[\d+\])?: \*\*\* \[(?:[^\]:]*:\d+: )?([^\]]+)\] Error", re.M)
@@ -59,14 +61,9 @@ def copy_tree(files, dest):
         shutil.copy2(os.path.join(ROOT, name), target)
 
 
-def apply(row, dest, moved):
-    """Put the new text on the row's line. Returns (line, note): line is None if the text is
+def locate(row, lines, moved):
+    """Line of the row's old text in lines. Returns (line, note): line is None if the text is
     gone, 0 if the row's line can't be told apart, else the line used."""
-    path = os.path.join(dest, row["file"])
-    if not os.path.exists(path):
-        return None, ""
-    with open(path) as handle:
-        lines = handle.read().split("\n")
     hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not hits:
         return None, ""
@@ -77,19 +74,136 @@ def apply(row, dest, moved):
         pinned = [n for n in hits if line_above(lines, n) == anchor]
         if len(pinned) != 1:
             return 0, f"{len(pinned)} of {len(hits)} occurrences follow the pinned line"
-        at = pinned[0]
-    elif int(row["line"]) in hits:
-        at = int(row["line"])
-    elif len(hits) == 1:
-        at = hits[0]
-    else:
-        return 0, "text on several lines, none in moved.txt"
+        return pinned[0], ""
+    if int(row["line"]) in hits:
+        return int(row["line"]), ""
+    if len(hits) == 1:
+        return hits[0], ""
+    return 0, "text on several lines, none in moved.txt"
 
-    indent = lines[at - 1][:len(lines[at - 1]) - len(lines[at - 1].lstrip())]
-    lines[at - 1] = indent + row["new"]
+
+def read_lines(path):
+    with open(path) as handle:
+        return handle.read().split("\n")
+
+
+def write_lines(path, lines):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return at, ""
+
+
+def indented(original, text):
+    return original[:len(original) - len(original.lstrip())] + text
+
+
+def apply(row, dest, moved):
+    """Put the new text on the row's line of the copy, as locate() answers."""
+    path = os.path.join(dest, row["file"])
+    if not os.path.exists(path):
+        return None, ""
+    lines = read_lines(path)
+    at, why = locate(row, lines, moved)
+    if at:
+        lines[at - 1] = indented(lines[at - 1], row["new"])
+        write_lines(path, lines)
+    return at, why
+
+
+# Schema of one row
+#
+# The selection is read once, by a package variable's initializer, before any process or
+# continuous assignment is evaluated, and never changes in a run.
+SELECTION = "ev_mutant_pkg::selected"
+SELECTION_PACKAGE = """`ifndef EV_MUTANT_PKG
+`define EV_MUTANT_PKG
+package ev_mutant_pkg;
+  function automatic int unsigned read_selection();
+    int file;
+    int unsigned row;
+    file = $fopen("{path}", "r");
+    if (file == 0) $fatal(1, "mutant selection file {path} missing");
+    if ($fscanf(file, "%d", row) != 1) $fatal(1, "mutant selection file {path} unreadable");
+    $fclose(file);
+    return row;
+  endfunction
+  int unsigned selected = read_selection();
+endpackage
+`endif"""
+LVALUE = r"[A-Za-z_]\w*(?:\s*(?:\[[^\]]*\]|\.[A-Za-z_]\w*))*"
+ASSIGN = re.compile(rf"^assign\s+({LVALUE})\s*=\s*(.+);$")
+STATEMENT = re.compile(rf"^({LVALUE})\s*(<=|=)\s*(.+);$")
+CONDITION = re.compile(r"^((?:end\s+else\s+)?if\s*)\(")
+FILL = {"'0", "'1"}
+
+
+def closing(text, start):
+    """Index of the parenthesis that closes the one at start, or None."""
+    depth = 0
+    for index in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return index
+    return None
+
+
+def arguments(text):
+    """Text split at its commas outside any brackets."""
+    pieces, depth, start = [], 0, 0
+    for index, char in enumerate(text):
+        depth += {"(": 1, "[": 1, "{": 1, ")": -1, "]": -1, "}": -1}.get(char, 0)
+        if char == "," and depth == 0:
+            pieces.append(text[start:index])
+            start = index + 1
+    return pieces + [text[start:]]
+
+
+def schema(old, new, row_number):
+    """The line that acts as new when row_number is selected and as old otherwise, or None."""
+    chosen = f"{SELECTION} == {row_number}"
+
+    # Both sides are cast to the left side's type, so that each is sized and signed exactly as
+    # it was alone. Without the cast, a fill literal or a narrower expression in one arm of the
+    # ternary would change the width or signedness at which the other arm is evaluated.
+    old_match, new_match = ASSIGN.match(old), ASSIGN.match(new)
+    if old_match and new_match:
+        if old_match.group(1) != new_match.group(1):
+            return None
+        target = old_match.group(1)
+        cast = f"type({target})'"
+        return (f"assign {target} = ({chosen}) ? {cast}({new_match.group(2)}) : "
+                f"{cast}({old_match.group(2)});")
+
+    # A procedural statement keeps its own form in each branch
+    old_match, new_match = STATEMENT.match(old), STATEMENT.match(new)
+    if old_match and new_match:
+        if old_match.groups()[:2] != new_match.groups()[:2]:
+            return None
+        return f"begin if ({chosen}) {new} else {old} end"
+
+    # A condition is reduced to one bit on each side, again so that neither side sizes the other
+    old_match, new_match = CONDITION.match(old), CONDITION.match(new)
+    if old_match and new_match and old_match.group(1) == new_match.group(1):
+        old_end = closing(old, old_match.end() - 1)
+        new_end = closing(new, new_match.end() - 1)
+        if old_end is None or new_end is None or old[old_end:] != new[new_end:]:
+            return None
+        old_condition = old[old_match.end():old_end]
+        new_condition = new[new_match.end():new_end]
+        return (f"{old_match.group(1)}(({chosen}) ? |({new_condition}) : |({old_condition}))"
+                f"{old[old_end + 1:]}")
+
+    # An argument list: one whole argument, a plain signal, forced to zero. '0 is cast to the
+    # signal's type, and the selected argument then widens to the formal as the signal does.
+    old_pieces, new_pieces = arguments(old), arguments(new)
+    changed = [i for i, (a, b) in enumerate(zip(old_pieces, new_pieces)) if a != b]
+    if len(old_pieces) > 1 and len(old_pieces) == len(new_pieces) and len(changed) == 1:
+        signal, forced = old_pieces[changed[0]], new_pieces[changed[0]]
+        if re.fullmatch(rf"\s*{LVALUE}\s*", signal) and forced.strip() == "'0":
+            lead = forced[:len(forced) - len(forced.lstrip())]
+            new_pieces[changed[0]] = (f"{lead}(({chosen}) ? type({signal.strip()})'('0) : "
+                                      f"{signal.strip()})")
+            return ",".join(new_pieces)
+    return None
 
 
 def line_above(lines, number):
@@ -173,16 +287,20 @@ def run_test(command, cwd, timeout, log_path, extra):
     return "fail", seconds
 
 
+def simulation_logs(dest):
+    return [os.path.join(folder, name)
+            for folder, _, names in os.walk(os.path.join(dest, "build"))
+            for name in names if name.endswith(".log") and not name.startswith("build")]
+
+
 def classify_failure(dest, log_path):
     """killed when a testbench check, assertion or watchdog fired, else error."""
     with open(log_path, errors="replace") as handle:
         make_output = handle.read()
     sim_output = ""
-    for folder, _, names in os.walk(os.path.join(dest, "build")):
-        for name in names:
-            if name.endswith(".log") and not name.startswith("build"):
-                with open(os.path.join(folder, name), errors="replace") as handle:
-                    sim_output += handle.read()
+    for log in simulation_logs(dest):
+        with open(log, errors="replace") as handle:
+            sim_output += handle.read()
     crash = NOT_A_CHECK.search(make_output + sim_output)
     if crash:
         return "error", crash.group(0)
@@ -227,6 +345,10 @@ def main():
                         help="compile every model with the test's own C++ optimization")
     parser.add_argument("--optimized-units", default=os.path.join(ROOT, OPTIMIZED),
                         help="units whose models keep the test's own C++ optimization")
+    parser.add_argument("--textual", action="store_true",
+                        help="give every row its own copy with the new text, as before schemata")
+    parser.add_argument("--unselected", action="store_true",
+                        help="run each schema copy with no row selected first; it must pass")
     args = parser.parse_args()
     with open(args.optimized_units) as handle:
         optimized = {line.split("#")[0].strip() for line in handle} - {""}
@@ -267,66 +389,128 @@ def main():
     if len({unit for unit, _ in tests}) != len(tests):
         sys.exit("the rows of one unit name different tests")
 
-    def run_row(row):
-        dest = os.path.join(args.out, row["id"])
-        copy_tree(files, dest)
-        at, why = apply(row, dest, moved)
-        if at is None:
-            shutil.rmtree(dest)
-            return row, "line gone", "", 0.0
-        if at == 0:
-            shutil.rmtree(dest)
-            return row, "ambiguous line", why, 0.0
-        note = "" if at == int(row["line"]) else f"now line {at}"
-        log_path = os.path.join(args.out, f"{row['id']}.log")
-        result, spent = run_test(row["test"], dest, args.timeout, log_path, flags(row["unit"]))
+    def finish(row, dest, at, log_path, result, spent):
         outcome = {"pass": "survived", "no build": "no build", "timeout": "timeout",
                    "stopped": "stopped"}.get(result)
         if result == "pass" and row["id"] in waived:
             outcome = "survived, waived"
+        note = "" if at == int(row["line"]) else f"now line {at}"
         if result == "fail":
-            outcome, note = classify_failure(dest, log_path)
-            where = "" if at == int(row["line"]) else f"now line {at}:"
-            note = " ".join(filter(None, [where, note]))
-        if not args.keep:
-            shutil.rmtree(dest)
+            outcome, check = classify_failure(dest, log_path)
+            note = " ".join(filter(None, [note and note + ":", check]))
         return row, outcome, note, spent
 
-    # No unmutated run here: the unit tests of the same CI run test the tree. The first row of
-    # every unit starts at once, and the unit's other rows when it has ended, so that they take
-    # the objects it compiled from ccache. The units of optimized.txt have the longest runs and
-    # start first, then the units with most rows.
-    rows_of = {}
-    for row in rows:
-        rows_of.setdefault(row["unit"], []).append(row)
-    units_in_order = sorted(rows_of, key=lambda unit: (unit not in optimized, -len(rows_of[unit])))
+    def run_row(row):
+        dest = os.path.join(args.out, row["id"])
+        copy_tree(files, dest)
+        at, _ = apply(row, dest, moved)
+        log_path = os.path.join(args.out, f"{row['id']}.log")
+        result, spent = run_test(row["test"], dest, args.timeout, log_path, flags(row["unit"]))
+        done = finish(row, dest, at, log_path, result, spent)
+        if not args.keep:
+            shutil.rmtree(dest)
+        return [done]
+
+    # The rows of a unit run one after another in the unit's schema copy. Only the first run
+    # builds the testbench, and every run starts from its own selection file and without the
+    # simulation logs of the run before it, which classify_failure would read.
+    def run_schema(unit, placed):
+        dest = os.path.join(args.out, unit)
+        copy_tree(files, dest)
+        selection = os.path.abspath(os.path.join(dest, "mutant.sel"))
+        package = SELECTION_PACKAGE.replace("{path}", selection).split("\n")
+        for name in {row["file"] for row, _, _ in placed}:
+            lines = read_lines(os.path.join(dest, name))
+            for row, at, text in placed:
+                if row["file"] == name:
+                    lines[at - 1] = indented(lines[at - 1], text)
+            write_lines(os.path.join(dest, name), package + lines)
+        runs = [(None, 0)] if args.unselected else []
+        runs += [(row, at) for row, at, _ in placed]
+        results = []
+        broken = ""
+        for row, at in runs:
+            if broken:
+                results.append((row, "error", broken, 0.0))
+                continue
+            with open(selection, "w") as handle:
+                handle.write(f"{int(row['id'][1:]) if row else 0}\n")
+            for log in simulation_logs(dest):
+                os.remove(log)
+            log_path = os.path.join(args.out, f"{row['id'] if row else unit + '-unselected'}.log")
+            result, spent = run_test(placed[0][0]["test"], dest, args.timeout, log_path,
+                                     flags(unit))
+            if row is None:
+                print(f"{unit} schema with no row selected: {result} ({spent / 60:.1f} min)",
+                      flush=True)
+                if result != "pass":
+                    broken = f"schema with no row selected: {result}"
+            elif result == "no build":
+                broken = "schema copy did not build"
+                results.append((row, "error", broken, spent))
+            else:
+                results.append(finish(row, dest, at, log_path, result, spent))
+        if not args.keep:
+            shutil.rmtree(dest)
+        return results
+
+
+    # Lines are found in the tree and rewritten before any copy is made. A row whose line has
+    # no schema form, or whose line another row already holds, gets a textual copy of its own.
     results = []
+    schemata = {}
+    textual = []
+    for row in rows:
+        path = os.path.join(ROOT, row["file"])
+        at, why = locate(row, read_lines(path), moved) if os.path.exists(path) else (None, "")
+        if at is None:
+            results.append((row, "line gone", "", 0.0))
+        elif at == 0:
+            results.append((row, "ambiguous line", why, 0.0))
+        else:
+            text = None if args.textual else schema(row["old"], row["new"], int(row["id"][1:]))
+            taken = any(r["file"] == row["file"] and a == at
+                        for r, a, _ in schemata.get(row["unit"], []))
+            if text and not taken:
+                schemata.setdefault(row["unit"], []).append((row, at, text))
+            else:
+                if not args.textual:
+                    print(f"{row['id']} {row['unit']}: textual copy, "
+                          f"{'line shared with another row' if taken else 'no schema form'}",
+                          flush=True)
+                textual.append(row)
+
+    # The units of optimized.txt have the longest runs and start first, then the units with
+    # most rows. No unmutated run here unless asked: the unit tests of the same CI run test
+    # the tree.
+    units_in_order = sorted(schemata, key=lambda u: (u not in optimized, -len(schemata[u])))
     with ThreadPoolExecutor(args.jobs) as pool:
-        pending = {pool.submit(run_row, rows_of[unit][0]): True for unit in units_in_order}
+        pending = [pool.submit(run_schema, unit, schemata[unit]) for unit in units_in_order]
+        pending += [pool.submit(run_row, row) for row in textual]
         while pending:
             done, _ = wait(pending, return_when=FIRST_COMPLETED)
             for future in done:
-                first = pending.pop(future)
-                row, outcome, note, spent = future.result()
-                results.append((row, outcome, note, spent))
-                build = "-O0" if flags(row["unit"]) else "own flags"
-                print(f"{row['id']} {row['unit']} ({build}) {outcome} ({spent / 60:.1f} min)",
-                      flush=True)
-                if first:
-                    for other in rows_of[row["unit"]][1:]:
-                        pending[pool.submit(run_row, other)] = False
+                pending.remove(future)
+                for row, outcome, note, spent in future.result():
+                    results.append((row, outcome, note, spent))
+                    build = "-O0" if flags(row["unit"]) else "own flags"
+                    copy = "textual" if row in textual else "schema"
+                    print(f"{row['id']} {row['unit']} ({build}, {copy}) {outcome} "
+                          f"({spent / 60:.1f} min)", flush=True)
     order = {row["id"]: number for number, row in enumerate(rows)}
     results.sort(key=lambda result: order[result[0]["id"]])
 
     print()
-    print(f"{'id':6} {'unit':8} {'class':8} {'operator':22} {'outcome':22} {'min':>5}  where")
+    print(f"{'id':6} {'unit':8} {'class':8} {'operator':22} {'copy':8} {'outcome':22} "
+          f"{'min':>5}  where")
     for row, outcome, note, spent in results:
         where = f"{row['file']}:{row['line']}" + (f" ({note[:70]})" if note else "")
-        print(f"{row['id']:6} {row['unit']:8} {row['class']:8} {row['operator']:22} "
+        copy = "textual" if row in textual else "schema"
+        print(f"{row['id']:6} {row['unit']:8} {row['class']:8} {row['operator']:22} {copy:8} "
               f"{outcome:22} {spent / 60:5.1f}  {where}")
     total = sum(s for *_, s in results)
     print(f"run time {total / 60:.1f} min summed over runs")
-    for unit in units_in_order:
+    for unit in sorted({row["unit"] for row in rows}):
         spent = [s for row, _, _, s in results if row["unit"] == unit]
         print(f"unit {unit}: {len(spent)} rows, {sum(spent) / 60:.1f} min summed, "
               f"longest {max(spent) / 60:.1f} min")
