@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
@@ -242,9 +243,10 @@ FAST_BUILD = f"VERILATOR='verilator {O0}' MODEL_OPT='{O0}'"
 
 
 def run_test(command, cwd, timeout, log_path, extra):
-    """Run a test command in a copy. Returns (status, seconds) with status pass, fail,
-    no build, timeout or stopped, and leaves the output in log_path."""
+    """Run a test command in a copy. Returns (status, seconds, CPU seconds) with status pass,
+    fail, no build, timeout or stopped, and leaves the output in log_path."""
     start = time.time()
+    cpu = 0.0
     # a mutant copy is built without coverage, also when make ci runs the tests with it
     env = {name: value for name, value in os.environ.items()
            if name not in ("COVERAGE", "DVTOP_COVDIR")}
@@ -263,28 +265,42 @@ def run_test(command, cwd, timeout, log_path, extra):
                                        cwd=cwd, stdout=log, env=env,
                                        stderr=subprocess.STDOUT, start_new_session=True)
             RUNNING.add(process.pid)
+
+            # wait4 gives the CPU time of the whole process tree of the run
+            expired = threading.Event()
+            timer = threading.Timer(timeout, expire, (process.pid, expired))
+            timer.start()
             try:
-                code = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                return "timeout", time.time() - start
+                _, status, usage = os.wait4(process.pid, 0)
             finally:
+                timer.cancel()
                 RUNNING.discard(process.pid)
+            process.returncode = code = os.waitstatus_to_exitcode(status)
+            cpu += usage.ru_utime + usage.ru_stime
+            if expired.is_set():
+                return "timeout", time.time() - start, cpu
         if code >= 0:
             break
     seconds = time.time() - start
     if code < 0:
-        return "stopped", seconds
+        return "stopped", seconds, cpu
     if code == 0:
-        return "pass", seconds
+        return "pass", seconds, cpu
     with open(log_path) as log:
         output = log.read()
     failed = MAKE_ERROR.findall(output)
     target = command.split()[-1]
     if not failed or any(name != target for _, name in failed):
-        return "no build", seconds
-    return "fail", seconds
+        return "no build", seconds, cpu
+    return "fail", seconds, cpu
+
+
+def expire(pid, expired):
+    expired.set()
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
 
 
 def simulation_logs(dest):
@@ -389,7 +405,7 @@ def main():
     if len({unit for unit, _ in tests}) != len(tests):
         sys.exit("the rows of one unit name different tests")
 
-    def finish(row, dest, at, log_path, result, spent):
+    def finish(row, dest, at, log_path, result, spent, cpu):
         outcome = {"pass": "survived", "no build": "no build", "timeout": "timeout",
                    "stopped": "stopped"}.get(result)
         if result == "pass" and row["id"] in waived:
@@ -398,22 +414,33 @@ def main():
         if result == "fail":
             outcome, check = classify_failure(dest, log_path)
             note = " ".join(filter(None, [note and note + ":", check]))
-        return row, outcome, note, spent
+        return row, outcome, note, spent, cpu
+
+    def told(done):
+        row, outcome, _, spent, cpu = done
+        build = "-O0" if flags(row["unit"]) else "own flags"
+        copy = "textual" if row in textual else "schema"
+        print(f"{row['id']} {row['unit']} ({build}, {copy}) {outcome} ({spent / 60:.1f} min, "
+              f"{cpu / 60:.1f} min CPU)", flush=True)
+        return done
 
     def run_row(row):
         dest = os.path.join(args.out, row["id"])
         copy_tree(files, dest)
         at, _ = apply(row, dest, moved)
         log_path = os.path.join(args.out, f"{row['id']}.log")
-        result, spent = run_test(row["test"], dest, args.timeout, log_path, flags(row["unit"]))
-        done = finish(row, dest, at, log_path, result, spent)
+        result, spent, cpu = run_test(row["test"], dest, args.timeout, log_path,
+                                      flags(row["unit"]))
+        done = finish(row, dest, at, log_path, result, spent, cpu)
         if not args.keep:
             shutil.rmtree(dest)
-        return [done]
+        return told(done)
 
     # The rows of a unit run one after another in the unit's schema copy. Only the first run
     # builds the testbench, and every run starts from its own selection file and without the
-    # simulation logs of the run before it, which classify_failure would read.
+    # simulation logs of the run before it, which classify_failure would read. When the copy
+    # does not build, every row of the unit gets a textual copy, so that a row whose new text
+    # does not build leaves the table as before.
     def run_schema(unit, placed):
         dest = os.path.join(args.out, unit)
         copy_tree(files, dest)
@@ -431,29 +458,31 @@ def main():
         broken = ""
         for row, at in runs:
             if broken:
-                results.append((row, "error", broken, 0.0))
+                results.append(told((row, "error", broken, 0.0, 0.0)))
                 continue
             with open(selection, "w") as handle:
                 handle.write(f"{int(row['id'][1:]) if row else 0}\n")
             for log in simulation_logs(dest):
                 os.remove(log)
             log_path = os.path.join(args.out, f"{row['id'] if row else unit + '-unselected'}.log")
-            result, spent = run_test(placed[0][0]["test"], dest, args.timeout, log_path,
-                                     flags(unit))
+            result, spent, cpu = run_test(placed[0][0]["test"], dest, args.timeout, log_path,
+                                          flags(unit))
+            if result == "no build":
+                print(f"unit {unit}: schema copy did not build ({spent / 60:.1f} min), its rows "
+                      "get textual copies", flush=True)
+                textual.extend(row for row, _, _ in placed)
+                results = [run_row(row) for row, _, _ in placed]
+                break
             if row is None:
-                print(f"{unit} schema with no row selected: {result} ({spent / 60:.1f} min)",
-                      flush=True)
+                print(f"unit {unit}: schema with no row selected: {result} "
+                      f"({spent / 60:.1f} min, {cpu / 60:.1f} min CPU)", flush=True)
                 if result != "pass":
                     broken = f"schema with no row selected: {result}"
-            elif result == "no build":
-                broken = "schema copy did not build"
-                results.append((row, "error", broken, spent))
             else:
-                results.append(finish(row, dest, at, log_path, result, spent))
+                results.append(told(finish(row, dest, at, log_path, result, spent, cpu)))
         if not args.keep:
             shutil.rmtree(dest)
         return results
-
 
     # Lines are found in the tree and rewritten before any copy is made. A row whose line has
     # no schema form, or whose line another row already holds, gets a textual copy of its own.
@@ -463,10 +492,10 @@ def main():
     for row in rows:
         path = os.path.join(ROOT, row["file"])
         at, why = locate(row, read_lines(path), moved) if os.path.exists(path) else (None, "")
-        if at is None:
-            results.append((row, "line gone", "", 0.0))
-        elif at == 0:
-            results.append((row, "ambiguous line", why, 0.0))
+        if not at:
+            outcome = "line gone" if at is None else "ambiguous line"
+            print(f"{row['id']} {row['unit']} {outcome}", flush=True)
+            results.append((row, outcome, why, 0.0, 0.0))
         else:
             text = None if args.textual else schema(row["old"], row["new"], int(row["id"][1:]))
             taken = any(r["file"] == row["file"] and a == at
@@ -484,39 +513,36 @@ def main():
     # most rows. No unmutated run here unless asked: the unit tests of the same CI run test
     # the tree.
     units_in_order = sorted(schemata, key=lambda u: (u not in optimized, -len(schemata[u])))
+    single = list(textual)
     with ThreadPoolExecutor(args.jobs) as pool:
         pending = [pool.submit(run_schema, unit, schemata[unit]) for unit in units_in_order]
-        pending += [pool.submit(run_row, row) for row in textual]
+        pending += [pool.submit(lambda row: [run_row(row)], row) for row in single]
         while pending:
             done, _ = wait(pending, return_when=FIRST_COMPLETED)
             for future in done:
                 pending.remove(future)
-                for row, outcome, note, spent in future.result():
-                    results.append((row, outcome, note, spent))
-                    build = "-O0" if flags(row["unit"]) else "own flags"
-                    copy = "textual" if row in textual else "schema"
-                    print(f"{row['id']} {row['unit']} ({build}, {copy}) {outcome} "
-                          f"({spent / 60:.1f} min)", flush=True)
+                results += future.result()
     order = {row["id"]: number for number, row in enumerate(rows)}
     results.sort(key=lambda result: order[result[0]["id"]])
 
     print()
     print(f"{'id':6} {'unit':8} {'class':8} {'operator':22} {'copy':8} {'outcome':22} "
-          f"{'min':>5}  where")
-    for row, outcome, note, spent in results:
+          f"{'min':>5} {'CPU':>5}  where")
+    for row, outcome, note, spent, cpu in results:
         where = f"{row['file']}:{row['line']}" + (f" ({note[:70]})" if note else "")
         copy = "textual" if row in textual else "schema"
         print(f"{row['id']:6} {row['unit']:8} {row['class']:8} {row['operator']:22} {copy:8} "
-              f"{outcome:22} {spent / 60:5.1f}  {where}")
-    total = sum(s for *_, s in results)
-    print(f"run time {total / 60:.1f} min summed over runs")
+              f"{outcome:22} {spent / 60:5.1f} {cpu / 60:5.1f}  {where}")
+    print(f"run time {sum(r[3] for r in results) / 60:.1f} min and CPU time "
+          f"{sum(r[4] for r in results) / 60:.1f} min summed over runs")
     for unit in sorted({row["unit"] for row in rows}):
-        spent = [s for row, _, _, s in results if row["unit"] == unit]
-        print(f"unit {unit}: {len(spent)} rows, {sum(spent) / 60:.1f} min summed, "
-              f"longest {max(spent) / 60:.1f} min")
+        mine = [r for r in results if r[0]["unit"] == unit]
+        print(f"unit {unit}: {len(mine)} rows, {sum(r[3] for r in mine) / 60:.1f} min and "
+              f"{sum(r[4] for r in mine) / 60:.1f} min CPU summed, "
+              f"longest {max(r[3] for r in mine) / 60:.1f} min")
 
-    killed = sum(o in ("killed", "survived, waived") for _, o, _, _ in results)
-    gone = sum(o in ("no build", "line gone") for _, o, _, _ in results)
+    killed = sum(r[1] in ("killed", "survived, waived") for r in results)
+    gone = sum(r[1] in ("no build", "line gone") for r in results)
     failed = len(results) - killed - gone
     if gone:
         print(f"{gone} rows did not build or lost their line; they leave the table")
