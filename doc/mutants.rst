@@ -58,15 +58,48 @@ Running
 -------
 
 ``dv/mutants/run.py`` copies the tracked and untracked source files into
-``build/mutants/<id>``, puts the new text on the row's line and runs the row's
-test there with ``BUILD`` pointed into the copy. The row's test is the only one
-that runs, and every unit test ends at its first failing seed or check, so a
-killed row costs one failing run and not every seed. There is no unmutated run
-of its own. In ``make ci`` the unit tests of ``dv/tests.list`` run every unit
+``build/mutants/<unit>``, once for each unit, and rewrites there the line of
+every row of that unit as a schema. A schema line behaves as the row's new
+text when the copy's selection names the row and as the old text otherwise.
+The selection is the package variable ``ev_mutant_pkg::selected``, whose
+initializer reads a row number from ``mutant.sel`` in the copy (0 selects no
+row). The package is put at the top of each rewritten file in the copy only,
+so the design never holds a switch. The selection is read before any process
+or continuous assignment is evaluated and never changes during a run.
+
+The runner builds the unit's testbench once, then writes each row's number
+into ``mutant.sel``, removes the simulation logs of the run before and runs
+the row's test again with ``BUILD`` pointed into the copy. The rows of a unit
+run one after another, and the units run side by side (``--jobs``). The line
+of row K is rewritten by its kind, with ``selected`` short for the package
+variable:
+
+- ``assign L = OLD;`` becomes
+  ``assign L = (selected == K) ? type(L)'(NEW) : type(L)'(OLD);``.
+- ``L <= OLD;`` becomes ``begin if (selected == K) L <= NEW; else L <= OLD; end``,
+  and ``L = OLD;`` in the same way. Both sides must assign the same ``L``.
+- In ``if (OLD) ...`` and ``end else if (OLD) ...`` the condition becomes
+  ``((selected == K) ? |(NEW) : |(OLD))``.
+- In a line of call arguments where one plain signal ``A`` is forced to
+  ``'0``, that argument becomes ``((selected == K) ? type(A)'('0) : A)``.
+
+The casts and the reductions keep each side at the width and signedness it
+has alone. In a plain ternary the wider side would size the other, and a
+``'0`` or ``'1`` side would make a signed side unsigned. A row whose line fits
+none of these forms, or whose line another row of the unit already holds,
+gets a textual copy of its own (``build/mutants/<id>``) with the new text on
+its line, as before, and the run names it. When a schema copy does not build,
+every row of its unit gets a textual copy, so that a row whose new text does
+not build still leaves the table as ``no build``. ``--textual`` gives every
+row its own copy, and ``--unselected`` first runs each schema copy with no row
+selected, which must pass.
+
+The row's test is the only one that runs, and every unit test ends at its
+first failing seed or check, so a killed row costs one failing run and not
+every seed. There is no unmutated run of its own unless ``--unselected`` asks
+for it. In ``make ci`` the unit tests of ``dv/tests.list`` run every unit
 test on the unmutated tree, so a failure of the tree fails CI there, and
-``make mutants`` alone should follow a passing ``make test``. The first row of
-every unit starts at once and the unit's other rows when it has ended, so they
-take the objects it compiled from ccache. When the old text
+``make mutants`` alone should follow a passing ``make test``. When the old text
 is no longer on the recorded line but occurs exactly once in the file, the row
 runs on that line and the report says so. Where the text stands on several lines
 and none of them is the recorded one, ``dv/mutants/moved.txt`` pins the row to
@@ -102,7 +135,8 @@ no build     the copy did not build, so the row leaves the table
 line gone    the old text is not in the file, so the row leaves the table
 timeout      the wall-clock limit was reached, which is not a kill
 stopped      the run was killed from outside three times (memory)
-error        the test failed with no check message, or the simulator crashed
+error        the test failed with no check message, the simulator crashed,
+             or the unit's schema copy failed with no row selected
 ============ ================================================================
 
 The last line of a run is ``N passed, N failed``. Killed rows pass, and every

@@ -1261,16 +1261,18 @@ and ``DVTOP_COVDIR`` from their environment.
 
 ``dv/mutants/run.py`` has no unmutated run of its own, because the unit
 tests of the second chain run every unit test on the unmodified tree in the
-same run. Each row runs only the test of its own row, and every unit test ends
-at its first failing seed or check, so a killed row costs one failing run. The
-first row of each unit starts at once and the unit's other rows when it has
-ended. The copies compile their models at ``-O0``, except the units of
-``dv/mutants/optimized.txt`` (the reduction unit and the LSU), which keep their test's own
-flags and start first. Every Verilator build compiles through ccache, so the
-runtime library and every model file that a mutant leaves unchanged are
-compiled once and then shared by the rows of a unit. The unit tests of the
-second chain build with their own flags, so they share no objects with the
-copies.
+same run. The rows of a unit share one copy of the tree, in which the line of
+every row is rewritten as a schema. That line behaves as the row's new text
+when the copy's selection names the row and as the old text otherwise. The
+selection is a package variable (``ev_mutant_pkg::selected``) that reads its
+row number from ``mutant.sel`` in the copy when the simulation starts. The
+package and the rewritten lines exist only in the copy, so the design holds
+no switch (the forms of the rewrite are on the mutant page). Each unit's
+testbench is therefore built once, and the unit's rows then run one after
+another, each ending at its first failing seed or check. The units run side
+by side. The copies compile their models at ``-O0``, except the units of
+``dv/mutants/optimized.txt`` (the reduction unit and the LSU), which keep
+their test's own flags and start first.
 
 ``make elab`` runs in parts side by side, ``ELAB_JOBS`` at a time (the job
 count by default). Each unit instantiated in ``ev_top`` is read on its own and
@@ -1560,6 +1562,7 @@ run (make target)                         wall time               peak memory
 ``make elab``                             5.7 min                 5.2 GB
 ``make formal``, ``JOBS=3``               4.0 min
 ``make mutants-ci``, ``MUTANT_JOBS=3``    48.4 min (7,570 s CPU)  0.8 GB per process
+``make mutants-ci``, schema copies        27.1 min (4,715 s CPU)  1.8 GB per process
 ``make test-top`` lines, 76 tests, summed 57 min
 ``trace_int_fixed``                       439 s and 459 s
 ``red_widen_limits``                      320 s and 370 s
@@ -1678,14 +1681,47 @@ check scans a list of every value ever stored to the byte, so it grows with
 every dump to the same area. ``red_widen_limits`` issues 800 reductions in step
 mode, and its profile is the design's own evaluation.
 
-The mutant runs reuse compiled objects: ccache answered 314 of the 655
-compilations of ``make mutants-ci`` from the cache, so a row recompiles about
-four files after its unit's unmutated run. The rows compile at ``-O0``, but in
+Before the schema copies, the mutant runs reused compiled objects: ccache
+answered 314 of the 655 compilations of ``make mutants-ci`` from the cache, so
+a row recompiled about four files after its unit's unmutated run. The rows compile at ``-O0``, but in
 the slow units the simulation, not the build, is most of a row. A full build
 and run of the unit test at ``-Os`` took 2.5 min for the LSU, 3.8 min for the
 reduction unit, 2.5 min for the FMA and 4.6 min for the lane, against 6.6, 6.1,
 4.0 and 5.5 min for their unmutated runs at ``-O0`` in ``make mutants-ci``.
 The whole table was not run at ``-Os`` (``--optimized``).
+
+With one schema copy per unit, ``make mutants-ci MUTANT_JOBS=3`` took 27.1
+minutes and 4,715 s of CPU (peak 1.8 GB in one process) on the shared machine
+at a load of 6 to 11, and every row ended as the table expects (40 killed,
+M042 survived and waived). The rows of a unit run one after another, so a
+unit's time is the sum of its rows. The textual column sums the per-row times
+of the last runs with one copy per row (the ev_lsu rows at their own flags,
+the others from a ``make mutants-ci`` at ``-O0``), taken at other loads:
+
+========== ====== ============== ===============
+unit       rows   schema (min)   textual (min)
+========== ====== ============== ===============
+red        2      24.7           29.2
+lsu        9      25.1           26.2
+seq        5      9.3            12.9
+lane       2      4.9            5.6
+ialu       2      2.9            2.1
+fdiv       2      2.5            2.1
+fma        4      2.3            4.8
+perm       2      2.3            2.4
+sb         2      2.1            2.0
+cvt        2      1.3            0.9
+lsu_chk    7      0.9            3.3
+cmt        2      0.6            0.5
+all        41     78.8           92.0
+========== ====== ============== ===============
+
+The saving is the 29 builds after the first of each unit. Most of the
+remaining time is simulation. The ev_red rows and three ev_lsu rows run into
+a watchdog (M045 17.8 minutes with the build, M046 6.9), M022, M023, M027,
+M028 and M029 took 3.4 to 5.3 minutes each, and M001 and M005 run ev_seq at
+``-O0`` into its cycle watchdog. The CPU time of each row was not measured in
+this run. ``dv/mutants/run.py`` now prints it for every row.
 
 Verilator lint spends 101 s of its 269 s in breaking cycles of its dataflow
 optimizer. ``-fno-dfg`` halves the lint time, but then Verilator reports nine

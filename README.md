@@ -104,7 +104,13 @@ builds every page of `doc/` without a warning), the unit and top-level tests
 of `make test` (listed in `dv/tests.list` and `dv/tests/top.list`) and the
 mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to
 copies only, see `doc/mutants.rst`), all in one run that ends with one
-`N passed, N failed` line. With `make ci CI_COVERAGE=1`, every unit and
+`N passed, N failed` line. The mutant rows of a unit share one copy of the
+tree, in which each row's line is rewritten as a schema that behaves as the
+row's new text when a selection file in the copy names the row and as the old
+text otherwise. The selection and the rewritten lines exist only in that copy,
+so each unit's testbench is built once for all its rows. `make mutants-ci
+MUTANT_JOBS=3` took 27.1 minutes and 4,715 s of CPU on the shared machine,
+with 40 rows killed and M042 waived. With `make ci CI_COVERAGE=1`, every unit and
 top-level test runs once on a testbench built with line coverage, and the
 run ends with the coverage report of `make coverage`, which fails below its
 limits. The default is `CI_COVERAGE=0` (plain tests, no report) until the
@@ -738,8 +744,8 @@ stores used single-beat transfers, and it passes with the store bursts.
   pinned to two cores was stopped after 62 minutes (see Measured
   results and the CI section of `doc/verification.rst`). Most of it is
   compile time (the top-level build, about 1,650 s of CPU at four jobs, and
-  a Verilator build of each mutant copy) and the mutant rows of ev_red and
-  ev_lsu. `dv/run_tests.py` keeps a line's declared cores for its whole run,
+  then a Verilator build of each mutant copy, now one per unit) and the
+  mutant rows of ev_red and ev_lsu. `dv/run_tests.py` keeps a line's declared cores for its whole run,
   so the elaboration's single cross-unit pass and a mutant chain down to its
   last copy hold cores that stand idle, and the top-level tests queued
   behind the unit tests started only 46 minutes into that run. The ev_lsu
