@@ -134,7 +134,6 @@ LVALUE = r"[A-Za-z_]\w*(?:\s*(?:\[[^\]]*\]|\.[A-Za-z_]\w*))*"
 ASSIGN = re.compile(rf"^assign\s+({LVALUE})\s*=\s*(.+);$")
 STATEMENT = re.compile(rf"^({LVALUE})\s*(<=|=)\s*(.+);$")
 CONDITION = re.compile(r"^((?:end\s+else\s+)?if\s*)\(")
-FILL = {"'0", "'1"}
 
 
 def closing(text, start):
@@ -451,7 +450,8 @@ def main():
             for row, at, text in placed:
                 if row["file"] == name:
                     lines[at - 1] = indented(lines[at - 1], text)
-            write_lines(os.path.join(dest, name), package + lines)
+            # the line directive keeps the file's own line numbers in messages
+            write_lines(os.path.join(dest, name), package + [f'`line 1 "{name}" 0'] + lines)
         runs = [(None, 0)] if args.unselected else []
         runs += [(row, at) for row, at, _ in placed]
         results = []
@@ -513,10 +513,10 @@ def main():
     # most rows. No unmutated run here unless asked: the unit tests of the same CI run test
     # the tree.
     units_in_order = sorted(schemata, key=lambda u: (u not in optimized, -len(schemata[u])))
-    single = list(textual)
+    own_copies = list(textual)
     with ThreadPoolExecutor(args.jobs) as pool:
         pending = [pool.submit(run_schema, unit, schemata[unit]) for unit in units_in_order]
-        pending += [pool.submit(lambda row: [run_row(row)], row) for row in single]
+        pending += [pool.submit(lambda row: [run_row(row)], row) for row in own_copies]
         while pending:
             done, _ = wait(pending, return_when=FIRST_COMPLETED)
             for future in done:
