@@ -1505,6 +1505,34 @@ module tb_ev_lsu;
     $finish;
   end
 
+  // Progress watchdog
+  // With work outstanding, some instruction must finish, or a register file or AXI
+  // transfer must happen, within the bound. The slowest legal gap is a read at the
+  // longest memory latency under backpressure, well below it.
+  localparam int WATCHDOG_CYCLES = 4000;
+  int quiet_cycles = 0;
+  always @(posedge clk) begin
+    automatic bit outstanding = live.size() > 0 || chkq.size() > 0 || ldq.size() > 0 ||
+        stq.size() > 0 || wr_busy;
+    automatic bit moved = ld_done.valid || st_done.valid || ans.valid ||
+        (vrf_wr.valid && vrf_wr.ready) || (vrf_rd.req_valid && vrf_rd.req_ready) ||
+        (axi.ar_valid && axi.ar_ready) || (axi.r_valid && axi.r_ready) ||
+        (axi.aw_valid && axi.aw_ready) || (axi.w_valid && axi.w_ready) ||
+        (axi.b_valid && axi.b_ready);
+    if (!rst_n || !outstanding || moved) quiet_cycles <= 0;
+    else quiet_cycles <= quiet_cycles + 1;
+    if (quiet_cycles == WATCHDOG_CYCLES) begin
+      errors++;
+      $display("ERROR %0t: watchdog, no progress for %0d cycles with %0d instructions live",
+               $time, WATCHDOG_CYCLES, live.size());
+      foreach (live[k])
+      $display("  live id %0d store %0d wr %0d rd %0d rows %0d", live[k].id, live[k].ins.store,
+               live[k].wr_count, live[k].rd_count, live[k].rows);
+      $display("FAIL tb_ev_lsu: %0d errors", errors);
+      $finish;
+    end
+  end
+
   initial begin
     #4000000;
     $display("FAIL tb_ev_lsu: global time-out");
