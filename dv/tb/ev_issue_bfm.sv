@@ -35,6 +35,11 @@ module ev_issue_bfm
   int issue_timeout = 20000;
   bit offer_in_reset = 0;
 
+  // With skip_unknown set, issue() drops an instruction whose address, activity or scalar
+  // answer rests on register bytes the model does not know, and counts it
+  bit skip_unknown = 0;
+  int skipped_unknown = 0;
+
   typedef struct {
     resp_t expected;
     logic [31:0] insn;
@@ -236,8 +241,13 @@ module ev_issue_bfm
 
   task automatic issue(input logic [31:0] insn, input logic [63:0] rs1 = 0,
                        input logic [63:0] rs2 = 0);
-    int id = requests_posted;
+    int id;
     request_t r;
+    if (skip_unknown && ev_ref_model_pkg::unknown_operand(insn)) begin
+      skipped_unknown++;
+      return;
+    end
+    id = requests_posted;
     r.kind = REQUEST_INSN;
     r.insn = insn;
     r.rs1 = rs1;

@@ -123,6 +123,13 @@
     u_issue.issue(enc_vleff(eew, vd, X_BASE, vm), va);
   endtask
 
+  // Count of draws a random stream left out
+  function automatic void log_skipped_unknown(string stream);
+    tb_info($sformatf({"%s: %0d drawn instructions skipped, their address, mask or scalar",
+                       " answer rests on register bytes the model does not know"}, stream,
+                      u_issue.skipped_unknown));
+  endfunction
+
   // Random register contents through whole-register loads
   task automatic init_registers(input int fp_pct = 90);
     for (int r = 0; r < 32; r++) begin
