@@ -34,7 +34,7 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-top test coverage docs formal accuracy synth \
+.PHONY: all ci lint lint-verilator lint-slang lint-verilator-chk lint-slang-chk elab elab-top test coverage docs formal accuracy synth \
   synth-fma synth-fdiv synth-perm synth-lane synth-lsu traces \
   clean
 
@@ -58,7 +58,7 @@ ci:
 	  $(CI_REPORT) --jobs $(JOBS) \
 	  --logdir $(BUILD)/logs
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-verilator-chk lint-slang-chk
 	@echo "lint: PASS"
 
 lint-verilator:
@@ -66,6 +66,14 @@ lint-verilator:
 
 lint-slang:
 	$(SLANG) --top $(TOP) -f $(RTL_F)
+
+# the design with its bound checkers, as the testbenches build it
+lint-verilator-chk:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint.vlt rtl/lint_chk.vlt \
+	  -f $(RTL_F) -f $(CHK_F)
+
+lint-slang-chk:
+	$(SLANG) --top $(TOP) -f $(RTL_F) -f $(CHK_F)
 
 # Elaboration in parts that run side by side: every unit on its own (syn/elab.tcl), each lane
 # with its own LANE, and the nets and loops between the units (syn/elab_top.tcl). The longest

@@ -14,8 +14,11 @@ module ev_fifo_chk #(
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
-  a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= CNT_W'(DEPTH));
+  // the count width holds DEPTH and more only when DEPTH + 1 is no power of two
+  if (DEPTH < (1 << CNT_W) - 1) begin : g_count_bound
+    a_count_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= CNT_W'(DEPTH));
+  end
 
   a_no_pop_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (count_o == 0) |-> !pop_valid_o);

@@ -8,11 +8,10 @@ module ev_opc_chk
     input logic                     rst_ni,
     input logic                     sel_valid,
     input logic [  LANE_UNIT_W-1:0] sel,
-    input logic                     unit_grant,
     input logic                     shared_ready,
     input logic                     retry_q,
     input logic [  LANE_UNIT_W-1:0] retry_unit_q,
-    input logic [   NUM_RD_REQ-1:0] fire,
+    input logic [   NUM_RD_REQ-1:1] fire,
     input logic [NUM_SHARED_RD-1:0] shared_resp_q
 );
 
@@ -44,10 +43,9 @@ bind ev_opc ev_opc_chk u_ev_opc_chk (
     .rst_ni       (rst_ni),
     .sel_valid    (sel_valid),
     .sel          (sel),
-    .unit_grant   (unit_grant),
     .shared_ready (shared_ready),
     .retry_q      (retry_q),
     .retry_unit_q (retry_unit_q),
-    .fire         (fire),
+    .fire         (fire[NUM_RD_REQ-1:1]),
     .shared_resp_q(shared_resp_q)
 );

@@ -4,8 +4,8 @@ module ev_perm_chk
 (
     input logic                 clk_i,
     input logic                 rst_ni,
-    input logic [          2:0] job_valid_i,
-    input logic [          2:0] job_ready_i,
+    input logic [          1:0] job_valid_i,
+    input logic [          1:0] job_ready_i,
     input logic                 ialu_mask_valid_i,
     input logic                 ialu_mask_last_i,
     input logic                 ialu_move_on_i,
@@ -75,8 +75,8 @@ endmodule
 bind ev_perm ev_perm_chk u_ev_perm_chk (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .job_valid_i      (job_valid),
-    .job_ready_i      (job_ready),
+    .job_valid_i      (job_valid[1:0]),
+    .job_ready_i      (job_ready[1:0]),
     .ialu_mask_valid_i(ialu_mask.valid),
     .ialu_mask_last_i (ialu_mask.last),
     .ialu_move_on_i   (u_ialu_masm.move_on),
