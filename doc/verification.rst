@@ -267,8 +267,9 @@ unknown selector bit of ``vcompress`` makes every later destination element up
 to vl unknown. Whether such an access faults, and the scalar answer of
 ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` or ``vfirst.m`` read from unknown bytes,
 cannot be predicted at all. ``unknown_operand`` in the model names those
-instructions, and ``decode_sweep`` draws none of them (it counts the skipped
-draws in its log). ``wild_overwrite`` checks the model's
+instructions. ``decode_sweep`` draws none of them, and the ``random_review_*``
+and ``random_segidx_*`` streams drop them in the issue model (its
+``skip_unknown`` switch). Each counts the skipped draws in its log. ``wild_overwrite`` checks the model's
 bookkeeping for a unit-stride and a segment store of known bytes over part of
 two such spans. For example, in the second round of ``seg_reset`` the reads of
 ``vlseg2e64.v v8`` are cut off by the reset, so v8 keeps whatever it held, the
@@ -1333,6 +1334,11 @@ the test's check caught it, and M023, M027 and M028 were still running after
 test's own flags (``dv/mutants/optimized.txt``). All nine ev_lsu rows were run
 that way on their own (``dv/mutants/run.py --units lsu --jobs 3``, 8 killed and M042 waived as the table says, at most 4.1 minutes a row, 26.2 minutes summed), and
 M022 was killed in 3.7 minutes. The whole chain has not run with them.
+M022, M023, M027 and M029 ended only at the LSU testbench's global time-out
+(3.8 to 4.1 minutes). The testbench now fails when, with work outstanding, no
+instruction finishes and no register file or AXI transfer happens for 4,000
+cycles. Run again (``dv/mutants/run.py --ids M022,M023,M027,M029 --jobs 2``),
+all four were killed by that watchdog in 1.7 to 1.9 minutes, build included.
 
 A ``.ci/run`` pinned to two cores (``taskset -c 0,1``) was stopped after 62
 minutes, because at that rate it could not end within 90. The top-level build

@@ -95,8 +95,9 @@ The test command, which CI runs, is
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the shipped file list, with
-the waivers and their reasons in `rtl/lint.vlt`), `make elab` (Yosys reads each unit
+It runs `make lint` (Verilator `-Wall` and slang on the shipped file list, and
+again with the bound checkers of `rtl/ev_top_chk.f` added, with the waivers and
+their reasons in `rtl/lint.vlt` and, for the checkers, `rtl/lint_chk.vlt`), `make elab` (Yosys reads each unit
 on its own and finds no latch, combinational loop, undriven or multiply
 driven net, then checks the nets of `ev_top` and the loops across units, all
 in parts side by side), `make formal` (the SymbiYosys proofs), `make docs` (docutils
@@ -806,8 +807,8 @@ stores used single-beat transfers, and it passes with the store bursts.
   does not know, a memory access under an unknown mask bit, or the scalar answer
   of `vmv.x.s`, `vfmv.f.s`, `vcpop.m` and `vfirst.m` read from unknown bytes.
   Such bytes follow loads of bytes that an unordered indexed store wrote with
-  different values. `decode_sweep` therefore skips these draws and logs how
-  many it skipped. Before the model marked the loaded bytes unknown, it compared
+  different values. `decode_sweep`, `random_review_*` and `random_segidx_*`
+  therefore skip these draws and log how many they skipped. Before the model marked the loaded bytes unknown, it compared
   a load from its placeholder index as known, which failed `decode_sweep` at
   seed 101 with 2,450 instructions and seeds 101 and 102 with 10,000
   (`idx_unknown` is the short case). The fixed model has passed
@@ -817,9 +818,13 @@ stores used single-beat transfers, and it passes with the store bursts.
 - The rows of the first mutant draw were committed after their first run had
   started. The table those runs used is byte for byte the committed one. The
   rows of the later draws were committed before they ran.
-- `make lint` reads `rtl/ev_top.f` only, so the bound checkers of
-  `rtl/ev_top_chk.f` are linted by no make target. slang over both lists
-  reports no error or warning, run by hand and not in CI.
+- `make lint` now also lints the bound checkers (`make lint-verilator-chk`
+  and `make lint-slang-chk`). Run on their own, both pass with no warning:
+  Verilator took 7.9 minutes at a load of 12 (223 s of CPU, 2.1 GB), and
+  slang 16 s. The write-beat checker of the LSU had compared two 13-bit row
+  counts at 5 bits. It now compares them at their full width, and
+  `make -f dv/unit/lsu/lsu.mk test-lsu` passes with it. The whole
+  `make lint` and a CI run with the longer lint have not been run.
 - The twins of the proofs (`doc/verification.rst`, Proofs) have run in the
   sb, FMA and reduction unit tests. `a_lop_top_zero`, `a_raw_row`,
   `a_waw_row` and `a_war_row` have not yet run in a top-level test.
