@@ -812,9 +812,10 @@ stores used single-beat transfers, and it passes with the store bursts.
   a load from its placeholder index as known, which failed `decode_sweep` at
   seed 101 with 2,450 instructions and seeds 101 and 102 with 10,000
   (`idx_unknown` is the short case). The fixed model has passed
-  `make -f dv/tests/traces.mk model-traces` and `model-legality`, and the
-  top-level testbench has not been rebuilt with it, so those seeds have not
-  been run again.
+  `make -f dv/tests/traces.mk model-traces` and `model-legality`. On a build
+  of the top-level testbench with it, `idx_unknown`, `decode_sweep` seed 91
+  and the three long runs pass (`dv/run_tests.py`), the runs of 10,000
+  skipping 507 draws (seed 101) and 275 (seed 102).
 - The rows of the first mutant draw were committed after their first run had
   started. The table those runs used is byte for byte the committed one. The
   rows of the later draws were committed before they ran.
