@@ -13,14 +13,25 @@ RED_COUNT ?= 6
 # runs in about half a minute. At -O0 one seed ran for over 14 minutes.
 MODEL_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
+# Hierarchical verilation of the lane arithmetic blocks (red_hier.vlt). Measured side by side
+# with the flat model: the same build CPU (932 s against 927 s), peak memory 1.0 GB instead of
+# 1.8 GB, and a seed ran in 43 s of CPU instead of 112 s. The coverage build stays flat,
+# because the hierarchical build was not tried with line coverage.
+ifeq ($(COVERAGE),1)
+RED_HIER :=
+else
+RED_HIER := --hierarchical dv/unit/red/red_hier.vlt
+endif
+
 .PHONY: test-red
 
 $(RED_SIM): $(COV_MODE) dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv dv/unit/red/tb_red_lane.sv \
   $(wildcard rtl/red/*) $(wildcard rtl/fma/*) $(wildcard rtl/ialu/*) $(wildcard rtl/cvt/*) \
-  rtl/lane/ev_lane_pkg.sv rtl/lane/ev_lane_red.sv rtl/if/ev_red_lane_if.sv rtl/ev_pkg.sv
+  rtl/lane/ev_lane_pkg.sv rtl/lane/ev_lane_red.sv rtl/if/ev_red_lane_if.sv rtl/ev_pkg.sv \
+  dv/unit/red/red_hier.vlt
 	mkdir -p $(RED_DIR)
 	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module tb_ev_red $(MODEL_OPT) -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \
+	  --top-module tb_ev_red $(MODEL_OPT) $(RED_HIER) -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \
 	  > $(RED_DIR)/build.log 2>&1 || { tail -40 $(RED_DIR)/build.log; exit 1; }
 
 # Each seed draws its own cases; seed 2 also resets the unit in mid-instruction. The first
