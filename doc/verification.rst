@@ -1053,6 +1053,21 @@ stopped by the memory guard of the shared machine after 57 minutes at that
 load, while one file of its model compiled at about a quarter of a core and
 3 GB, so its build time is still not known.
 
+Without coverage, ``dv/unit/red/red.mk`` verilates the ev_red testbench
+hierarchically: the arithmetic blocks listed in ``dv/unit/red/red_hier.vlt``
+(the multiplier, three-input adder, aligner and leading-one logic of ev_fma,
+the ALU and multiplier of ev_ialu, and the converters of ev_cvt) are verilated
+once per parameter set and shared by the four lanes and the ordered-sum FMA of
+ev_red. The flat build and the hierarchical build of the model
+(``make -f dv/unit/red/red.mk test-red``, at a load of 10 to 15) took the
+same CPU time (927 s and 932 s), and peak memory fell from 1.8 GB to 1.0 GB.
+The model's own C++ fell from 130 MB to 46 MB. One seed of ``test-red`` ran in
+43 to 48 s of CPU on the hierarchical model and 112 s on the flat model, run
+side by side. ev_fma, ev_ialu and ev_cvt cannot be hierarchical blocks
+themselves in Verilator 5.052, because a struct given to their ``tag_t``
+parameter stops Verilator with an internal error. The coverage build was not
+tried hierarchically, so it stays flat.
+
 ``make coverage`` has been run in its parts on the shared machine, at a load of
 15 to 19 on the eight cores (a whole-design synthesis, other testbench builds
 and mutant runs beside it). The instrumented top-level testbench was built
