@@ -1059,11 +1059,11 @@ hierarchically: the arithmetic blocks listed in ``dv/unit/red/red_hier.vlt``
 the ALU and multiplier of ev_ialu, and the converters of ev_cvt) are verilated
 once per parameter set and shared by the four lanes and the ordered-sum FMA of
 ev_red. The flat build and the hierarchical build of the model
-(``make -f dv/unit/red/red.mk test-red``, at a load of 10 to 15) took the
-same CPU time (927 s and 932 s), and peak memory fell from 1.8 GB to 1.0 GB.
-The model's own C++ fell from 130 MB to 46 MB. One seed of ``test-red`` ran in
-43 to 48 s of CPU on the hierarchical model and 112 s on the flat model, run
-side by side. ev_fma, ev_ialu and ev_cvt cannot be hierarchical blocks
+(``make -f dv/unit/red/red.mk test-red``) took about the same CPU time (927 s
+at a load of 5 to 10, and 932 s at a load of 10 to 15), and peak memory fell
+from 1.8 GB to 1.0 GB. The model's own C++ fell from 130 MB to 46 MB. Run side
+by side at a load of about 14, the three seeds of ``test-red`` took 43 to 48 s
+of CPU each on the hierarchical model and 97 to 112 s on the flat model. ev_fma, ev_ialu and ev_cvt cannot be hierarchical blocks
 themselves in Verilator 5.052, because a struct given to their ``tag_t``
 parameter stops Verilator with an internal error. The coverage build was not
 tried hierarchically, so it stays flat.
