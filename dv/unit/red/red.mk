@@ -13,10 +13,10 @@ RED_COUNT ?= 6
 # runs in about half a minute. At -O0 one seed ran for over 14 minutes.
 MODEL_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
-# Hierarchical verilation of the lane arithmetic blocks (red_hier.vlt). Measured side by side
-# with the flat model: about the same build CPU (932 s against 927 s, the flat build at a
-# lower load), peak memory 1.0 GB instead of 1.8 GB, and a seed took 43 to 48 s of CPU instead
-# of 97 to 112 s. The coverage build stays flat, because it was not tried hierarchically.
+# Hierarchical verilation of the lane arithmetic blocks (red_hier.vlt). Against the flat model
+# it took about the same build CPU (932 s against 927 s, the flat build at a lower load) and
+# 1.0 GB instead of 1.8 GB, and a seed took 43 to 48 s of CPU instead of 97 to 112 s. The
+# coverage build stays flat, because it was not tried hierarchically.
 ifeq ($(COVERAGE),1)
 RED_HIER :=
 else
