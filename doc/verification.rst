@@ -1333,54 +1333,43 @@ parallel.
 Stage times
 ~~~~~~~~~~~
 
-The latest ``.ci/run`` on a clean clone, with an empty ``HOME`` and eight
-cores, was stopped after 77 minutes. A layout and other test runs shared the
-machine for all of it, at a load of 5 to 10. By then 140 checks had passed and
-none had failed, and every mutant row had been killed except four of ev_lsu.
-Its lines ended as follows (wall time of the line, and when its chain
-ended):
+The latest ``.ci/run`` ran on a clean clone with an empty ``HOME``, pinned to
+six of the eight cores (``taskset -c 0-5``, so ``JOBS=6``), while a layout and
+an instrumented ``make coverage`` run used the machine as well. It passed all
+139 checks in 2,700 s (45.0 minutes) with 11,692 s of CPU. Its lines ended as
+follows (wall and CPU time of the line, and when its chain ended):
 
-================================== ============ ==================
-line                               time (s)     chain ended (s)
-================================== ============ ==================
-``build:top``, four cores          980
-top-level tests, 122 lines                      3,367
-``red_unit``                       807
-``lane_unit``                      311
-other unit tests                   6 to 160     3,315
-``lint``                           235
-``elab``, four parts at a time     592
-``formal``                         122
-``docs``                           4            2,504
-``mutants``, three copies          stopped      (77 min)
-================================== ============ ==================
+================================== ============ ============ ================
+line                               time (s)     CPU (s)      chain ended (s)
+================================== ============ ============ ================
+``build:top``, four cores          933          2,617
+top-level tests, 120 lines         6 to 74      2,118        2,700
+``red_unit``                       596          953
+``lane_unit``                      274          417
+other unit tests, 12 lines         7 to 152     1,083        2,651
+``lint``                           398          399
+``elab``                           571          1,087
+``formal``                         125          229
+``docs``                           4            4            2,237
+``mutants``, schema copies         733          2,787        1,666
+================================== ============ ============ ================
 
-The lines held their declared cores for their whole run, although the
-elaboration and the mutant chain used fewer for most of it, so the
-top-level tests started only at 2,756 s. The mutant chain was longest,
-because the ev_lsu copies were compiled at ``-O0`` and ran over a hundred
-times slower than at the test's own flags. M022 needed 47.7 minutes before
-the test's check caught it, and M023, M027 and M028 were still running after
-25 minutes, on their way to the one-hour guard. The LSU copies now keep their
-test's own flags (``dv/mutants/optimized.txt``). All nine ev_lsu rows were run
-that way on their own (``dv/mutants/run.py --units lsu --jobs 3``, 8 killed and M042 waived as the table says, at most 4.1 minutes a row, 26.2 minutes summed), and
-M022 was killed in 3.7 minutes. The whole chain has not run with them.
-M022, M023, M027 and M029 ended only at the LSU testbench's global time-out
-(3.8 to 4.1 minutes). The testbench now fails when, with work outstanding, no
-instruction finishes and no register file or AXI transfer happens for 4,000
-cycles. Run again (``dv/mutants/run.py --ids M022,M023,M027,M029 --jobs 2``),
-all four were killed by that watchdog in 1.7 to 1.9 minutes, build included.
+The mutant stage ran one schema copy per unit and killed every row but M042,
+which is waived. With the LSU testbench's progress watchdog, the four ev_lsu
+rows that used to end at its global time-out were killed in 2.1 minutes
+(M022) and in seconds (M023, M027, M029). The scheduler started the
+elaboration and later unit tests on cores that it measured idle. The
+top-level tests were queued behind the unit tests and started about 20
+minutes after their build had ended.
 
-A ``.ci/run`` pinned to two cores (``taskset -c 0,1``) was stopped after 62
-minutes, because at that rate it could not end within 90. The top-level build
-had taken 1,107 s, ``red_unit`` 951 s and the first mutant row (M045) 10.1
-minutes, while other jobs of the shared machine also ran on those two cores.
-With one copy at a time, the mutant rows alone need well over an hour on two
-cores. The 117 top-level tests of that tree took 1,028 s at two jobs in a
-separate run.
+At 11,692 s of CPU, two cores need at least 97 minutes, so the run pinned to
+two cores was not made. The CPU times above were taken on a loaded machine.
+The top-level build took 2,617 s of CPU here, where an earlier build on a
+quieter machine took about 1,650 s, so the figure on two idle cores is not
+known.
 
-The 122 top-level tests of ``dv/tests/top.list`` as it stood for that run were
-then timed on a plain build of the same tree, two at a time, with ``DVTOP_COVDIR`` set as ``make coverage``
+Before that run, the 122 top-level tests that ``dv/tests/top.list`` then held were
+timed on a plain build of the tree of the time, two at a time, with ``DVTOP_COVDIR`` set as ``make coverage``
 sets it, while other jobs kept the machine at a load of 7 to 12. They took
 1,811 s of wall time and 3,175 s of CPU together (``dv/run_tests.py
 dv/tests/top.list --jobs 2``, the lines of ``make test-top``). The longest

@@ -165,8 +165,8 @@ and wires.
 | ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and the registered owners of the shared write ports | positive slack | 223,837 cells (20,652 flip-flops), +755.4 ps worst slack and no failing endpoint, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_perm and ev_red (design review R45). Every bank flip-flop has more than 1 ns of slack. The run before the write owners, also before the pick change of R38, gave 222,132 cells and +626.4 ps on the same path (223,512 cells and +502.1 ps before the registered read grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
-| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | missed. A `.ci/run` on a clean clone with an empty `HOME`, with one layout and other test runs beside it, was stopped after 77 minutes. By then all 140 other checks had passed (the top-level chain ended at 3,367 s with its build taking 980 s, the unit tests at 3,315 s, and the checks at 2,504 s with lint 235 s, `make elab` 592 s and the proofs 122 s), and every mutant row had been killed except four ev_lsu rows. Their copies, compiled at `-O0`, ran over a hundred times slower than at the test's own flags (M022 took 47.7 minutes to be killed), so those four rows would have reached the one-hour guard. The LSU copies now keep their test's own flags, and all nine ev_lsu rows were run that way on their own (`dv/mutants/run.py --units lsu`, 8 killed and M042 waived as the table says, at most 4.1 minutes a row, 26.2 minutes summed). The 122 top-level tests of that run's list took 3,175 s of CPU, two at a time on a plain build (`make test-top` lines), and `make lint-verilator` 247 s. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
-| CI on two cores (`taskset -c 0,1 bash .ci/run`, empty `HOME`) | under 90 minutes | missed, and not run to its end. The run was stopped after 62 minutes, with the top-level build (1,107 s), `red_unit` (951 s) and one mutant row (M045, 10.1 minutes) done. Other jobs of the shared machine also ran on those two cores. At one mutant copy at a time the mutant chain alone takes well over 90 minutes | `.ci/run` |
+| CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | missed on this machine, not measured on idle cores. A `.ci/run` on a clean clone with an empty `HOME`, pinned to six cores (`taskset -c 0-5`, so `JOBS=6`) while a layout and an instrumented coverage run used the other cores, passed all 139 checks in 45.0 minutes with 11,692 s of CPU. The top-level build took 933 s (2,617 s of CPU), the mutant stage 733 s (2,787 s of CPU, every row killed but M042, which is waived), `make elab` 571 s, lint 398 s, `red_unit` 596 s, and the 120 top-level tests 2,118 s of CPU together. The last CI of the project on eight idle cores, on the tree before the mutant schema copies, took 43 minutes. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
+| CI on two cores (`taskset -c 0,1 bash .ci/run`, empty `HOME`) | under 90 minutes | missed, not run. The six-core run above took 11,692 s of CPU, which is 97 minutes on two cores even if both were busy all the time. Its CPU times were taken on a loaded machine (the top-level build took 2,617 s of CPU there and about 1,650 s in an earlier, quieter build), so the figure on two idle cores is not known | `.ci/run` |
 | RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests, on the RTL before the functions with a `return` in each arm were rewritten (not yet measured again) | `make coverage` |
 | RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
@@ -740,22 +740,17 @@ stores used single-beat transfers, and it passes with the store bursts.
   than 14 GB and was ended by the out-of-memory killer. `ev_seq` and
   `ev_lsu_rd` are over the 50,000-cell limit and are laid out as their
   children, whose cells have not all been counted (see Place and route).
-- CI misses its budgets. A `.ci/run` on eight cores, beside a layout and
-  other test runs, was stopped after 77 minutes with every check passed but
-  four ev_lsu mutant rows still running, against the half hour, and one
-  pinned to two cores was stopped after 62 minutes (see Measured
-  results and the CI section of `doc/verification.rst`). Most of it is
-  compile time (the top-level build, about 1,650 s of CPU at four jobs, and
-  then a Verilator build of each mutant copy, now one per unit) and the
-  mutant rows of ev_red and ev_lsu. `dv/run_tests.py` keeps a line's declared cores for its whole run,
-  so the elaboration's single cross-unit pass and a mutant chain down to its
-  last copy hold cores that stand idle, and the top-level tests queued
-  behind the unit tests started only 46 minutes into that run. The ev_lsu
-  mutant copies now keep the test's own flags, which cut M022 from 47.7 to
-  3.7 minutes (`dv/mutants/run.py --ids M022`), not yet in a whole run. With
-  `CI_COVERAGE=1`, `make ci` runs every test once on instrumented
-  testbenches and then the coverage report. The default is 0, because the
-  report has not passed a whole run.
+- CI misses its budgets. A `.ci/run` pinned to six cores of the shared
+  machine passed in 45 minutes with 11,692 s of CPU, against the half hour
+  on eight cores, and at that CPU time two cores need at least 97 minutes
+  against 90 (see Measured results and the CI section of
+  `doc/verification.rst`). The largest shares are the mutant stage (2,787 s),
+  the top-level build (2,617 s), the unit tests (2,453 s, of which `red_unit`
+  953 s) and the top-level tests (2,118 s). The scheduler queues the
+  top-level tests behind the unit tests, so in that run they started about
+  20 minutes after their build had ended, when most unit tests were done. With `CI_COVERAGE=1`, `make ci` runs every
+  test once on instrumented testbenches and then the coverage report. The
+  default is 0.
 - Every access other than an indexed one asks the MMU once per page
   (`make -f dv/unit/lsu_chk/lsu_chk.mk test-lsu-chk` counts the requests of
   every check, and `mmu_once_per_page` those of strided accesses over up to 48
