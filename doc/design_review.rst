@@ -726,7 +726,7 @@ which record gaps in the reference model and the tests.
        among 32 positions by ``nf`` and EEW (1,024 byte paths). It made most
        of the 55,082 cells that the segment buffer added to ``ev_lsu``, and
        its layout block had no cell count. The synthesis step of
-       ``make pnr-lsu_rd_pick`` counted 31,609 cells, under the 50,000-cell
+       ``make pnr-lsu_rd_pick`` counted 31,609 cells, under the 40,000-cell
        limit of a block.
      - minor
      - Each output byte takes its source byte straight from the bank by an

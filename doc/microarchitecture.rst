@@ -389,6 +389,12 @@ vfnmsub   -(vs1*vd) + vs2      vs1, vd, vs2 with negated product
 
 The widening forms use the same table with the narrow operands flagged. The
 unit has a fixed latency of five cycles and takes one operation every cycle.
+It is built from two halves joined at the stage-3 flip-flops. ``ev_fma_front``
+unpacks the operands and reduces the Booth product to carry-save form beside
+the aligned addend (stages 1 and 2), and ``ev_fma_back`` adds, normalizes and
+rounds (stages 3 to 5). ``ev_fma`` itself holds only the valid pipeline. The
+halves are laid out as blocks of their own, because the whole unit is over the
+cell limit of a layout block.
 
 Memory path
 -----------
@@ -647,11 +653,12 @@ For layout, the page checker and the write pipe are one block each
 (``lsu_chk`` and ``lsu_wr``). The read pipe is laid out as four blocks
 (``lsu_rd_req``, ``lsu_rd_asm``, ``lsu_rd_row`` and ``lsu_rd_pick``), because
 ``make synth`` counted 78,273 cells for ``ev_lsu_rd`` as one module, which is
-over the 50,000-cell limit of a block, and most of them are in the segment
+over the 40,000-cell limit of a block, and most of them are in the segment
 buffer and its read-out network. ``ev_lsu`` places the six blocks as macros,
 and the wiring of ``ev_lsu_rd`` is part of the ``lsu`` block. The synthesis
-step of ``make pnr-lsu_rd_pick`` counts 12,717 cells for the read-out network,
-and the cells of the other three read pipe blocks have not been counted yet.
+step of ``make pnr-<block>`` counts 29,093 cells for the request side, 15,334
+for the row assembly and 12,717 for the read-out network, and the row write
+stage has not been counted yet.
 
 LSU storage
 ~~~~~~~~~~~

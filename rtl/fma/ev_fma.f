@@ -14,4 +14,6 @@ rtl/fma/ev_fma_add4.sv
 rtl/fma/ev_fma_lead.sv
 rtl/fma/ev_fma_norm.sv
 rtl/fma/ev_fma_round.sv
+rtl/fma/ev_fma_front.sv
+rtl/fma/ev_fma_back.sv
 rtl/fma/ev_fma.sv

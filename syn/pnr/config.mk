@@ -16,8 +16,10 @@ TOP_seq_iq = ev_seq_iq_instr
 FILES_seq_iq = syn/pnr/ev_seq_iq_instr.sv
 TOP_sb = ev_sb_core
 PARAMS_sb = NUM_IDS 8 NUM_PROG 8
-TOP_fma = ev_fma_lane
-FILES_fma = syn/pnr/ev_fma_lane.sv
+TOP_fma_front = ev_fma_front_lane
+FILES_fma_front = syn/pnr/ev_fma_front_lane.sv
+TOP_fma_back = ev_fma_back_lane
+FILES_fma_back = syn/pnr/ev_fma_back_lane.sv
 TOP_fdiv = ev_fdiv_lane
 FILES_fdiv = syn/pnr/ev_fdiv_lane.sv
 TOP_ialu = ev_ialu_lane
@@ -28,7 +30,7 @@ TOP_vrf_bank = ev_vrf_bank
 TOP_vrf = ev_vrf
 MACROS_vrf = g_bank[0].u_bank:vrf_bank g_bank[1].u_bank:vrf_bank
 TOP_lane = ev_lane
-MACROS_lane = u_fma:fma u_ialu:ialu u_cvt:cvt u_fdiv:fdiv u_red:lane_red \
+MACROS_lane = u_fma.u_front:fma_front u_fma.u_back:fma_back u_ialu:ialu u_cvt:cvt u_fdiv:fdiv u_red:lane_red \
   u_vrf.g_bank[0].u_bank:vrf_bank u_vrf.g_bank[1].u_bank:vrf_bank
 TOP_lane_red = ev_lane_red
 TOP_perm_plan = ev_perm_rows_plan
@@ -44,10 +46,10 @@ TOP_red = ev_red
 MACROS_red = u_fsum:red_fsum u_int:red_int
 TOP_lsu_chk = ev_lsu_chk
 TOP_lsu_rd_req = ev_lsu_rd_req
-UTIL_lsu_rd_req = 24
 TOP_lsu_rd_asm = ev_lsu_rd_asm
 TOP_lsu_rd_row = ev_lsu_rd_row
 TOP_lsu_rd_pick = ev_lsu_seg_pick
+UTIL_lsu_rd_pick = 30
 TOP_lsu_wr = ev_lsu_wr
 TOP_lsu = ev_lsu
 MACROS_lsu = u_chk:lsu_chk u_rd.u_req:lsu_rd_req u_rd.u_asm:lsu_rd_asm u_rd.u_row:lsu_rd_row \
@@ -61,9 +63,17 @@ UTIL_mask_join = 8
 
 export DESIGN_NAME = $(TOP_$(BLOCK))
 export VERILOG_TOP_PARAMS = $(PARAMS_$(BLOCK))
-export CORE_UTILIZATION = $(or $(UTIL_$(BLOCK)),40)
 ifeq ($(DESIGN_NAME),)
   $(error unknown layout block '$(BLOCK)')
+endif
+
+# A block whose port bits would not fit around the die at its utilization is
+# given the highest one at which they do, from its synthesized area
+SYNTH_STAT = $(WORK_HOME)/reports/$(PLATFORM)/$(BLOCK)/base/synth_stat.txt
+export CORE_UTILIZATION := $(shell python3 $(PROJECT_ROOT)/syn/pnr/pin_util.py \
+  $(SYNTH_STAT) $(or $(UTIL_$(BLOCK)),40))
+ifeq ($(CORE_UTILIZATION),)
+  $(error no core utilization for block '$(BLOCK)')
 endif
 
 # Sources: the shipped file list with the RAM model swapped for the macro

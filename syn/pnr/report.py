@@ -7,7 +7,7 @@ import sys
 
 CONFIG = pathlib.Path(__file__).with_name("config.mk").read_text()
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][+-]?\d+)?"
-CELL_LIMIT = 50000
+CELL_LIMIT = 40000
 
 
 class Missing(Exception):

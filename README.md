@@ -371,7 +371,7 @@ passed a run that includes them.
 `make pnr` lays the design out with the stock OpenROAD flow on ASAP7, block by
 block, outside CI, and `make pnr-<block>` lays out one block. The whole design
 (about 1.5 million cells) is far too large for one layout, so every block
-holds at most 50,000 cells after synthesis. All blocks share one flow
+holds at most 40,000 cells after synthesis. All blocks share one flow
 configuration, `syn/pnr/config.mk`, which picks the block with `BLOCK=<name>`,
 and one constraint file, `syn/pnr/constraint.sdc`. The flow runs in the
 layout folder, `$(BUILD)/pnr`. The clock is 2.5 ns. Inputs have a maximum
@@ -403,19 +403,24 @@ reach a fifth of the instance count. `syn/pnr/hold_repair.tcl` raises that
 cap to one buffer per instance in both steps. A block whose repair stays under
 the flow's own cap is laid out exactly as before.
 
-A block passes when it has at most 50,000 cells, every signal net is routed,
+A block passes when it has at most 40,000 cells, every signal net is routed,
 the detailed router reports no DRC violation, and the worst setup and hold
 slack are not negative at WC or BC. `syn/pnr/report.py` prints these figures
 per block with its area, utilization and run time, and fails on a missing
 report or an unparsed line.
 
-A unit over 50,000 cells is laid out as its submodules, and its own logic in a
+A unit over 40,000 cells is laid out as its submodules, and its own logic in a
 parent block that holds the children as macros, placed from the abstracts that
 the children's layouts write. Macros are one level deep. The lane block, for
 example, holds `ev_lane` with the register file's own logic and operand
-collector, and places the four arithmetic units, `ev_lane_red` and the two
+collector, and places the arithmetic units, `ev_lane_red` and the two
 register banks as macros. The arithmetic units go through wrappers in
 `syn/pnr/` that give them the lane's tag type, so their pins match the lane.
+The FMA (42,614 cells as one block) is placed as its two halves,
+`ev_fma_front` (stages 1 and 2, block `fma_front`) and `ev_fma_back` (stages
+3 to 5, block `fma_back`), which meet at the stage-3 flip-flops, so the
+outputs of both halves come straight from flip-flops. The valid pipeline of
+`ev_fma` is part of the lane block.
 ev_sb is laid out as its core at 8 IDs (29,121 cells), because the core at 16
 IDs is 89,622 cells. The row pipeline of ev_perm (67,136 cells) is laid out as
 its two stages, `ev_perm_rows_plan` (39,335 cells) and `ev_perm_rows_pass`
@@ -434,11 +439,22 @@ as its request side (`lsu_rd_req`), row assembly (`lsu_rd_asm`), row write
 stage (`lsu_rd_row`) and segment read-out network (`lsu_rd_pick`), which `lsu`
 places as macros beside the page checker and the write pipe, with the wiring
 of ev_lsu_rd and ev_lsu's own logic, as `lane` does with the register banks.
-The v0 broadcast and the two lane joins have far more pins than cells, so
-their core utilization is set low (12%, 5% and 8%) to give the pins room
-around the die. The request side of the read pipe (`lsu_rd_req`) has 5,525
-port bits, which did not fit around the die at the default 40% (4,520 pin
-positions), so it is laid out at 24%.
+The core utilization is 40% unless a block sets its own (`UTIL_<block>` in
+`syn/pnr/config.mk`). The v0 broadcast and the two lane joins have far more
+pins than cells, so theirs is set low (12%, 5% and 8%) to give the pins room
+around the die. The segment read-out network (`lsu_rd_pick`) is set to 30%,
+because at 40% its global routing ended with two overflowing M4 edges
+(GRT-0116). The pin placer puts a pin on every second M4 and M5 track, about
+40.6 positions per micron of die side, so a die at 40% holds fewer positions
+than some blocks have port bits. The request side of the read pipe
+(`lsu_rd_req`, 5,525 port bits) stopped in pin placement (PPL-0024) at 40%,
+where its die has about 4,520 positions, and went through at 24%. Every block
+is therefore laid out at the lower of its set utilization and the highest one
+at which its port bits, with 5% to spare, fit around the die.
+`syn/pnr/pin_util.py` works that figure out from the port bit count and area
+in the block's synthesis report when the floorplan starts. `lsu_rd_row`
+(6,110 port bits), `perm_plan` (5,462), `perm_pass` (5,202), `perm_cmp`
+(4,924) and `lsu_wr` (4,539) are the blocks it can lower.
 
 Blocks laid out to the end, each with `make pnr-<block>` (figures from
 `syn/pnr/report.py`), on a machine shared with other builds. `cmt` and the
