@@ -470,7 +470,6 @@ larger cap would not change them.
 | `v0_bcast` | `ev_v0_bcast` | 692 | 2,399 | 258.8 | 22.2% | +1,517.0 / +8.6 | +1,771.2 / +28.6 | 0 | 17.1 min | pass |
 | `lane_join` | `ev_lane_join` | 12 | 68 | 3.7 | 19.3% | +1,369.4 / +102.2 | +1,441.5 / +95.9 | 0 | 3.5 min | pass |
 | `mask_join` | `ev_lane_mask_join` | 77 | 454 | 31.9 | 35.1% | +1,365.1 / +102.2 | +1,439.0 / +95.9 | 0 | 4.2 min | pass |
-| `fma` | `ev_fma_lane` | 42,614 | 45,112 | 5,306.9 | 41.8% | +467.9 / +52.7 | +1,371.3 / +26.4 | 0 | 22.3 min (detailed routing, resumed from global routing) | pass |
 | `cvt` | `ev_cvt_lane` | 24,123 | 24,878 | 2,929.9 | 41.2% | +945.7 / +42.6 | +1,539.2 / +33.5 | 0 | 28.6 min | pass |
 | `ialu` | `ev_ialu_lane` | 36,941 | 39,771 | 4,975.5 | 42.1% | +327.0 / +54.0 | +1,248.0 / +24.7 | 0 | 26.2 min | pass |
 | `fdiv` | `ev_fdiv_lane` | 35,884 | 36,983 | 4,162.3 | 41.0% | +59.7 / +91.6 | +1,353.4 / +48.9 | 0 | 35.7 min | pass |
@@ -508,45 +507,54 @@ The other blocks have not passed:
   slack of +9.6 ps, with 2,798 hold buffers from clock tree synthesis. The
   worst setup path runs from a flip-flop of the address generator's output
   (`u_ag.out_o`) through about 30 gates of the ready logic to the output
-  `addr_ready_o`, and reaches the port at 1,989.8 ps against 2,000 ps. It was
-  not run again, because the time for the run had ended.
-- `lsu_rd_asm` (15,334 cells after synthesis) was started once with
-  `make pnr-lsu_rd_asm` and stopped in the second pass of detailed routing
-  (3,993 violations after the first), because the time for the run had
-  ended. After global routing (the flow's metrics, WC) it had 17,425 cells,
-  a worst setup slack of +782.4 ps and hold slack of +20.2 ps, with 1,470
-  hold buffers from clock tree synthesis.
-- `perm_cmp` was started once `v0_bcast` had finished and was stopped 10
-  minutes later, still in the technology mapping of its synthesis, when the
-  memory that the machine had free fell under 3 GB. It has no cell count yet.
-- `seq_iq` (25,505 cells) was synthesized only. Before the read pipe was
-  split into its stages, the flow's synthesis of trial blocks counted 10,155
-  cells for its address generator (`ev_lsu_ag`), 14,167 for its instruction
-  table (`ev_lsu_itab`) and 56,909 for the segment buffer with its read-out
-  network (`ev_lsu_segbuf`), which is over the 50,000-cell limit. The read
-  pipe is now laid out as four blocks (`lsu_rd_req`, `lsu_rd_asm`,
-  `lsu_rd_row` and `lsu_rd_pick`), with the read-out network alone in
-  `lsu_rd_pick`, which was synthesized only. The synthesis step of
-  `make pnr-lsu_rd_pick` counted 31,609 cells (3,076.8 µm²) for the network
-  that shifted the bank and then chose each output byte among 32 positions,
-  and counts 12,717 cells (1,423.9 µm²) for the present one, which takes each
-  output byte straight from its source bytes. `lsu_rd_row` has not been
+  `addr_ready_o`, and reaches the port at 1,989.8 ps against 2,000 ps. It has
+  not been run a third time.
+- `lsu_rd_asm` (15,334 cells after synthesis) was stopped in the second pass
+  of detailed routing in its first run (3,993 violations after the first),
+  because the time for the run had ended. After global routing (the flow's
+  metrics, WC) it had 17,425 cells, a worst setup slack of +782.4 ps and hold
+  slack of +20.2 ps, with 1,470 hold buffers from clock tree synthesis. A
+  second run is in detailed routing.
+- `lsu_rd_pick` (12,717 cells after synthesis) was laid out once at 40%. Its
+  global routing ended with congestion (GRT-0116), two overflowing M4 edges
+  after 30 extra iterations at 77% of the routing resources in use, 24
+  minutes into the run. After clock tree synthesis (the flow's metrics, WC)
+  it had 14,658 cells, a worst setup slack of +344.0 ps and hold slack of
+  +153.5 ps. A second run at 30% is queued.
+- `fma_front` and `fma_back`, the halves of the FMA, are queued. The FMA was
+  laid out whole in an earlier run (`fma`, 42,614 cells after synthesis,
+  45,112 after layout, +467.9 / +52.7 ps at WC, +1,371.3 / +26.4 ps at BC,
+  no DRC violation), which passed the 50,000-cell limit of that time but is
+  over the 40,000-cell one.
+- `perm_cmp` was started once in an earlier run and stopped 10 minutes later,
+  still in the technology mapping of its synthesis, when the memory that the
+  machine had free fell under 3 GB. It has no cell count yet.
+- `seq_iq` (25,505 cells) was synthesized only. `lsu_rd_row` has not been
   through the flow's synthesis, so whether it is under the limit is not
-  known. The synthesis of `lsu_wr` was stopped after 27 minutes, still in
-  its coarse optimization, so it has no count with the store interleave yet.
-  These counts come from the synthesis step of `make pnr-<block>`.
-- `perm_plan`, `perm_pass` and `red_fsum` were synthesized only, in an
-  earlier run. The flow's synthesis of the whole of `ev_seq` was ended by the
-  out-of-memory killer at 11.7 GB in an earlier run. The `seq` block leaves
-  out the instruction queue but still holds the decoder, and its synthesis
-  was not tried again.
-- `sb`, `lane_red`, `vrf_bank`, `perm_mwr`, `lsu_chk`, `lsu_rd_row`,
-  `lsu_rd_pick`, `lsu_wr`, `seq`, `vrf`, `lane`, `perm`, `red` and `lsu` were
-  not laid out in this run, because its time had ended. The parents need
-  their children's abstracts first. `make synth` (before placement, about 7%
-  below the flow's own count on `ev_cmt`) counts 17,615 cells for
+  known. The synthesis of `lsu_wr` was stopped after 27 minutes in an earlier
+  run, still in its coarse optimization, so it has no count with the store
+  interleave yet. `perm_plan`, `perm_pass` and `red_fsum` were synthesized
+  only, in an earlier run. These counts come from the synthesis step of
+  `make pnr-<block>`. Before the read pipe was split into its stages, the
+  flow's synthesis of trial blocks counted 10,155 cells for its address
+  generator (`ev_lsu_ag`), 14,167 for its instruction table (`ev_lsu_itab`)
+  and 56,909 for the segment buffer with its read-out network
+  (`ev_lsu_segbuf`). The read-out network that shifted the bank and then
+  chose each output byte among 32 positions came to 31,609 cells in
+  `lsu_rd_pick`, and the present one, which takes each output byte straight
+  from its source bytes, to 12,717.
+- `perm_mwr`, `lane_red`, `vrf_bank`, `lsu_chk`, `seq_iq`, `sb`, `red_fsum`,
+  `perm_pass`, `perm_plan`, `perm_cmp`, `lsu_rd_row` and `lsu_wr` are queued
+  in that order behind the FMA halves. `make synth` (before placement, about
+  7% below the flow's own count on `ev_cmt`) counts 17,615 cells for
   `ev_vrf_bank` and 20,122 for `ev_lsu_chk`, and 30,537 for `ev_lsu_wr`
   before the store interleave.
+- The flow's synthesis of the whole of `ev_seq` was ended by the
+  out-of-memory killer at 11.7 GB in an earlier run. The `seq` block leaves
+  out the instruction queue but still holds the decoder, and its synthesis
+  was not tried again. The parents `seq`, `vrf`, `lane`, `perm`, `red` and
+  `lsu` have not been laid out, because they need their children's
+  abstracts first.
 
 The top level's own logic (the AND of the lanes' ready signals and the divide
 issue and write agreement) is in no block.
@@ -741,13 +749,16 @@ stores used single-beat transfers, and it passes with the store bursts.
   row buffer (8 rows, 2,472 bits), the segment buffer and the store
   interleave (2 banks of 8 rows, 4,096 bits each) are at or under the
   4,096-bit limit and stay in flip-flops.
-- `make pnr` has laid out nine blocks to the end, ev_cmt, ev_red_int,
-  ev_v0_bcast, the lane joins and the lane's four arithmetic units.
+- `make pnr` has laid out eight blocks to the end within the 40,000-cell
+  limit, ev_cmt, ev_red_int, ev_v0_bcast, the lane joins and three of the
+  lane's four arithmetic units. The FMA passed as one block, but at 42,614
+  cells it is over the limit, and its two halves have not been laid out yet.
   ev_v0_bcast meets hold only with 806 hold buffers, because one minimum
-  input delay serves both corners. Most blocks have not been laid out. The detailed routing of ev_lsu_rd_req needed more
-  than 14 GB and was ended by the out-of-memory killer. `ev_seq` and
-  `ev_lsu_rd` are over the 50,000-cell limit and are laid out as their
-  children, whose cells have not all been counted (see Place and route).
+  input delay serves both corners. Most blocks have not been laid out. The
+  detailed routing of ev_lsu_rd_req needed more than 14 GB and was ended by
+  the out-of-memory killer. `ev_seq`, `ev_lsu_rd` and `ev_fma` are over the
+  40,000-cell limit and are laid out as their children, whose cells have not
+  all been counted (see Place and route).
 - CI misses its budgets. A `.ci/run` on eight cores, beside a layout and
   other test runs, was stopped after 77 minutes with every check passed but
   four ev_lsu mutant rows still running, against the half hour, and one
