@@ -473,9 +473,13 @@ larger cap would not change them.
 | `cvt` | `ev_cvt_lane` | 24,123 | 24,878 | 2,929.9 | 41.2% | +945.7 / +42.6 | +1,539.2 / +33.5 | 0 | 28.6 min | pass |
 | `ialu` | `ev_ialu_lane` | 36,941 | 39,771 | 4,975.5 | 42.1% | +327.0 / +54.0 | +1,248.0 / +24.7 | 0 | 26.2 min | pass |
 | `fdiv` | `ev_fdiv_lane` | 35,884 | 36,983 | 4,162.3 | 41.0% | +59.7 / +91.6 | +1,353.4 / +48.9 | 0 | 35.7 min | pass |
+| `lsu_rd_asm` | `ev_lsu_rd_asm` | 15,334 | 17,425 | 2,210.3 | 44.0% | +820.1 / +38.9 | +1,191.7 / +30.2 | 0 | 96.4 min | pass |
 
 Every signal net of these blocks is routed. The router needed five passes on
-`red_int` (2,206, 320, 301, 3 and 0 violations). Its detailed routing was
+`red_int` (2,206, 320, 301, 3 and 0 violations) and on `lsu_rd_asm` (3,993,
+432, 205, 1 and 0). The detailed routing of `lsu_rd_asm` took 70 minutes on
+the flow's two threads and at most 5.4 GB, and its clock tree step placed
+1,470 hold buffers. Its detailed routing was
 stopped once when the memory that the machine had free fell under 3 GB, and
 restarted from the global routing result. The run time counts the restarted
 routing only.
@@ -509,23 +513,21 @@ The other blocks have not passed:
   (`u_ag.out_o`) through about 30 gates of the ready logic to the output
   `addr_ready_o`, and reaches the port at 1,989.8 ps against 2,000 ps. It has
   not been run a third time.
-- `lsu_rd_asm` (15,334 cells after synthesis) was stopped in the second pass
-  of detailed routing in its first run (3,993 violations after the first),
-  because the time for the run had ended. After global routing (the flow's
-  metrics, WC) it had 17,425 cells, a worst setup slack of +782.4 ps and hold
-  slack of +20.2 ps, with 1,470 hold buffers from clock tree synthesis. A
-  second run is in detailed routing.
 - `lsu_rd_pick` (12,717 cells after synthesis) was laid out once at 40%. Its
   global routing ended with congestion (GRT-0116), two overflowing M4 edges
   after 30 extra iterations at 77% of the routing resources in use, 24
   minutes into the run. After clock tree synthesis (the flow's metrics, WC)
   it had 14,658 cells, a worst setup slack of +344.0 ps and hold slack of
-  +153.5 ps. A second run at 30% is queued.
-- `fma_front` and `fma_back`, the halves of the FMA, are queued. The FMA was
-  laid out whole in an earlier run (`fma`, 42,614 cells after synthesis,
-  45,112 after layout, +467.9 / +52.7 ps at WC, +1,371.3 / +26.4 ps at BC,
-  no DRC violation), which passed the 50,000-cell limit of that time but is
-  over the 40,000-cell one.
+  +153.5 ps. A second run at 30% has not been started, because the layout
+  runs were stopped after `lsu_rd_asm` to give the machine to `make coverage`.
+- `fma_front` and `fma_back`, the halves of the FMA, have not been laid out,
+  and their cell counts are not known yet. The FMA was laid out whole in an
+  earlier run (`fma`, 42,614 cells after synthesis, 45,112 after layout,
+  +467.9 / +52.7 ps at WC, +1,371.3 / +26.4 ps at BC, no DRC violation),
+  which passed the 50,000-cell limit of that time but is over the
+  40,000-cell one. The unit's own testbench and the lane testbench with the
+  real FMA pass on the two halves (`make -f dv/unit/fma/fma.mk test-fma`,
+  `make -f dv/unit/lane/lane.mk test-lane-fma`).
 - `perm_cmp` was started once in an earlier run and stopped 10 minutes later,
   still in the technology mapping of its synthesis, when the memory that the
   machine had free fell under 3 GB. It has no cell count yet.
@@ -544,8 +546,8 @@ The other blocks have not passed:
   `lsu_rd_pick`, and the present one, which takes each output byte straight
   from its source bytes, to 12,717.
 - `perm_mwr`, `lane_red`, `vrf_bank`, `lsu_chk`, `seq_iq`, `sb`, `red_fsum`,
-  `perm_pass`, `perm_plan`, `perm_cmp`, `lsu_rd_row` and `lsu_wr` are queued
-  in that order behind the FMA halves. `make synth` (before placement, about
+  `perm_pass`, `perm_plan`, `perm_cmp`, `lsu_rd_row` and `lsu_wr` have not
+  been started, for the same reason. `make synth` (before placement, about
   7% below the flow's own count on `ev_cmt`) counts 17,615 cells for
   `ev_vrf_bank` and 20,122 for `ev_lsu_chk`, and 30,537 for `ev_lsu_wr`
   before the store interleave.
@@ -749,9 +751,9 @@ stores used single-beat transfers, and it passes with the store bursts.
   row buffer (8 rows, 2,472 bits), the segment buffer and the store
   interleave (2 banks of 8 rows, 4,096 bits each) are at or under the
   4,096-bit limit and stay in flip-flops.
-- `make pnr` has laid out eight blocks to the end within the 40,000-cell
-  limit, ev_cmt, ev_red_int, ev_v0_bcast, the lane joins and three of the
-  lane's four arithmetic units. The FMA passed as one block, but at 42,614
+- `make pnr` has laid out nine blocks to the end within the 40,000-cell
+  limit, ev_cmt, ev_red_int, ev_v0_bcast, the lane joins, three of the
+  lane's four arithmetic units and the row assembly of the read pipe. The FMA passed as one block, but at 42,614
   cells it is over the limit, and its two halves have not been laid out yet.
   ev_v0_bcast meets hold only with 806 hold buffers, because one minimum
   input delay serves both corners. Most blocks have not been laid out. The
