@@ -35,7 +35,7 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 endif
 
 .PHONY: all ci lint lint-verilator lint-slang elab elab-top test coverage docs formal accuracy synth \
-  synth-fma synth-fdiv synth-perm synth-lane synth-lsu traces \
+  synth-fma synth-ialu synth-cvt synth-fdiv synth-perm synth-lane synth-lsu traces \
   clean
 
 all: ci

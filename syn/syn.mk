@@ -5,6 +5,8 @@ SYN_DIR ?= $(BUILD)/syn/ev_top
 FMA_SYN_DIR ?= $(BUILD)/syn/fma
 SB_SYN_DIR ?= $(BUILD)/syn/sb
 FDIV_SYN_DIR ?= $(BUILD)/syn/fdiv
+IALU_SYN_DIR ?= $(BUILD)/syn/ialu
+CVT_SYN_DIR ?= $(BUILD)/syn/cvt
 PERM_SYN_DIR ?= $(BUILD)/syn/perm
 LANE_SYN_DIR ?= $(BUILD)/syn/lane
 RED_SYN_DIR ?= $(BUILD)/syn/red
@@ -12,7 +14,7 @@ LSU_SYN_DIR ?= $(BUILD)/syn/lsu
 SEQ_SYN_DIR ?= $(BUILD)/syn/seq
 CMT_SYN_DIR ?= $(BUILD)/syn/cmt
 
-.PHONY: synth synth-sb synth-fma synth-fdiv synth-perm synth-red synth-lane synth-lsu synth-seq synth-cmt ready-cone
+.PHONY: synth synth-sb synth-fma synth-ialu synth-cvt synth-fdiv synth-perm synth-red synth-lane synth-lsu synth-seq synth-cmt ready-cone
 
 # Input cones of one lane's shared port readies, which may hold only flops and the
 # port's own row
@@ -68,18 +70,33 @@ synth-cmt:
 	SYN_TOP=ev_cmt SYN_DIR=$(CMT_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(CMT_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(CMT_SYN_DIR)
 
-# ev_fma at 2.5 ns, worst path in $(FMA_SYN_DIR)/timing.rpt
+# The lane units alone, each with the lane's tag through a wrapper
 synth-fma:
 	mkdir -p $(FMA_SYN_DIR)
-	TMPDIR=/tmp FMA_SYN_DIR=$(FMA_SYN_DIR) yosys -q -l $(FMA_SYN_DIR)/synth.log -c syn/fma/synth.tcl
-	FMA_SYN_DIR=$(FMA_SYN_DIR) sta -no_splash -exit syn/fma/sta.tcl | tee $(FMA_SYN_DIR)/sta.log
+	TMPDIR=/tmp SYN_TOP=ev_fma_syn SYN_F=syn/fma.f SYN_DIR=$(FMA_SYN_DIR) \
+	  yosys -q -l $(FMA_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_fma_syn SYN_DIR=$(FMA_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(FMA_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(FMA_SYN_DIR)
 
-# ev_fdiv alone at 2.5 ns, cells in stat.txt, worst paths in timing.rpt
+synth-ialu:
+	mkdir -p $(IALU_SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_ialu_syn SYN_F=syn/ialu.f SYN_DIR=$(IALU_SYN_DIR) \
+	  yosys -q -l $(IALU_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_ialu_syn SYN_DIR=$(IALU_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(IALU_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(IALU_SYN_DIR)
+
+synth-cvt:
+	mkdir -p $(CVT_SYN_DIR)
+	TMPDIR=/tmp SYN_TOP=ev_cvt_syn SYN_F=syn/cvt.f SYN_DIR=$(CVT_SYN_DIR) \
+	  yosys -q -l $(CVT_SYN_DIR)/synth.log -c syn/synth.tcl
+	SYN_TOP=ev_cvt_syn SYN_DIR=$(CVT_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(CVT_SYN_DIR)/timing.rpt
+	python3 syn/summary.py $(CVT_SYN_DIR)
+
 synth-fdiv:
 	mkdir -p $(FDIV_SYN_DIR)
-	TMPDIR=/tmp SYN_TOP=ev_fdiv SYN_F=syn/fdiv.f SYN_DIR=$(FDIV_SYN_DIR) \
+	TMPDIR=/tmp SYN_TOP=ev_fdiv_syn SYN_F=syn/fdiv.f SYN_DIR=$(FDIV_SYN_DIR) \
 	  yosys -q -l $(FDIV_SYN_DIR)/synth.log -c syn/synth.tcl
-	SYN_TOP=ev_fdiv SYN_DIR=$(FDIV_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(FDIV_SYN_DIR)/timing.rpt
+	SYN_TOP=ev_fdiv_syn SYN_DIR=$(FDIV_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(FDIV_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(FDIV_SYN_DIR)
 
 # ev_perm alone at 2.5 ns through a flat-port wrapper, with the port constraints of synth
@@ -104,12 +121,37 @@ synth-red:
 NETLIST_DIR ?= $(BUILD)/netlist
 ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS = $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v
-NETLIST_UNITS := seq sb cmt lane perm red lsu
+NETLIST_UNITS := fma ialu cvt fdiv seq sb cmt lane perm red lsu
 UNIT ?=
 
 # Per unit: synth folder, netlist top, the RTL module it replaces and that
 # module's file, the checkers bound inside it, and a hand-written wrapper where
 # the netlist top has other ports than the module
+# The lane units replace every lane's copy, since all four take the same tag
+NET_SYN_fma := $(FMA_SYN_DIR)
+NET_TOP_fma := ev_fma_syn
+NET_MODULE_fma := ev_fma
+NET_RTL_fma := rtl/fma/ev_fma.sv
+NET_DROP_fma := rtl/fma/ev_fma_chk.sv
+
+NET_SYN_ialu := $(IALU_SYN_DIR)
+NET_TOP_ialu := ev_ialu_syn
+NET_MODULE_ialu := ev_ialu
+NET_RTL_ialu := rtl/ialu/ev_ialu.sv
+NET_DROP_ialu := rtl/ialu/ev_ialu_chk.sv
+
+NET_SYN_cvt := $(CVT_SYN_DIR)
+NET_TOP_cvt := ev_cvt_syn
+NET_MODULE_cvt := ev_cvt
+NET_RTL_cvt := rtl/cvt/ev_cvt.sv
+NET_DROP_cvt := rtl/cvt/ev_cvt_chk.sv
+
+NET_SYN_fdiv := $(FDIV_SYN_DIR)
+NET_TOP_fdiv := ev_fdiv_syn
+NET_MODULE_fdiv := ev_fdiv
+NET_RTL_fdiv := rtl/fdiv/ev_fdiv.sv
+NET_DROP_fdiv := rtl/fdiv/ev_fdiv_chk.sv
+
 NET_SYN_seq := $(SEQ_SYN_DIR)
 NET_TOP_seq := ev_seq
 NET_MODULE_seq := ev_seq

@@ -1,0 +1,4 @@
+rtl/ev_pkg.sv
+-f rtl/ialu/ev_ialu.f
+rtl/lane/ev_lane_pkg.sv
+syn/ialu/ev_ialu_syn.sv
