@@ -946,10 +946,11 @@ result at once, goes from the prepare step straight to normalization and
 takes 5 cycles.
 
 Synthesized alone for the slow corner before placement (``make
-synth-fdiv``), ``ev_fdiv`` has 35,253 cells with 1,714 flops (3,980 um2) and
-a worst setup slack of +965 ps at 2.5 ns, with a fifth of the period taken
-outside the unit on every port. The worst path runs from the registered
-operation through the integer result of slot 1. The recurrence holds seven
+synth-fdiv``) with the tag the lane gives it, ``ev_fdiv`` has 35,424 cells
+with 1,749 flops (4,020 um2) and a worst setup slack of +885.0 ps at 2.5 ns,
+with a fifth of the period taken outside the unit on every port. The worst
+path runs from the registered element width of slot 0 into the integer
+result of that slot. The recurrence holds seven
 88-bit registers (residual sum and carry, divisor, quotient, its decrement,
 dividend stream and digit position). The per-slot unit this design replaced
 was only measured inside the lane (``make synth-lane``, 27,032 cells), so the

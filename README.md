@@ -115,7 +115,7 @@ streams `random_long`, `random_units_long`, `random_segidx_long`,
 `dv/tests/top_long.list` (`make test-top-long`), beside further seeds of tests
 that CI runs with one seed. Other targets are `make synth` and the
 single-unit runs `make synth-seq`, `synth-sb`, `synth-cmt`, `synth-fma`,
-`synth-fdiv`, `synth-perm`, `synth-red`, `synth-lane` and `synth-lsu`,
+`synth-ialu`, `synth-cvt`, `synth-fdiv`, `synth-perm`, `synth-red`, `synth-lane` and `synth-lsu`,
 `make ready-cone` (the input cones of one lane's shared port readies in
 Yosys), `make netlist-sim` and `make netlist-xreset` on the netlist of
 `make synth` or, with `UNIT=<unit>`, on one unit's netlist
@@ -149,12 +149,12 @@ and wires.
 | Gather throughput (vluxei64, random indices over a 64 KiB table in 4 KiB pages) | 0.75 elements per cycle | 0.780 elements written to the lanes per cycle | `make test` (`gather`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, at the ports of ev_perm | 0.75 elements per cycle | 1.10 | `make test` (`perm_unit`) |
 | vrgather.vv, SEW 64, LMUL 8, indices inside their own row, eight in a row at the top level | 0.75 elements per cycle | 1.09 (512 elements in 468 cycles) | `make test` (`vrgather_rate`) |
-| ev_fma at the ASAP7 slow corner, 2.5 ns | positive slack | +1156 ps worst slack, stage 4 worst | `make synth-fma` |
+| ev_fma alone at the ASAP7 slow corner, 2.5 ns, before placement, with the lane's tag and a fifth of the period outside each port | positive slack | 42,406 cells (5,120 µm², 2,582 flip-flops), +765.8 ps worst slack, from an operand input into the first stage's slice register | `make synth-fma` |
 | Whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 1,508,338 cells (192,000 µm², 142,119 flip-flops, 21 fakeregfile macros), −221.9 ps worst slack and 16,384 failing endpoints (missed, second attempt; −969.5 ps and 18,779 endpoints in the first). Every failing endpoint is a register-file bank flip-flop in a lane. The worst path starts at ev_perm's mask writer and runs through the shared write ports' chain of design review R44 (the four-lane AND of the `perm_wr` readies, each lane's write arbitration, the AND of the `red_wr` readies, the divide buffer's ready and `fdiv_wr_go`) into a bank's write address. The read-port chain of the first run is gone. Run on the tree before the store interleave, the pick change of R38 and the registered write owners of R44, in 2 h 04 min, at most 7.97 GB, and not run again since | `make synth` |
 | ev_sb_core alone at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | 89,622 cells (4,188 flip-flops), +616 ps worst slack, from a progress input to a read front | `make synth-sb` |
 | ev_perm alone, same conditions, with the row pipeline split into its plan and pass stages | positive slack | 187,113 cells (18,317 flip-flops), +680.6 ps worst slack, from the engine's body flag to the value register | `make synth-perm` |
 | ev_lsu alone, same conditions, before the store interleave (not yet run after it) | positive slack | 206,216 cells (23,751 flip-flops, 21 fakeregfile macros), +687.9 ps worst slack, from the checker's instruction input through the range multiply of a segment access into its step register. The segment buffer of the read pipe accounts for most of the 55,082 cells over the run before it | `make synth-lsu` |
-| ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions | positive slack | 35,253 cells (1,714 flip-flops), +965 ps worst slack. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
+| ev_fdiv alone (one carry-save recurrence shared by the SIMD slices), same conditions, with the lane's tag | positive slack | 35,424 cells (4,020 µm², 1,749 flip-flops), +885.0 ps worst slack, from the element width register of slice 0 into that slice's integer result register. The per-slot unit it replaced counted 27,032 cells inside the lane run below, so sharing the recurrence has not made the unit smaller | `make synth-fdiv` |
 | One lane (lane 0) with its units and its reduction engine, same conditions, with the registered grant of the shared read ports and the registered owners of the shared write ports | positive slack | 223,837 cells (20,652 flip-flops), +755.4 ps worst slack and no failing endpoint, from `fdiv_issue_ok_i` through the micro-op pick and the bank port addresses into the shared read response registers of ev_perm and ev_red (design review R45). Every bank flip-flop has more than 1 ns of slack. The run before the write owners, also before the pick change of R38, gave 222,132 cells and +626.4 ps on the same path (223,512 cells and +502.1 ps before the registered read grant) | `make synth-lane` |
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
 | CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | missed. A `.ci/run` on a clean clone with an empty `HOME`, with one layout and other test runs beside it, was stopped after 77 minutes. By then all 140 other checks had passed (the top-level chain ended at 3,367 s with its build taking 980 s, the unit tests at 3,315 s, and the checks at 2,504 s with lint 235 s, `make elab` 592 s and the proofs 122 s), and every mutant row had been killed except four ev_lsu rows. Their copies, compiled at `-O0`, ran over a hundred times slower than at the test's own flags (M022 took 47.7 minutes to be killed), so those four rows would have reached the one-hour guard. The LSU copies now keep their test's own flags, and all nine ev_lsu rows were run that way on their own (`dv/mutants/run.py --units lsu`, 8 killed and M042 waived as the table says, at most 4.1 minutes a row, 26.2 minutes summed). Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
@@ -198,8 +198,18 @@ target into plain Verilog with every cell replaced by its Liberty function,
 wraps it in a module with the unit's RTL ports, and builds the top-level
 testbench with that module in place of the unit. Every other unit stays RTL
 with its bound checkers, and only the replaced unit's checkers are left out.
-It then runs `smoke` and one test that works the unit, from
-`dv/netlist/<unit>.list`. `make netlist-xreset UNIT=<unit>` compiles the
+It then runs `smoke` and one or two tests that work the unit, from
+`dv/netlist/<unit>.list`.
+
+The lane units (ev_fma, ev_ialu, ev_cvt and ev_fdiv) take their tag as a
+type parameter, which is one bit by default. Their synth targets therefore
+synthesize each of them through a wrapper in `syn/<unit>/` that gives it the
+tag the lane gives it (`fma_tag_t` or `unit_tag_t`) under the unit's own port
+names, so the netlist maps straight onto the RTL ports. The four lanes share
+one module of each unit, so in `make netlist-sim` the netlist takes the
+unit's place in every lane.
+
+`make netlist-xreset UNIT=<unit>` compiles the
 unit netlist in Icarus with the platform's cell models, so every flip-flop
 starts at X. It holds `rst_ni` low for one rising edge, the shortest reset
 the specification allows, with every other input at 0, then releases it.
@@ -280,21 +290,31 @@ cycle 0 and `drained_o` in cycle 2 were proved 0 as output bits, which
 agrees with the simulation, and bit 3 of `resp_value_o`, a data bit that is
 not reset, was proved neither 0 nor 1 and failed the check.
 
-The netlists below were synthesized from the RTL of commit d990599, one
-synthesis at a time on a machine shared with other builds, and the reset
-check was run on them. The netlist-sim results are of the netlists of commit
-06b6e67. The sb netlist is ev_sb_core with the eight progress ports of
-`make synth-sb`, which replaces ev_sb_core inside ev_sb. The perm and red
-netlists are those of the flat-port synthesis wrappers, and
-`syn/netlist/ev_perm_net.sv` and `ev_red_net.sv` map them back onto the
-units' interfaces. The lane netlist is lane 0, and lanes 1 to 3 stay RTL.
-The lane was synthesized again from the RTL of commit f1bb71f, beside a
-layout and a testbench build, and its row gives that run. The reset checks
-of the other units were not run again after the proofs were cut down, and
-of them only the sb check needed a proof.
+The ev_fma and ev_fdiv rows are of the RTL of commit f7e007c, synthesized
+and checked with the flow of this tree. ev_ialu and ev_cvt have not been
+synthesized alone, so neither check has run on them. The other netlists were
+synthesized from the RTL of commit d990599, one synthesis at a time on a
+machine shared with other builds, and the reset check was run on them. The
+netlist-sim results are of the netlists of commit 06b6e67. The sb netlist is
+ev_sb_core with the eight progress ports of `make synth-sb`, which replaces
+ev_sb_core inside ev_sb. The perm and red netlists are those of the
+flat-port synthesis wrappers, and `syn/netlist/ev_perm_net.sv` and
+`ev_red_net.sv` map them back onto the units' interfaces. The lane netlist
+is lane 0, and lanes 1 to 3 stay RTL. The lane was synthesized again from
+the RTL of commit f1bb71f, beside a layout and a testbench build, and its
+row gives that run. The reset checks of the other units were not run again
+after the proofs were cut down, and of them only the sb check needed a
+proof. Since commit d990599 only the bound checkers of ev_cmt, ev_sb, ev_red
+and ev_perm have changed, so their netlists stand for the current RTL.
+ev_seq and ev_lsu have changed since, and their rows are of the older RTL.
+The lane RTL has not changed since commit f1bb71f.
 
 | unit | netlist (cells, flip-flops, worst slack) | synthesis time, peak memory | netlist-sim tests | netlist-sim result | xreset outputs checked | bits X in simulation | bits proved | xreset result | make targets |
 |---|---|---|---|---|---|---|---|---|---|
+| ev_fma (ev_fma_syn) | 42,406 cells, 2,582 flip-flops, +765.8 ps | 6 min 4 s, 0.89 GB | `smoke`, `fma_fp16`, `fma_fp64` | not run | 1 (1 bit): `out_valid_o` | none | none needed | pass, 21 s and 0.48 GB | `make synth-fma`, `make netlist-sim UNIT=fma`, `make netlist-xreset UNIT=fma` |
+| ev_ialu (ev_ialu_syn) | not synthesized | | `smoke`, `int_extremes`, `fixed_point` | not run | 1 (1 bit): `out_valid_o` | | | not run | `make synth-ialu`, `make netlist-sim UNIT=ialu`, `make netlist-xreset UNIT=ialu` |
+| ev_cvt (ev_cvt_syn) | not synthesized | | `smoke`, `fp_convert` | not run | 1 (1 bit): `out_valid_o` | | | not run | `make synth-cvt`, `make netlist-sim UNIT=cvt`, `make netlist-xreset UNIT=cvt` |
+| ev_fdiv (ev_fdiv_syn) | 35,424 cells, 1,749 flip-flops, +885.0 ps | 7 min 32 s, 0.27 GB | `smoke`, `trace_fp_cvt_div`, `wrport_div` | not run | 3 (3 bits): `in_ready_o`, `out_valid_o`, `out_soon_o` | none | none needed | pass, 24 s and 0.40 GB | `make synth-fdiv`, `make netlist-sim UNIT=fdiv`, `make netlist-xreset UNIT=fdiv` |
 | ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 7 s, 0.16 GB | `smoke`, `flags` | pass (both) | 8 (8 bits): `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | none | none needed | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
 | ev_seq | 56,632 cells, 9,356 flip-flops, +668.4 ps | 3 min 24 s, not measured | `smoke`, `hazards` | not run | 13 (13 bits): `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | none | none needed | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
 | ev_sb (ev_sb_core) | 89,622 cells, 4,188 flip-flops, +615.7 ps | 2 min 44 s, 0.84 GB | `smoke`, `chaining` | not run | 2 (560 bits): every bit of `src_lim_o` and `dst_lim_o` | 1: `src_lim_o[147]` (ID 5, source slot 1, bit 0) in cycle 0 | 1, proved 0 through its flip-flop (`make netlist-reset-d UNIT=sb D_NET=src_lim_o_DFFHQx4_ASAP7_75t_R_Q_134_D VALUE=0`) | pass | `make synth-sb`, `make netlist-sim UNIT=sb`, `make netlist-xreset UNIT=sb` |
@@ -303,10 +323,11 @@ of them only the sb check needed a proof.
 | ev_lane (lane 0) | 223,303 cells, 20,652 flip-flops, +782.5 ps | 22 min 38 s, 3.49 GB | `smoke`, `fma_loop_64` | not run | 31 (34 bits), listed | 1: `fdiv_wr_ready_o` in all 17 checks (cycles 0 to 16) | cycles 0 and 1 proved 0 as an output bit (`make netlist-reset-out UNIT=lane OUT_BIT=fdiv_wr_ready_o CYCLE=<n> VALUE=0`), cycles 2 to 16 proved 0 by the induction over the four held owner and wait bits of `dv/netlist/xreset_hold.list` (`make netlist-reset-hold UNIT=lane`), 7 proofs, 8 min 43 s and 2.5 GB for the whole check | pass | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
 | ev_lsu | 257,794 cells, 28,200 flip-flops, 21 register file macros, +759.6 ps | 18 min 8 s, 4.95 GB | `smoke`, `seg_access` | not run | 21 (21 bits), listed | none | none needed | pass | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
 
-The times are those of `/usr/bin/time` around each synth target, except for
-seq, whose time is from the build slot's log and whose memory was not
-measured. They are about a fifth of the times of the earlier runs of the
-same targets, and the cause was not looked into.
+The times are those of `/usr/bin/time` around each make target, except for
+the synthesis of seq, whose time is from the build slot's log and whose
+memory was not measured. The peak memory is that of the largest process.
+The synthesis times of the units from commit d990599 are about a fifth of
+those of earlier runs of the same targets, and the cause was not looked into.
 
 ### Code coverage
 
@@ -693,18 +714,27 @@ stores used single-beat transfers, and it passes with the store bursts.
 - `make netlist-sim` has run on one unit only. With the ev_cmt netlist in
   place of its RTL, `smoke` and `flags` pass (`make netlist-sim UNIT=cmt`).
   The testbench build took 56 minutes and 2.6 GB at a low priority on a
-  loaded machine. The builds of ev_seq, ev_sb, ev_red, ev_perm, the lane and
-  ev_lsu have not run. Each needs a unit synthesis and a testbench build in
-  the build slot that the layouts also use, and the slot was not free for
-  them on the shared machine. The generated wrappers of ev_cmt
-  and ev_seq were read, and the order in which the unpacked row limits are
-  streamed into a netlist port was checked against Yosys in a small Verilator
-  run. The hand-written wrappers of ev_perm and ev_red have not been compiled. The lane's wrapper, which keeps
-  lanes 1 to 3 as RTL through a renamed copy of ev_lane, has not been run at
-  all. `make netlist-xreset` passes on ev_cmt, ev_seq, ev_sb, ev_red,
-  ev_perm, ev_lsu and ev_lane (see Netlist checks by unit). The checks of the
-  first six ran before the proofs were cut to the bit's cone and were not run
-  again.
+  loaded machine. The builds of ev_fma, ev_ialu, ev_cvt, ev_fdiv, ev_seq,
+  ev_sb, ev_red, ev_perm, the lane and ev_lsu have not run. Each needs a
+  testbench build, and every unit but ev_fma and ev_fdiv a unit synthesis
+  first, in the build slot that the layouts and the coverage run also use,
+  and the slot was not free for them on the shared machine. The generated
+  wrappers of ev_cmt and ev_seq were read, and the order in which the
+  unpacked row limits are streamed into a netlist port was checked against
+  Yosys in a small Verilator run. The generated wrappers of ev_fma and
+  ev_fdiv were read, and the fdiv build's file list was elaborated with
+  slang. It reported errors only in testbench files (declaration order in
+  two bus models and a time scale), none in the netlist or its wrapper. The
+  hand-written wrappers of ev_perm and ev_red have not been compiled. The
+  lane's wrapper, which keeps lanes 1 to 3 as RTL through a renamed copy of
+  ev_lane, has not been run at all.
+- `make netlist-xreset` passes on ev_fma, ev_fdiv, ev_cmt, ev_seq, ev_sb,
+  ev_red, ev_perm, ev_lsu and ev_lane (see Netlist checks by unit). It has
+  not run on ev_ialu and ev_cvt, which have not been synthesized alone. The
+  checks of ev_cmt, ev_seq, ev_sb, ev_red, ev_perm and ev_lsu ran on
+  netlists of commit d990599, before the proofs were cut to the bit's cone,
+  and were not run again. The synthesized RTL of ev_seq and ev_lsu has
+  changed since.
 - In the ev_sb_core netlist, bit 147 of `src_lim_o` (ID 5, source slot 1,
   bit 0) is X in Icarus after the one reset edge and known from the next edge
   on, although the RTL resets that register synchronously. The platform's
