@@ -323,6 +323,17 @@ The lane RTL has not changed since commit f1bb71f.
 | ev_lane (lane 0) | 223,303 cells, 20,652 flip-flops, +782.5 ps | 22 min 38 s, 3.49 GB | `smoke`, `fma_loop_64` | not run | 31 (34 bits), listed | 1: `fdiv_wr_ready_o` in all 17 checks (cycles 0 to 16) | cycles 0 and 1 proved 0 as an output bit (`make netlist-reset-out UNIT=lane OUT_BIT=fdiv_wr_ready_o CYCLE=<n> VALUE=0`), cycles 2 to 16 proved 0 by the induction over the four held owner and wait bits of `dv/netlist/xreset_hold.list` (`make netlist-reset-hold UNIT=lane`), 7 proofs, 8 min 43 s and 2.5 GB for the whole check | pass | `make synth-lane`, `make netlist-sim UNIT=lane`, `make netlist-xreset UNIT=lane` |
 | ev_lsu | 257,794 cells, 28,200 flip-flops, 21 register file macros, +759.6 ps | 18 min 8 s, 4.95 GB | `smoke`, `seg_access` | not run | 21 (21 bits), listed | none | none needed | pass | `make synth-lsu`, `make netlist-sim UNIT=lsu`, `make netlist-xreset UNIT=lsu` |
 
+The ev_fma netlist has also been run in the unit testbench in place of the
+RTL, without the unit's bound checker. Its simulation netlist and wrapper
+were written by the Yosys and `unit_wrap.py` steps of `make netlist-sim
+UNIT=fma`, run by hand, and `make -f dv/unit/fma/fma.mk test-fma
+FMA_DIR=build/netlist/fma/unit FMA_RTL='rtl/fma/ev_fma_pkg.sv
+build/netlist/fma/netlist_sim.v build/netlist/fma/wrap.sv'` passed the 4,177
+directed and 117,000 random elements of the unit test (10 elements in flight
+at the test's mid-run reset are not checked, as with the RTL). The build took
+5 min 47 s and 1.56 GB. The ev_fdiv testbench reads a state register inside
+the unit, so it does not build on the netlist.
+
 The times are those of `/usr/bin/time` around each make target, except for
 the synthesis of seq, whose time is from the build slot's log and whose
 memory was not measured. The peak memory is that of the largest process.
