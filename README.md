@@ -330,7 +330,7 @@ UNIT=fma`, run by hand, and `make -f dv/unit/fma/fma.mk test-fma
 FMA_DIR=build/netlist/fma/unit FMA_RTL='rtl/fma/ev_fma_pkg.sv
 build/netlist/fma/netlist_sim.v build/netlist/fma/wrap.sv'` passed the 4,177
 directed and 117,000 random elements of the unit test (10 elements in flight
-at the test's mid-run reset are not checked, as with the RTL). The build took
+at the test's mid-run reset are left unchecked by the testbench). The build took
 5 min 47 s and 1.56 GB. The ev_fdiv testbench reads a state register inside
 the unit, so it does not build on the netlist.
 
