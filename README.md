@@ -167,8 +167,8 @@ and wires.
 | ev_red alone, same conditions | positive slack | 69,647 cells (4,866 flip-flops, its FMA 41,894 cells), +876.7 ps worst slack, from the sum engine's step counter into the first FMA stage | `make synth-red` |
 | CI (`make ci`), 8 cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run, at most an hour with coverage | missed on this machine, not measured on idle cores. A `.ci/run` on a clean clone with an empty `HOME`, pinned to six cores (`taskset -c 0-5`, so `JOBS=6`) while a layout and an instrumented coverage run used the other cores, passed all 139 checks in 45.0 minutes with 11,692 s of CPU. The top-level build took 933 s (2,617 s of CPU), the mutant stage 733 s (2,787 s of CPU, every row killed but M042, which is waived), `make elab` 571 s, lint 398 s, `red_unit` 596 s, and the 120 top-level tests 2,118 s of CPU together. The last CI of the project on eight idle cores, on the tree before the mutant schema copies, took 43 minutes. Stage times are in the CI section of `doc/verification.rst` | `.ci/run` |
 | CI on two cores (`taskset -c 0,1 bash .ci/run`, empty `HOME`) | under 90 minutes | missed, not run. The six-core run above took 11,692 s of CPU, which is 97 minutes on two cores even if both were busy all the time. Its CPU times were taken on a loaded machine (the top-level build took 2,617 s of CPU there and about 1,650 s in an earlier, quieter build), so the figure on two idle cores is not known | `.ci/run` |
-| RTL line coverage, unit and top-level tests | 90% | 99.8% (5,725 of 5,739 lines), over 12 of the 14 unit tests and 69 of the 99 top-level tests, on the RTL before the functions with a `return` in each arm were rewritten (not yet measured again) | `make coverage` |
-| RTL branch coverage, same runs | 90% | 99.0% (2,655 of 2,682 branches), same runs | `make coverage` |
+| RTL line coverage, unit and top-level tests | 90% | 99.97% (5,859 of 5,861 lines), one whole run of all 14 unit tests and 122 top-level tests, on the RTL before the split of ev_fma | `make coverage` |
+| RTL branch coverage, same runs | 90% | 99.8% (2,730 of 2,735 branches), same run | `make coverage` |
 | Leading-one prediction bound and correction at 16 bits | proved | proved (k-induction) | `make formal` (`lop_bound`) |
 | Scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction, and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 
@@ -350,44 +350,23 @@ those of earlier runs of the same targets, and the cause was not looked into.
 
 ### Code coverage
 
-The figures below are of the runs of `make coverage` (`--coverage-line`,
-merged by `dv/tb/cov_report.py`) over the RTL of `rtl/ev_top.f`, without the
-bound checkers. They are of 12 of the 14 unit tests (the build of
-`red_unit` was stopped by the machine's memory guard, and `fp_ref_unit`,
-which tests only the model, did not run) and of the 69 of the 99 top-level
-tests that had finished, because a whole run did not fit the time. A line is
-hit when any point that spans it was hit, and a branch is one arm of an `if`, `case` or `?:`. The excluded code and
-bins are in `dv/coverage_exclusions.txt`, each with its reason, and the
-Code coverage section of `doc/verification.rst` explains what is missed.
+`make coverage` (`--coverage-line`, merged by `dv/tb/cov_report.py`) passed a
+whole run on the RTL of `rtl/ev_top.f` as it stood before ev_fma was split
+into its two halves, without the bound checkers. It ran all 14 unit tests and
+the 122 top-level tests that `dv/tests/top.list` then held, 183 simulation
+runs in all, in 75 minutes at four jobs (199 minutes of CPU) on a shared
+machine. Its instrumented top-level build took 1,067 s. A line is hit when any
+point that spans it was hit, and a branch is one arm of an `if`, `case` or
+`?:`. The excluded code and bins are in `dv/coverage_exclusions.txt`, each
+with its reason. Every test-plan cover bin was hit or is listed as
+unreachable with its reason, and the report passed.
 
-The table is of the RTL before six functions with a `return` in each arm were
-rewritten with a result variable, because Verilator 5.052 never counts such an
-arm. On the rewritten RTL, `perm_unit`, `ialu_unit`, `lsu_chk_unit`,
-`lsu_unit`, `lane_unit` and `seq_unit` passed with `COVERAGE=1` (the unit part
-of `make coverage`) and hit the arms of all six functions. In them ev_ialu has
-367 of 367 lines and 167 of 167 branches hit, ev_seq 977 of 977 and 635 of
-635, and ev_perm 523 of 523 lines. The whole table has not been measured
-again, because the instrumented top-level testbench of the rewritten RTL has
-not been built.
-
-A whole `make coverage` on the current RTL was started and did not complete.
-It was stopped in its instrumented top-level build, with 16 of the 46 compile
-units of the model built, to free the build slot, so no line or branch figure of
-the current RTL has been measured and the table below is still the earlier
-partial one. The cover bins were measured apart: the 117 top-level tests of
-`dv/tests/top.list` were run on the plain top-level testbench of this RTL,
-which always collects the covergroups, each writing its counts
-(`DVTOP_COVDIR` set, as `make coverage` does), and `dv/tb/cov_report.py
---no-code` read them. All 117 passed. Every bin is hit or listed except
-`cg_wrport.x_perm_red.held_x_held` (`ev_perm` and `ev_red` held off in one
-cycle). It is reachable, because seeds 139, 143 and 144 of `random_wrport_b2b`
-hit it. Seed 143 is in `dv/tests/top.list`, and seed 144 moved to `dv/tests/top_long.list`, since its bins are all hit by other tests of the list. So the 128 bins that the earlier run left open
-are all hit by tests of the list, 69 of the class, SEW and LMUL bins by
-`class_sweep` alone and the four large-page fault bins by `large_page_faults`
-alone. The new tests `axi_write_slverr` and `segidx_fields` and the two new
-seeds have not run on this version (the new tests need a testbench build that
-did not happen, and were only checked with slang), so the report has not
-passed a run that includes them.
+The misses are two lines and one branch of ev_cmt (`rtl/cmt/ev_cmt.sv`,
+lines 89 and 90), one branch each in the LSU's page checker, segment read-out
+and segment buffer, and one in ev_perm's engine. No test was written for
+them yet, and the Code coverage section of `doc/verification.rst` has not been
+brought up to date with them. The split of ev_fma moved its logic into two
+new modules without changing it, and was not measured again.
 
 | unit | lines hit | branches hit | make target |
 |---|---|---|---|
@@ -396,15 +375,15 @@ passed a run that includes them.
 | ev_cvt | 307 / 307 (100%) | 146 / 146 (100%) | `make coverage` |
 | ev_fdiv | 637 / 637 (100%) | 227 / 227 (100%) | `make coverage` |
 | ev_fma | 283 / 283 (100%) | 95 / 95 (100%) | `make coverage` |
-| ev_ialu | 361 / 365 (98.9%) | 163 / 167 (97.6%) | `make coverage` |
-| lane | 641 / 644 (99.5%) | 233 / 236 (98.7%) | `make coverage` |
-| ev_lsu | 1,360 / 1,360 (100%) | 619 / 623 (99.4%) | `make coverage` |
-| ev_perm | 515 / 519 (99.2%) | 253 / 263 (96.2%) | `make coverage` |
-| ev_red | 309 / 310 (99.7%) | 170 / 174 (97.7%) | `make coverage` |
+| ev_ialu | 367 / 367 (100%) | 167 / 167 (100%) | `make coverage` |
+| lane | 679 / 679 (100%) | 266 / 266 (100%) | `make coverage` |
+| ev_lsu | 1,435 / 1,435 (100%) | 641 / 644 (99.5%) | `make coverage` |
+| ev_perm | 523 / 523 (100%) | 262 / 263 (99.6%) | `make coverage` |
+| ev_red | 310 / 310 (100%) | 174 / 174 (100%) | `make coverage` |
 | ev_sb | 194 / 194 (100%) | 57 / 57 (100%) | `make coverage` |
-| ev_seq | 975 / 975 (100%) | 634 / 635 (99.8%) | `make coverage` |
+| ev_seq | 981 / 981 (100%) | 637 / 637 (100%) | `make coverage` |
 | top | 42 / 42 (100%) | 4 / 4 (100%) | `make coverage` |
-| all RTL | 5,725 / 5,739 (99.8%) | 2,655 / 2,682 (99.0%) | `make coverage` |
+| all RTL | 5,859 / 5,861 (99.97%) | 2,730 / 2,735 (99.8%) | `make coverage` |
 
 ## Place and route
 
@@ -830,25 +809,10 @@ stores used single-beat transfers, and it passes with the store bursts.
   streams).
 - `make coverage` builds every testbench with line coverage and fails below
   90% of the RTL's lines or branches or on a test-plan cover bin that is
-  neither hit nor listed in `dv/coverage_exclusions.txt`. The figures per
-  unit are under Code coverage in Measured results. The line and branch
-  limits were met in the earlier partial run, which left 128 cover bins
-  neither hit nor listed. A later run of the top-level tests on the plain
-  testbench hits all of them, and one newer bin only with seeds now added to
-  the list (see Code coverage). A whole `make coverage` run on the current
-  RTL has not completed (it was stopped in its top-level build), so the report
-  has not passed, and `make ci` does not run coverage yet. Two
-  builds of that testbench were stopped by the machine's memory guard, and a
-  third was stopped half compiled to free its build slot. Verilator 5.052
-  never counts a `case` or `if` arm whose body is a `return` inside a
-  function, so the six functions written that way now assign a result
-  variable and return it at the end. Their 14 arms are counted from now on,
-  but the figures are of the RTL before the change. With coverage the
-  top-level tests ran about three times slower than the times in
-  `doc/verification.rst` without it (`trace_int_fixed` 1,288 s,
-  `red_widen_limits` 1,349 s, on a machine loaded to about twice its cores),
-  so a `.ci/run` with coverage has not been shown to end within 60 minutes.
-  It was not run, and the slowdown on an idle core has not been measured.
+  neither hit nor listed in `dv/coverage_exclusions.txt`. It passed one whole
+  run (99.97% of lines, 99.8% of branches, every bin hit or listed) on the RTL
+  before the split of ev_fma, and runs outside CI. Two lines and five branches
+  are not hit (see Code coverage) and have no test yet.
 - Mutant row M042 survives and is waived as equivalent. eqy cannot prove it,
   because it matches registers by name and the mutated reset value makes the
   walk state differ. A miter of the two address generators from reset was
