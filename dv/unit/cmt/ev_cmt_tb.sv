@@ -113,6 +113,7 @@ module ev_cmt_tb;
   int answered_pos;
   int just_alloc;
   bit ans_head_same_cycle_seen;
+  int answered_at_entry;
 
   function automatic resp_entry_t random_record(bit is_mem);
     resp_entry_t entry;
@@ -296,6 +297,7 @@ module ev_cmt_tb;
     retired = 0;
     answered_pos = -1;
     ans_head_same_cycle_seen = 1'b0;
+    answered_at_entry = 0;
     model_reset();
     drive_idle();
     rst_n = 1'b0;
@@ -306,6 +308,17 @@ module ev_cmt_tb;
       $display("ERROR: valid or ready output high in reset");
       errors++;
     end
+    rst_n <= 1'b1;
+    run_answer_at_entry();
+
+    // the directed case leaves memory instructions counted, so reset before the random traffic
+    rst_n <= 1'b0;
+    @(posedge clk);
+    cycle++;
+    drive_idle();
+    @(posedge clk);
+    cycle++;
+    model_reset();
     rst_n <= 1'b1;
     run(NUM_RECORDS / 2, 1);
 
@@ -326,6 +339,11 @@ module ev_cmt_tb;
 
     $display("ev_cmt_tb: %0d records, %0d responses, %0d retired, %0d cycles", pushed, responded,
              retired, cycle);
+    $display("ev_cmt_tb: %0d memory records answered in their entry cycle", answered_at_entry);
+    if (answered_at_entry != 12) begin
+      $display("ERROR: the answer-at-entry case did not finish");
+      errors++;
+    end
     if (!ans_head_same_cycle_seen) begin
       $display("ERROR: no answer went out in the cycle it arrived");
       errors++;
@@ -334,6 +352,80 @@ module ev_cmt_tb;
     else $display("FAIL: %0d errors", errors);
     $finish;
   end
+
+  // Answer in the cycle its memory record enters, with no record pending. Entry in the
+  // random traffic stays closed while a memory record waits, and its answers come one or more
+  // cycles after entry, so this case is driven on its own. Up to two plain records go ahead of
+  // each memory record, and the port takes responses at a random rate.
+  task automatic run_answer_at_entry();
+    resp_entry_t want[$];
+    resp_entry_t record;
+    mem_ans_t answer;
+    int ahead;
+    int waited;
+    for (int k = 0; k < 12; k++) begin
+      ahead = $urandom_range(0, 2);
+      for (int j = 0; j <= ahead; j++) begin
+        record = random_record(j == ahead);
+        direct_edge(want);
+        drive_idle();
+        resp_ready <= $urandom_range(0, 1);
+        resp_in.valid <= 1'b1;
+        resp_in.entry <= record;
+        if (j == ahead) begin
+          answer = random_answer();
+          ans.valid <= 1'b1;
+          ans.ans   <= answer;
+          record = apply_answer(record, answer);
+        end
+        want.push_back(record);
+
+        // the queue drains between memory records, so entry is open
+        direct_edge(want);
+        if (!resp_in.ready) begin
+          $display("ERROR cycle %0d: entry closed in the answer-at-entry case", cycle);
+          errors++;
+        end
+        drive_idle();
+      end
+
+      waited = 0;
+      while (want.size() > 0 && waited < STALL_LIMIT) begin
+        resp_ready <= $urandom_range(0, 1);
+        direct_edge(want);
+        waited++;
+      end
+      if (want.size() > 0) begin
+        $display("ERROR cycle %0d: %0d answer-at-entry records never left", cycle, want.size());
+        errors++;
+        return;
+      end
+      answered_at_entry++;
+    end
+  endtask
+
+  // One clock edge of the directed case, with the response taken at it
+  task automatic direct_edge(ref resp_entry_t want[$]);
+    @(posedge clk);
+    cycle++;
+    if (resp_valid && resp_ready) check_direct_response(want);
+  endtask
+
+  task automatic check_direct_response(ref resp_entry_t want[$]);
+    if (want.size() == 0) begin
+      $display("ERROR cycle %0d: response with no record", cycle);
+      errors++;
+    end else if (resp_kind != want[0].kind || resp_value != want[0].value ||
+                 resp_cause != want[0].cause || resp_elem != want[0].elem ||
+                 resp_tval != want[0].tval) begin
+      $display("ERROR cycle %0d: response kind %0d value %h, expected kind %0d value %h", cycle,
+               resp_kind, resp_value, want[0].kind, want[0].value);
+      errors++;
+      void'(want.pop_front());
+    end else begin
+      void'(want.pop_front());
+    end
+  endtask
 
   // Traffic until the record count is reached and everything has drained
   task automatic run(int records, bit stop_busy);
