@@ -798,6 +798,26 @@ module tb_ev_lsu_chk;
     if (pipe_hold) fail("full buffers did not hold the checker back");
     drain();
 
+    // Full translation buffer at the second page of a unit-stride access. With the pipes
+    // held, the load buffer takes 512 entries in its RAM and 3 in its read-ahead FIFO. A
+    // strided load fills it with one entry per page, and each unit-stride access across a
+    // page boundary adds its first page at the visit of its second and its second at its end,
+    // so the third access finds the buffer full at its second page when the strided load
+    // visited 511 pages. The run of 510 pages has it full at the end instead.
+    for (int pages = 510; pages <= 511; pages++) begin
+      pipe_hold = 1'b1;
+      repeat (2) @(posedge clk);
+      check(make(1'b0, MEM_STRIDED, SEW_8, RRUN + 64'h20_0000, pages, 0, 1'b1, 64'h1000), ones, 0,
+            "buffer nearly full");
+      for (int i = 0; i < 3; i++) begin
+        check(make(1'b0, MEM_UNIT, SEW_64, RRUN + 64'h60_0000 + VADDR_W'(i) * 64'h2000 - 64'd16, 8),
+              ones, 0, "second page on a full buffer");
+      end
+      repeat (30) @(posedge clk);
+      pipe_hold = 1'b0;
+      drain();
+    end
+
     // flush: the next access misses
     check(make(1'b0, MEM_UNIT, SEW_64, R4K + 64'd23 * 4096, 8), ones, 0, "before flush");
     requests_before = mmu_requests;
