@@ -10,6 +10,7 @@ module tb_ev_perm;
   localparam int unsigned STREAM_WATCHDOG = 40000;
   localparam int unsigned WATCHDOG = 5000;
   localparam int unsigned RATE_GATHERS = 8;
+  localparam int unsigned NUM_REPORT_RUNS = 300;
 
   logic clk;
   logic rst_n;
@@ -890,6 +891,98 @@ module tb_ev_perm;
     end
   endtask
 
+  // Engine rows that end beside a mask job. A slide at a small vl has tail rows without
+  // enabled bytes, which leave without the write port, so its last row can go in the cycle the
+  // mask writer writes the last row of a lane mask job. The report of that job then holds the
+  // engine's progress report back into its drain. The ports never stall here, so the timing
+  // is fixed, and the mask beats start a swept number of cycles after the slide is issued.
+  // The cycles spent draining with a report held are counted through the hierarchy.
+  int drain_held_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_eng.state_q == 4'd10 && dut.u_eng.wr_pend_q)
+      drain_held_cycles <= drain_held_cycles + 1;
+  end
+
+  task automatic run_report_collisions();
+    image_t want;
+    perm_instr_t in;
+    logic [63:0] value;
+    logic [ROW_BYTES-1:0] bits;
+    logic [ROW_BYTES-1:0] active;
+    int mask_id;
+    int seen_slide;
+    int seen_mask;
+    int delay;
+    int steps;
+    lim_climb = 0;
+    drain_held_cycles = 0;
+    for (int n = 0; n < NUM_REPORT_RUNS; n++) begin
+      stall_pct   = 0;
+      max_latency = 1;
+      fill_vrf();
+      want = vrf;
+
+      in = '0;
+      in.id = ID_W'(n % NUM_IDS);
+      in.op = $urandom_range(0, 1) ? PERM_SLIDEDOWN : PERM_SLIDEUP;
+      in.sew = SEW_64;
+      in.vlmul = $urandom_range(0, 1) ? LMUL_2 : LMUL_1;
+      in.vm = 1'b1;
+      in.vd = 5'd2;
+      in.vs2 = 5'd4;
+      in.vl = VL_W'($urandom_range(1, 4));
+      in.scalar = 64'($urandom_range(0, 3));
+      model(in, want, value);
+      mask_id = (n + 1) % NUM_IDS;
+      seen_slide = done_seen[in.id];
+      seen_mask = done_seen[mask_id];
+      current = $sformatf("report collision run %0d, %s vl %0d lmul %0d", n, in.op.name(), in.vl,
+                          in.vlmul);
+
+      alloc_valid <= 1'b1;
+      alloc_id <= ID_W'(mask_id);
+      alloc_base <= ROW_IDX_W'(16);
+      @(posedge clk);
+      alloc_valid <= 1'b0;
+      delay = n % 24;
+      steps = 2 << $urandom_range(0, 2);
+      fork
+        issue(in);
+        begin
+          repeat (delay) @(posedge clk);
+          for (int s = 0; s < steps; s++) begin
+            bits   = ROW_BYTES'({$urandom, $urandom});
+            active = ROW_BYTES'({$urandom, $urandom});
+            for (int k = 0; k < ROW_BYTES; k++) begin
+              if (active[k]) set_bit(want, 8, s * ROW_BYTES + k, bits[k]);
+            end
+            ialu_mask.valid <= 1'b1;
+            ialu_mask.id <= ID_W'(mask_id);
+            ialu_mask.last <= (s == steps - 1);
+            ialu_mask.step <= STEP_W'(s);
+            ialu_mask.sew <= SEW_8;
+            ialu_mask.bits <= bits;
+            ialu_mask.active <= active;
+            @(posedge clk);
+          end
+          ialu_mask.valid <= 1'b0;
+        end
+      join
+      wait_done(in.id, seen_slide);
+      wait_done(mask_id, seen_mask);
+      repeat (2) @(posedge clk);
+      if (compare(want, current) != 0) errors++;
+      if (errors > 10) break;
+    end
+    $display("report collisions: %0d drain cycles with the progress report held",
+             drain_held_cycles);
+    if (drain_held_cycles == 0) begin
+      $display("ERROR: no slide drained behind a mask job report");
+      errors++;
+    end
+  endtask
+
   // Gather rate: back-to-back vrgather.vv, SEW 64, LMUL 8, indices inside
   // their own row, no stalls and a read latency of one cycle
   task automatic run_rate();
@@ -949,6 +1042,8 @@ module tb_ev_perm;
     $display("masks done, %0d errors", errors);
     run_mask_streams();
     $display("mask streams done, %0d errors", errors);
+    run_report_collisions();
+    $display("report collisions done, %0d errors", errors);
     for (int i = 0; i < NUM_IDS; i++) done_seen[i] = 0;
     run_rate();
     errors += port_errors;
