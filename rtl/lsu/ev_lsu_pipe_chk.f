@@ -10,3 +10,4 @@ rtl/lsu/ev_lsu_itab_chk.sv
 rtl/lsu/ev_lsu_planq_chk.sv
 rtl/lsu/ev_lsu_segbuf_chk.sv
 rtl/lsu/ev_lsu_segst_chk.sv
+rtl/lsu/ev_lsu_seg_pick_chk.sv
