@@ -10,8 +10,9 @@ import sys
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-EXCLUSION = re.compile(r"^(code|bin)\s+(\S+)\s*#\s*(\S.*)$")
+EXCLUSION = re.compile(r"^(code|branch|bin)\s+(\S+)\s*#\s*(\S.*)$")
 CODE_SPAN = re.compile(r"^(.+):(\d+)(?:-(\d+))?$")
+BRANCH_ARM = re.compile(r"^(.+):(\d+):(\w+)$")
 
 
 def read_file_list(path, seen=None):
@@ -34,7 +35,7 @@ def read_file_list(path, seen=None):
 
 
 def read_exclusions(path):
-    code, bins = [], []
+    code, arms, bins = [], [], []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
@@ -42,8 +43,9 @@ def read_exclusions(path):
                 continue
             match = EXCLUSION.match(text)
             if not match:
-                sys.exit(f"{path}:{number}: not 'code <file>:<lines> # reason' or "
-                         f"'bin <name> # reason': {text}")
+                sys.exit(f"{path}:{number}: not 'code <file>:<lines> # reason', "
+                         f"'branch <file>:<line>:<arm> # reason' or 'bin <name> # reason': "
+                         f"{text}")
             kind, what, reason = match.groups()
             if kind == "code":
                 span = CODE_SPAN.match(what)
@@ -53,10 +55,17 @@ def read_exclusions(path):
                 last = int(span.group(3) or first)
                 code.append({"file": os.path.normpath(span.group(1)), "first": first,
                              "last": last, "reason": reason, "line": number, "used": False})
+            elif kind == "branch":
+                arm = BRANCH_ARM.match(what)
+                if not arm:
+                    sys.exit(f"{path}:{number}: unparsed branch arm: {what}")
+                arms.append({"file": os.path.normpath(arm.group(1)), "at": int(arm.group(2)),
+                             "arm": arm.group(3), "reason": reason, "line": number,
+                             "used": False})
             else:
                 bins.append({"pattern": what, "match": bin_pattern(what), "reason": reason,
                              "line": number, "used": False})
-    return code, bins
+    return code, arms, bins
 
 
 def bin_pattern(pattern):
@@ -120,7 +129,7 @@ def main():
         sys.exit("FAIL coverage: no coverage data files")
 
     rtl = set(read_file_list(args.rtl))
-    code_excl, bin_excl = read_exclusions(args.exclusions)
+    code_excl, arm_excl, bin_excl = read_exclusions(args.exclusions)
     failures = []
 
     # Merge the records: code points by source position over every instance and run, and
@@ -180,6 +189,15 @@ def main():
                 continue
             lines[(source, number)] = lines.get((source, number), False) or entry["count"] > 0
         if arm != "block":
+            # One arm of a branch whose other arm is hit, so its line stays in the figures
+            arm_rule = next((r for r in arm_excl if r["file"] == source and r["at"] == line
+                             and r["arm"] == arm), None)
+            if arm_rule:
+                arm_rule["used"] = True
+                if entry["count"]:
+                    failures.append(f"excluded branch hit: {source}:{line} ({arm}), exclusion "
+                                    f"line {arm_rule['line']}")
+                continue
             branches[(source, line, column, arm)] = entry["count"] > 0
 
     if not args.no_code:
@@ -270,7 +288,7 @@ def main():
     if unhit:
         failures.append(f"{len(unhit)} cover bins not hit and not listed as unreachable")
 
-    for rule in code_excl:
+    for rule in code_excl + arm_excl:
         if not rule["used"] and not args.no_code:
             failures.append(f"exclusion line {rule['line']} matches no code point")
     for rule in bin_excl:
