@@ -985,7 +985,7 @@ both held off in one cycle. Seeds 139, 143 and 144 of ``random_wrport_b2b``
 hit it, so it is reachable. Seed 143 is in the list, and seed 144 is in
 ``dv/tests/top_long.list``, because every bin it hits is also hit by other
 tests of the list. Of
-the 128 bins left open by the earlier partial run (see Code coverage),
+the 128 bins left open by an earlier partial run of ``make coverage``,
 ``class_sweep`` alone hits 69 class, SEW and LMUL bins, ``large_page_faults``
 alone the four faults on 2 MiB and 1 GiB pages, ``red_osum_nan``,
 ``rev_red_window`` and a trace hit ``osum_vl_zero``, and the indexed segment
@@ -1027,7 +1027,17 @@ not in the figures. Points of a module instantiated several times are merged,
 so a figure is per line of source, not per instance. The report fails when a
 counted file with an ``always`` block has no point in any run, which means no
 testbench compiled it. Code points can be excluded by file and line in
-``dv/coverage_exclusions.txt``, each with its reason.
+``dv/coverage_exclusions.txt``, each with its reason, and a single branch arm
+by file, line and arm (``branch rtl/lsu/ev_lsu_segbuf.sv:139:if``), which
+leaves the line and the other arm counted. An exclusion that matches no point,
+or whose point was hit, fails the report. Verilator 5.052 never counts an arm
+whose body is a ``return`` inside a function, so the functions of the RTL
+assign their result in every arm and return it once at the end. When six
+functions (in ``ev_ialu_alu``, ``ev_opc``, ``ev_perm_rows_plan``,
+``ev_seq_dec``, ``ev_lsu_chk`` and ``ev_perm_eng``) were rewritten that way,
+each was compiled in its old and its new form into one small module, which
+was not kept, and both were run over every input (2,000 random rows for
+``sew_elem``). The two forms agreed on all 256,104 inputs.
 
 Built with coverage, the ev_red unit testbench used to compile for over half an
 hour. Verilator 5.052 gives both arms of every ``?:`` a branch point, and in a
@@ -1071,21 +1081,17 @@ themselves in Verilator 5.052, because a struct given to their ``tag_t``
 parameter stops Verilator with an internal error. The coverage build was not
 tried hierarchically, so it stays flat.
 
-``make coverage`` has been run in its parts on the shared machine, at a load of
-15 to 19 on the eight cores (a whole-design synthesis, other testbench builds
-and mutant runs beside it). The instrumented top-level testbench was built
-first (``make dvtop-build COVERAGE=1 DVTOP_JOBS=4``, through the two-slot limit
-on top-level builds), then the unit tests of ``dv/tests.list`` ran with
-``COVERAGE=1`` at two jobs and the top-level tests of ``dv/tests/top.list`` at
-four jobs, and ``cov_report.py`` read every data file, which is the step that
-``dv/coverage.list`` adds. The data are of 12 of the 14 unit tests and 69 of
-the 99 top-level tests. The build of ``red_unit`` was stopped (see above), so
-``red_unit`` and ``fp_ref_unit`` (which tests the reference model only) did not
-run, and ev_red is counted from the top-level tests alone. The other 30
-top-level tests, most of them near the end of ``dv/tests/top.list``, had not
-finished when the report was taken. Every finished test passed but
-``seg_reset``, a listed known failure. A whole ``make coverage`` in one run has
-not been done. The figures below are of that run (``make coverage``).
+Whole run
+^^^^^^^^^
+
+``make coverage`` has been run whole once, on commit 95f0908, whose RTL is
+that of today except that ev_fma was not yet split into its two halves. The
+split moved logic without changing it and was not measured again. The run
+took all 14 unit tests and the 122 top-level tests that
+``dv/tests/top.list`` then held, 183 simulation runs, in 75 minutes at four
+jobs (199 minutes of CPU) on a shared machine, and its instrumented top-level
+build took 1,067 s. Every test-plan cover bin was hit or is listed as
+unreachable, and the report passed. These are its figures (``make coverage``):
 
 ========== ====================== ======================
 unit       lines hit              branches hit
@@ -1095,92 +1101,96 @@ common     17 / 17 (100%)         14 / 14 (100%)
 ev_cvt     307 / 307 (100%)       146 / 146 (100%)
 ev_fdiv    637 / 637 (100%)       227 / 227 (100%)
 ev_fma     283 / 283 (100%)       95 / 95 (100%)
-ev_ialu    361 / 365 (98.9%)      163 / 167 (97.6%)
-lane       641 / 644 (99.5%)      233 / 236 (98.7%)
-ev_lsu     1,360 / 1,360 (100%)   619 / 623 (99.4%)
-ev_perm    515 / 519 (99.2%)      253 / 263 (96.2%)
-ev_red     309 / 310 (99.7%)      170 / 174 (97.7%)
+ev_ialu    367 / 367 (100%)       167 / 167 (100%)
+lane       679 / 679 (100%)       266 / 266 (100%)
+ev_lsu     1,435 / 1,435 (100%)   641 / 644 (99.5%)
+ev_perm    523 / 523 (100%)       262 / 263 (99.6%)
+ev_red     310 / 310 (100%)       174 / 174 (100%)
 ev_sb      194 / 194 (100%)       57 / 57 (100%)
-ev_seq     975 / 975 (100%)       634 / 635 (99.8%)
+ev_seq     981 / 981 (100%)       637 / 637 (100%)
 top        42 / 42 (100%)         4 / 4 (100%)
-all RTL    5,725 / 5,739 (99.8%)  2,655 / 2,682 (99.0%)
+all RTL    5,859 / 5,861 (99.97%) 2,730 / 2,735 (99.8%)
 ========== ====================== ======================
 
-The line and branch limits of 90% are met for the whole RTL and for every
-unit. Of the 14 lines and 27 branches not hit, there are three kinds:
+Misses of the whole run
+^^^^^^^^^^^^^^^^^^^^^^^
 
-* Arms whose body was a ``return`` inside a function (11 lines and 14
-  branches in ``ev_ialu_alu``, ``ev_opc``, ``ev_perm_rows_plan``,
-  ``ev_seq_dec``, ``ev_lsu_chk`` and ``ev_perm_eng``). Verilator 5.052 runs
-  such an arm but never counts it. These six functions now assign their
-  result in every arm and return it once at the end, with the same
-  behaviour, so their arms are counted. The table is of the RTL before that
-  change (see After the function change below).
-* Wait arms of state machines that the tests never hold, for example the
-  implied ``else`` of the drain and done states of ``ev_perm_eng``, which
-  only a held ``report_grant_i`` or a pending write takes.
-* Single arms in ``ev_cmt`` (an answer that arrives with no record pending
-  and belongs to the record entering), ``ev_lsu_chk``, ``ev_lsu_segbuf``
-  and ev_red (``vredor`` in ``ev_red_alu`` and three more arms), listed with
-  their lines in ``build/coverage/missing.txt``. ``red_unit``, which did not
-  run, may hit the ev_red arms. No test has been written for any of them
-  yet.
+The whole run missed two lines and five branch arms. Three of them got a
+directed case in their unit's testbench, which runs in every form of that
+test, and the other two cannot be reached and are listed in
+``dv/coverage_exclusions.txt``. Line numbers are those of the current RTL,
+which did not change in these files since the run.
 
-Besides the constant functions, three ``default`` arms are excluded, each with
-its reason, because no value reaches them in a two-state simulation: the unit
-ready select of ``ev_seq_disp``, whose case lists all eight values of
-``unit_e``, the walk state of ``ev_lsu_ag``, whose case lists all four states
-of its 2-bit type, and the state of ``ev_perm_eng``, which is reset and only
-loaded with its twelve named states.
+``rtl/cmt/ev_cmt.sv`` lines 89 and 90, the ``?:`` arm that applies a page
+check answer to the memory record entering in the same cycle when no record
+is pending. In the random traffic of ``cmt_unit`` entry stays closed while a
+memory record waits and answers come a cycle or more after entry, so the
+answer-at-entry case drives 12 memory records, each behind up to two plain
+records, with the answer in their entry cycle, and checks every response.
 
-The cover bins fail the report. 128 bins were neither hit nor listed as
-unreachable: 119 of the ``cg_insn`` cross of class, SEW and LMUL (most of them
-indexed, segment, widening FP and scalar-move classes at single SEW and LMUL
-pairs), four ``cg_mmu`` bins of access and page faults on 2 MiB and 1 GiB
-pages, three ``cg_segidx`` bins of indexed segment stores at nf 5 and 6,
-``osum_vl_zero`` of ``cg_plan`` and the ``slverr`` answer to a write of
-``cg_axi``. Some of them belong to the 30 top-level tests that had not finished
-(``red_osum_nan`` is the test for ``osum_vl_zero``), and the rest were not
-checked one by one, so whether each is reachable, and which test would hit it,
-was open then. The cover points section gives the later measurement, in
-which every one of them is hit.
+``rtl/lsu/ev_lsu_chk.sv`` line 394, the wait of the second-page visit of a
+unit-stride access on a full translation buffer. With the pipes held, the
+load buffer takes 515 entries (512 in its RAM and 3 read ahead). The new case
+of ``lsu_chk_unit`` fills it with a strided load over 510 or 511 pages and
+then sends three unit-stride loads across a page boundary, each of which adds
+its first page at the visit of its second and its second page at its end. So
+after 511 pages the third load finds the buffer full at its second page.
 
-After the function change
-^^^^^^^^^^^^^^^^^^^^^^^^^
+``rtl/perm/ev_perm_eng.sv`` line 524, the drain state waiting on a progress
+report that has not been sent. The engine's report waits while the mask
+writer reports, and a slide at a small vl ends with rows that have no enabled
+byte, which leave without the write port. The report-collision case of
+``perm_unit`` issues such a slide and, a swept 0 to 23 cycles later, the
+beats of a lane mask job, with the register file ports never stalling, 300
+times per seed. It counts the drain cycles with a report held through the
+hierarchy and fails if there are none.
 
-The unit tests of the units that hold the six functions were run again with
-``COVERAGE=1`` on the changed RTL. All six passed (``perm_unit``,
-``ialu_unit``, ``lsu_chk_unit``, ``lsu_unit``, ``lane_unit`` and
-``seq_unit``), and the arms of all six functions are hit in these runs. In
-``ialu_unit`` every line and branch of ev_ialu is now hit (367 of 367 lines
-and 167 of 167 branches, against 361 of 365 and 163 of 167 in the table above,
-which also counts the top-level tests), in ``seq_unit`` every line and branch
-of ev_seq (977 of 977 and 635 of 635, against 975 of 975 and 634 of 635), and
-in ``perm_unit`` every line of ev_perm (523 of 523). We also compiled each
-function in its old and its new form into one small module, which was not
-kept, and ran both over every input (2,000 random rows for ``sew_elem``). The
-two forms agreed on all 256,104 inputs, and with ``--coverage-line`` every
-``return`` arm counted 0 while every assigned arm got its true count. The
-change moved the ``default`` arm of the ev_perm_eng state down by two lines,
-and its exclusion moved with it.
+``rtl/lsu/ev_lsu_seg_pick.sv`` line 50, the ``else`` of ``if (src <
+BANK_BYTES)`` inside the constant loops of the read-out network. The highest
+source byte over every output byte, nf, EEW and field is 8 times
+``ROW_BYTES`` less one, and the bank holds ``SEG_BANK_ROWS`` (8) rows of
+``ROW_BYTES``, so the guard always passes. ``ev_lsu_seg_pick_chk`` computes
+that highest byte at elaboration and stops with ``$fatal`` if it lies outside
+the bank, which fails ``make lint``.
 
-A whole ``make coverage`` on the changed RTL was started but has not finished.
-At a load of 19 to 26 on the eight cores, with layouts, syntheses, mutant runs
-and other testbench builds beside it, the memory guard stopped the
-instrumented top-level build twice, once while it verilated and once while it
-compiled. At the second stop the build's processes held 3.4 GB, of which 2.6
-GB belonged to the Verilator process waiting for its compile. The third
-attempt compiled the verilated model in its object folder directly, at two
-jobs, and had built 22 of the model's 47 compile units (22 of the 24 of fast
-code, none of slow code) when it was stopped after 63 minutes to free its
-build slot for other builds. So no top-level test has run on an instrumented
-testbench of this RTL. ``class_sweep`` and ``large_page_faults`` have still
-not run instrumented, and which of the open bins they hit is not known.
-A later whole ``make coverage`` (four jobs) got through the Verilator pass of
-the instrumented top-level testbench and had compiled 16 of the model's 46
-compile units after about seven minutes, when it was stopped to free the build
-slot. No test ran in it, so the line and branch figures of the current RTL are
-still not measured.
+``rtl/lsu/ev_lsu_segbuf.sv`` line 139, the ``if`` arm that closes an open
+bank when a row of a new group arrives. The row assembly emits the rows of a
+unit-stride segment load one after the other without a gap (``ev_lsu_ag``
+walks every 64-byte block of the range, and a block without access still
+passes as a plan-only step with its rows), and a bank closes on the last row
+of its group or on the final entry. So no row of a new group can find a bank
+open. The assertion ``a_open_closed`` of ``ev_lsu_segbuf_chk`` fails any test
+in which it would happen. This rests on that reading of the row assembly and
+the assertion, not on a formal proof.
+
+The new cases were measured in their unit's testbench built with coverage,
+and each unit's data were read by ``dv/tb/cov_report.py`` with ``--rtl`` set
+to that unit's file list:
+
+=================== ==================== ================ ==================================================
+unit test           arm                  times hit        make target
+=================== ==================== ================ ==================================================
+``cmt_unit``        ev_cmt 89 ``?:``     60 in 5 seeds    ``make -f dv/unit/cmt/cmt.mk test-cmt COVERAGE=1``
+``lsu_chk_unit``    ev_lsu_chk 394 else  131 in 4 runs    ``make -f dv/unit/lsu_chk/lsu_chk.mk test-lsu-chk COVERAGE=1``
+``perm_unit``       ev_perm_eng 524 else 32 in 3 seeds    ``make -f dv/unit/perm/perm.mk test-perm COVERAGE=1``
+=================== ==================== ================ ==================================================
+
+In these unit builds ev_cmt has 86 of 86 lines and 40 of 41 branches hit and
+ev_perm 523 of 523 lines and 260 of 263 branches. The arms that each unit
+test leaves open are hit by the top-level tests of the whole run.
+
+``lsu_unit`` built with coverage (``make -f dv/unit/lsu/lsu.mk test-lsu
+COVERAGE=1``, 16 runs) passed with ``a_open_closed`` and
+``ev_lsu_seg_pick_chk`` in place. The report, given the file list
+``rtl/lsu/ev_lsu_pipe.f``, found both branch exclusions matched and neither
+arm hit, and counted 928 of 929 lines and 391 of 396 branches of the LSU pipe
+in these runs.
+
+The data of the whole run, read again by the report with the two branch
+exclusions, count 2,730 of 2,733 branches (99.9%). That report also fails
+because the current file list names the two halves of ev_fma, which that run
+did not have. A whole ``make coverage`` has not been run since the new cases
+were added.
 
 ev_seq's own unit test has 163 legality cases, with their answers from the RVV
 specification and the interface specification, and a random sweep of
@@ -1679,7 +1689,7 @@ that is the load, and part the ``-O1`` model and the counters, which these
 runs do not separate. The report itself (``cov_report.py`` over 125
 data files, 72 MB) took about a minute.
 
-On the RTL with the rewritten functions (see After the function change), at a
+On the RTL with the rewritten functions (see Code coverage), at a
 load of 19 to 26, the instrumented top-level testbench (``make dvtop-build
 COVERAGE=1 DVTOP_JOBS=2``) verilated in 19 minutes into 339 MB of C++, with
 the Verilator process at 2.6 GB at most. Its compile then built about one of

@@ -361,12 +361,28 @@ point that spans it was hit, and a branch is one arm of an `if`, `case` or
 with its reason. Every test-plan cover bin was hit or is listed as
 unreachable with its reason, and the report passed.
 
-The misses are two lines and one branch of ev_cmt (`rtl/cmt/ev_cmt.sv`,
-lines 89 and 90), one branch each in the LSU's page checker, segment read-out
-and segment buffer, and one in ev_perm's engine. No test was written for
-them yet, and the Code coverage section of `doc/verification.rst` has not been
-brought up to date with them. The split of ev_fma moved its logic into two
-new modules without changing it, and was not measured again.
+That was commit 95f0908. The split of ev_fma moved its logic into two new
+modules without changing it, and was not measured again. The run missed two
+lines and five branch arms. Three now have a directed case in their unit's
+testbench, and the other two cannot be reached and are listed in
+`dv/coverage_exclusions.txt` (a `branch` line excludes one arm and keeps its
+line counted), each with a check that fails if the arm is reached. The Code
+coverage section of `doc/verification.rst` gives the reasons. The unit figures
+were read by `dv/tb/cov_report.py --rtl` on each unit's file list.
+
+| missed arm | outcome | measured by |
+|---|---|---|
+| `rtl/cmt/ev_cmt.sv` lines 89-90, answer arriving with its memory record | hit 60 times in 5 seeds by the answer-at-entry case of `cmt_unit` | `make -f dv/unit/cmt/cmt.mk test-cmt COVERAGE=1` |
+| `rtl/lsu/ev_lsu_chk.sv` line 394, full translation buffer at a second page | hit 131 times in 4 runs by the full-buffer case of `lsu_chk_unit` | `make -f dv/unit/lsu_chk/lsu_chk.mk test-lsu-chk COVERAGE=1` |
+| `rtl/perm/ev_perm_eng.sv` line 524, drain behind a mask job report | hit 32 times in 3 seeds by the report-collision case of `perm_unit` | `make -f dv/unit/perm/perm.mk test-perm COVERAGE=1` |
+| `rtl/lsu/ev_lsu_seg_pick.sv` line 50, `else` of a constant-loop guard | unreachable, every source byte lies in the bank (elaboration check in `ev_lsu_seg_pick_chk`) | `make lint` |
+| `rtl/lsu/ev_lsu_segbuf.sv` line 139, `if` closing an open bank for a new group | unreachable, segment stream rows have no gap (assertion `a_open_closed` in `ev_lsu_segbuf_chk`, argued from the row assembly, no formal proof) | `make -f dv/unit/lsu/lsu.mk test-lsu COVERAGE=1`, not reached in 16 runs |
+
+A whole `make coverage` has not been run since. The data of the whole run,
+read again by `dv/tb/cov_report.py` with the two branch exclusions, count
+2,730 of 2,733 branches (99.9%), though that report fails because today's file
+list names the two halves of ev_fma, which the run did not have. The table
+below is the whole run as measured.
 
 | unit | lines hit | branches hit | make target |
 |---|---|---|---|
