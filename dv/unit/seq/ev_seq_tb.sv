@@ -1178,7 +1178,31 @@ module ev_seq_tb;
     $finish;
   end
 
-  // Cycle watchdog
+  // Progress watchdog
+  // With an instruction offered, the sequencer busy or an ID live, some handshake must
+  // happen within the bound. The longest legal gap is a drain under the heaviest
+  // backpressure, far below it. It ends the run at once, so a mutant that stalls the
+  // sequencer costs a few thousand cycles instead of the whole-run limit below.
+  localparam int WATCHDOG_CYCLES = 4000;
+  int quiet_cycles = 0;
+  always @(posedge clk) begin
+    automatic bit outstanding = issue_valid || !idle || live != '0;
+    automatic bit moved = (issue_valid && issue_ready) || (resp.valid && resp.ready) ||
+        (chk.valid && chk.ready) || ans.valid || (uop.valid && uop.ready) ||
+        (perm.valid && perm.ready) || (red.valid && red.ready) || (ld.valid && ld.ready) ||
+        (st.valid && st.ready) || sb.alloc_valid || sb.free_valid || trap_taken;
+    if (!rst_n || !outstanding || moved) quiet_cycles <= 0;
+    else quiet_cycles <= quiet_cycles + 1;
+    if (quiet_cycles == WATCHDOG_CYCLES) begin
+      errors++;
+      $display("%0t ERROR watchdog, no progress for %0d cycles (offered %0d idle %0d live %h)",
+               $time, WATCHDOG_CYCLES, issue_valid, idle, live);
+      $display("%0d errors", errors);
+      $fatal(1, "FAILED");
+    end
+  end
+
+  // Whole-run limit
   initial begin
     repeat (2000000) @(posedge clk);
     $fatal(1, "timeout");
