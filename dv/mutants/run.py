@@ -18,6 +18,7 @@ TABLE = "dv/mutants/mutants.tsv"
 WAIVED = "dv/mutants/waived.txt"
 MOVED = "dv/mutants/moved.txt"
 OPTIMIZED = "dv/mutants/optimized.txt"
+CASES = "dv/mutants/cases.txt"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 
 # A failing run is a kill only when the testbench itself said so: a check, an
@@ -230,6 +231,27 @@ def read_moved(path):
     return moved
 
 
+def read_cases(path):
+    """Make variables of rows whose run takes only the cases that reach the row's line."""
+    cases = {}
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.match(r"^(M\d+)\s+((?:[A-Z][A-Z0-9_]*=[\w,.:-]+\s+)+)#\s*\S", text)
+            if not match:
+                sys.exit(f"{path}:{number}: not '<id> NAME=value ...  # reason': {text}")
+            if match.group(1) in cases:
+                sys.exit(f"{path}:{number}: {match.group(1)} listed twice")
+            # the build of a copy is shared by its rows, so a row may set only what its runs read
+            names = re.findall(r"([A-Z][A-Z0-9_]*)=", match.group(2))
+            if not all(name.endswith(("_INSTRS", "_SEEDS", "_RUNS")) for name in names):
+                sys.exit(f"{path}:{number}: only *_INSTRS, *_SEEDS and *_RUNS may be set")
+            cases[match.group(1)] = match.group(2).strip()
+    return cases
+
+
 STOP_RETRIES = 2
 
 # The C++ of a mutant's model is compiled without optimization, except in the units of
@@ -355,6 +377,9 @@ def main():
                         help="rows whose survival is waived, one id and its reason per line")
     parser.add_argument("--moved", default=os.path.join(ROOT, MOVED),
                         help="rows whose text stands on several lines, with the line above it")
+    parser.add_argument("--cases", default=os.path.join(ROOT, CASES),
+                        help="rows that run only the cases reaching their line, with the make "
+                        "variables that select them")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--optimized", action="store_true",
                         help="compile every model with the test's own C++ optimization")
@@ -371,6 +396,9 @@ def main():
     def flags(unit):
         return "" if args.optimized or unit in optimized else FAST_BUILD
 
+    def test_flags(row):
+        return " ".join(filter(None, [flags(row["unit"]), selected_cases.get(row["id"], "")]))
+
     rows = read_table(args.table)
     with open(args.waived) as handle:
         waived = {line.split("#")[0].strip() for line in handle} - {""}
@@ -378,6 +406,10 @@ def main():
     unknown = sorted(set(moved) - {r["id"] for r in rows})
     if unknown:
         sys.exit(f"{args.moved}: no table row {', '.join(unknown)}")
+    selected_cases = read_cases(args.cases)
+    unknown = sorted(set(selected_cases) - {r["id"] for r in rows})
+    if unknown:
+        sys.exit(f"{args.cases}: no table row {', '.join(unknown)}")
     units = None
     if args.units:
         units = set(args.units.split(","))
@@ -419,8 +451,9 @@ def main():
         row, outcome, _, spent, cpu = done
         build = "-O0" if flags(row["unit"]) else "own flags"
         copy = "textual" if row in textual else "schema"
-        print(f"{row['id']} {row['unit']} ({build}, {copy}) {outcome} ({spent / 60:.1f} min, "
-              f"{cpu / 60:.1f} min CPU)", flush=True)
+        cases = f", {selected_cases[row['id']]}" if row["id"] in selected_cases else ""
+        print(f"{row['id']} {row['unit']} ({build}, {copy}{cases}) {outcome} "
+              f"({spent / 60:.1f} min, {cpu / 60:.1f} min CPU)", flush=True)
         return done
 
     def run_row(row):
@@ -429,7 +462,7 @@ def main():
         at, _ = apply(row, dest, moved)
         log_path = os.path.join(args.out, f"{row['id']}.log")
         result, spent, cpu = run_test(row["test"], dest, args.timeout, log_path,
-                                      flags(row["unit"]))
+                                      test_flags(row))
         done = finish(row, dest, at, log_path, result, spent, cpu)
         if not args.keep:
             shutil.rmtree(dest)
@@ -466,7 +499,7 @@ def main():
                 os.remove(log)
             log_path = os.path.join(args.out, f"{row['id'] if row else unit + '-unselected'}.log")
             result, spent, cpu = run_test(placed[0][0]["test"], dest, args.timeout, log_path,
-                                          flags(unit))
+                                          test_flags(row) if row else flags(unit))
             if result == "no build":
                 print(f"unit {unit}: schema copy did not build ({spent / 60:.1f} min), its rows "
                       "get textual copies", flush=True)

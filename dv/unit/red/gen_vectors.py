@@ -288,10 +288,18 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=4, help="random cases per combination")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--only", help="comma-separated instructions whose cases are written; "
+                        "the others are drawn and dropped, so the cases kept are those of a "
+                        "whole run")
     args = parser.parse_args()
+    only = set(args.only.split(",")) if args.only else set(INSTRS)
+    unknown = sorted(only - set(INSTRS))
+    if unknown:
+        parser.error(f"no such instruction: {', '.join(unknown)}")
     rng = random.Random(args.seed)
     lines = []
     for name in INSTRS:
+        start = len(lines)
         for sew in (8, 16, 32, 64):
             for lmul in LMULS:
                 if not legal(name, sew, lmul):
@@ -303,6 +311,8 @@ def main():
                     style = rng.choice(["mixed", "normal", "special", "cancel", "tiny", "huge"])
                     lines.append(make_case(rng, name, sew, lmul, style,
                                            rng.choice(["max", "random"]), rng.getrandbits(1)))
+        if name not in only:
+            del lines[start:]
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 

@@ -8,6 +8,9 @@ RED_DIR := $(BUILD)/red_unit
 RED_SIM := $(RED_DIR)/obj/Vtb_ev_red
 RED_SEEDS ?= 1 2 3
 RED_COUNT ?= 6
+# Comma-separated instructions whose cases run, all when empty. A mutant row sets it to the
+# instructions that reach its line. It is read only by the runs, never by the build.
+RED_INSTRS ?=
 
 # At -O1 the four-lane model builds in under 2 GB, where one file at -Os needed 3 GB, and a seed
 # runs in about half a minute. At -O0 one seed ran for over 14 minutes.
@@ -39,6 +42,7 @@ $(RED_SIM): $(COV_MODE) dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv dv/unit/red/tb
 test-red: $(RED_SIM)
 	@status=0; for seed in $(RED_SEEDS); do \
 	  $(PYTHON) dv/unit/red/gen_vectors.py --seed $$seed --count $(RED_COUNT) \
+	    $(if $(RED_INSTRS),--only $(RED_INSTRS)) \
 	    --out $(RED_DIR)/cases-$$seed.txt || { status=1; continue; }; \
 	  reset=$$( [ $$seed = 2 ] && echo +reset_case=40 ); \
 	  $(RED_SIM) $(COV_RUN) +vectors=$(RED_DIR)/cases-$$seed.txt +seed=$$seed $$reset \

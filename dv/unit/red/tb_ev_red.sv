@@ -329,6 +329,10 @@ module tb_ev_red;
         if (n_writes != (exp_write ? 1 : 0)) fail($sformatf("%0d writes", n_writes));
       end
       cases++;
+
+      // A case that never finished leaves the unit busy, so no later case would be taken and
+      // the run would only end at the whole-run limit
+      if (waited >= WATCHDOG) break;
     end
     $fclose(fd);
 
