@@ -119,6 +119,12 @@ lanes, once passed a 30-minute limit). Those units start first, since their
 runs are the longest. ``--optimized`` compiles every unit with its own flags.
 The three survivors below gave the same outcome both ways.
 
+A row named in ``dv/mutants/cases.txt`` runs its test with the make variables
+given there, which select the cases that reach the row's line. They may only
+be variables that the runs read (names ending in ``_INSTRS``, ``_SEEDS`` or
+``_RUNS``), because the rows of a unit share the build of its copy. The ev_red
+rows run only the FP sums, and their copy is built at ``-O0`` like the others.
+
 A run that a signal from outside ends (the kernel, or a memory guard, killing
 the largest process group when memory runs out) says nothing about the row.
 The runner starts it again after a minute, at most twice, and then reports it
@@ -433,6 +439,28 @@ M022 keeps its pin, whose line above stands once in ``ev_lsu_wr_beat.sv``.
 M008, M009, M010 and M044 stay in ``ev_lsu_chk.sv`` on other lines, and
 M010's pin still picks the register of the resolve stage. These rows have not
 been run since the split.
+
+The ev_seq testbench now has a progress watchdog like the LSU testbench's, and
+the ev_red testbench ends a seed at its first case whose done never came. M045
+and M046 run only the FP sums (``dv/mutants/cases.txt``), on a copy built at
+``-O0``. ``make mutants-ci MUTANT_JOBS=1`` with ``MUTANT_FLAGS=--ids=...`` gave:
+
+====== ======= ========================================= ===================== ==========
+row    unit    ended at                                  row, with the build   CPU
+====== ======= ========================================= ===================== ==========
+M001   seq     progress watchdog, cycle 117,971          2.9 min (build)       2.7 min
+M002   seq     ``ev_seq_chk`` assertion                  0.0 min               0.0 min
+M003   seq     43 errors                                 0.1 min               0.0 min
+M004   seq     2 errors                                  0.1 min               0.0 min
+M005   seq     progress watchdog, cycle 4,072            0.0 min               0.0 min
+M045   red     case watchdog, case 2 (``vfredusum``)     5.3 min (build)       5.4 min
+M046   red     case watchdog, case 0 (``vfredosum``)     0.2 min               0.2 min
+====== ======= ========================================= ===================== ==========
+
+In the CI rehearsal before these changes M001 and M005 ran on to the old
+2,000,000-cycle limit (6.2 and 3.8 minutes of CPU) and M045 took 15.1 minutes
+of CPU, most of it the ``-O1`` build of the copy and 69 s of simulation up to
+case 1,698, the first FP sum of seed 1.
 
 Survivors as first found
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1301,8 +1301,25 @@ no switch (the forms of the rewrite are on the mutant page). Each unit's
 testbench is therefore built once, and the unit's rows then run one after
 another, each ending at its first failing seed or check. The units run side
 by side. The copies compile their models at ``-O0``, except the units of
-``dv/mutants/optimized.txt`` (the reduction unit and the LSU), which keep
-their test's own flags and start first.
+``dv/mutants/optimized.txt`` (the LSU), which keep their test's own flags and
+start first.
+
+A row named in ``dv/mutants/cases.txt`` runs only the cases of its unit test
+that reach its line, chosen by make variables of the test that the runs read
+and the build does not (``RED_INSTRS`` of ``dv/unit/red/red.mk``). The cases
+kept are exactly those of the whole run, because the generator draws every
+case and drops the others. M045 sits in ev_red_fsum, which only the FP sums
+use, and M046 in ev_red_ostream, which only the ordered FP sums use, so they
+run those instructions alone, and the ev_red copy builds at ``-O0`` as well.
+``make mutants-ci MUTANT_FLAGS=--ids=M045,M046`` runs a few rows as CI runs
+them.
+
+A mutant that stalls a unit must end at the testbench's cycle watchdog and not
+at a whole-run limit. The ev_seq testbench fails when no handshake happens at
+any port for 4,000 cycles while an instruction is offered, the sequencer is
+busy or an ID is live, as the LSU testbench does. The ev_red testbench ends a
+seed at the first case whose done never came, because the unit then takes no
+further case and the run would otherwise go on to its 400,000-cycle limit.
 
 ``make elab`` runs in parts side by side, ``ELAB_JOBS`` at a time (the job
 count by default). Each unit instantiated in ``ev_top`` is read on its own and
@@ -1361,6 +1378,30 @@ rows that used to end at its global time-out were killed in 2.1 minutes
 elaboration and later unit tests on cores that it measured idle. The
 top-level tests were queued behind the unit tests and started about 20
 minutes after their build had ended.
+
+The unit-test lines of that run are mostly builds. Summed over the runs of
+each test, Verilator reported 107 s of simulation CPU for ``red_unit``
+(953 s for the line), 18 s for ``lane_unit`` (417 s), 77 s for ``lsu_unit``
+(218 s), 28 s for ``seq_unit`` (164 s) and 7 to 12 s for each of ``fma_unit``,
+``perm_unit``, ``ialu_unit``, ``sb_unit`` and ``lsu_chk_unit``. Fewer seeds
+could therefore save at most that share, so the unit tests keep their seeds
+and lengths in CI and have no long form.
+
+In the mutant stage, M045 took 15.1 minutes of CPU, almost all of it the
+``-O1`` build of the ev_red copy, and M001 and M005 took 6.2 and 3.8 minutes
+running on to the ev_seq testbench's 2,000,000-cycle limit. With the ev_seq
+progress watchdog, the end of an ev_red seed at its first stuck case, the
+ev_red rows on the FP sums alone and the ev_red copy at ``-O0``, ``make
+mutants-ci MUTANT_JOBS=1`` killed M001 to M005 in 2.8 minutes of CPU (2.7 of
+them M001 with the copy's build) and M045 and M046 in 5.6 minutes (5.4 of
+them M045 with the build, whose simulation took 5.4 s), against 10.1 and 16.3
+minutes in the rehearsal. ``make -f dv/unit/red/red.mk test-red`` and ``make
+-f dv/unit/seq/seq.mk test-seq`` passed after these changes with 775 s and
+205 s of CPU at a load of 12 to 18, the red seeds in the same 159,791,
+159,938 and 160,471 cycles as before. The ev_red build at ``-O0``
+(``--hierarchical``, two jobs) took 343 s of CPU and 0.7 GB, and 416 FP-sum
+cases of seed 1 then ran in 102 s. At that rate a whole ev_red seed would take
+about ten minutes at ``-O0`` (not run), so the unit test itself stays at ``-O1``.
 
 At 11,692 s of CPU, two cores need at least 97 minutes, so the run pinned to
 two cores was not made. The CPU times above were taken on a loaded machine.

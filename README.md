@@ -109,7 +109,9 @@ copies only, see `doc/mutants.rst`), all in one run that ends with one
 tree, in which each row's line is rewritten as a schema that behaves as the
 row's new text when a selection file in the copy names the row and as the old
 text otherwise. The selection and the rewritten lines exist only in that copy,
-so each unit's testbench is built once for all its rows. `make mutants-ci
+so each unit's testbench is built once for all its rows. A row named in
+`dv/mutants/cases.txt` runs only the cases of its test that reach its line
+(the ev_red rows run only the FP sums). `make mutants-ci
 MUTANT_JOBS=3` took 27.1 minutes and 4,715 s of CPU on the shared machine,
 with 40 rows killed and M042 waived. With `make ci CI_COVERAGE=1`, every unit and
 top-level test runs once on a testbench built with line coverage, and the
@@ -121,7 +123,9 @@ streams `random_long`, `random_units_long`, `random_segidx_long`,
 `random_review_long` and `random_wrport_long` and the whole `int_fixed` trace
 (`trace_int_fixed_full`, of which CI replays the first 543 instructions as
 `trace_int_fixed`) run only in `dv/tests/top_long.list` (`make test-top-long`),
-beside further seeds of tests that CI runs with fewer seeds. Other targets are `make synth` and the
+beside further seeds of tests that CI runs with fewer seeds. The unit tests
+of `dv/tests.list` run whole in CI and have no long form, because their builds
+and not their runs take most of their CPU time. Other targets are `make synth` and the
 single-unit runs `make synth-seq`, `synth-sb`, `synth-cmt`, `synth-fma`,
 `synth-ialu`, `synth-cvt`, `synth-fdiv`, `synth-perm`, `synth-red`, `synth-lane` and `synth-lsu`,
 `make ready-cone` (the input cones of one lane's shared port readies in
