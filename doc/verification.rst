@@ -1403,6 +1403,16 @@ minutes in the rehearsal. ``make -f dv/unit/red/red.mk test-red`` and ``make
 cases of seed 1 then ran in 102 s. At that rate a whole ev_red seed would take
 about ten minutes at ``-O0`` (not run), so the unit test itself stays at ``-O1``.
 
+The lane testbench was built and run three ways, one after another at a load
+of 11 to 18 (``make -f dv/unit/lane/lane.mk test-lane``, CPU of the whole
+line): at ``-O0`` 287 s with 91 s in the four seeds, at ``-O1`` 329 s with
+13 s, and with only its fast code at ``-O1`` 341 s with 18 s. It now builds
+at ``-O0``. Each figure is one run on a loaded machine, so the difference of
+42 s is a small margin. The perm testbench went the other way: ``make -f
+dv/unit/perm/perm.mk test-perm`` took 230 s of CPU at ``-O0`` (174 s in its
+three seeds) and 96 s at its own flags (12 s), so it keeps them. The other
+unit testbenches were not tried at ``-O0``.
+
 At 11,692 s of CPU, two cores need at least 97 minutes, so the run pinned to
 two cores was not made. The CPU times above were taken on a loaded machine.
 The top-level build took 2,617 s of CPU here, where an earlier build on a
@@ -1474,9 +1484,10 @@ list took 57 minutes summed at ``-Os``. The longest tests are now
 moved to ``dv/tests/top_long.list``.
 
 The unit testbenches took the build and run times below (CPU seconds, build
-at two jobs). The flags in bold are the ones the makefiles now use. The ev_seq
+at two jobs). The flags in bold were the ones the makefiles then used. The ev_seq
 model is one large C++ file, and its runs take seconds, so it builds at
-``-O0``. The lane and reduction testbenches build at ``-O1``. At ``-O0`` a
+``-O0``. The reduction testbench builds at ``-O1``, and the lane testbench,
+after the later measurement in the stage times above, at ``-O0``. At ``-O0`` a
 reduction seed once ran past 14 minutes.
 
 =========== ============= ============= =============================

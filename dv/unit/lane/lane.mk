@@ -8,8 +8,9 @@ LANE_DIR := $(BUILD)/lane
 LANE_SIM := $(LANE_DIR)/obj/tb_ev_lane
 LANE_FMA_SIM := $(LANE_DIR)/obj_fma/tb_ev_lane
 LANE_SEEDS := 1 2 3 4
-# The build is most of the test, and -O1 compiled in about two thirds of the CPU time of -Os
-MODEL_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+# The build is most of the test. At -O0 the test took 287 s of CPU (91 s of it the four
+# seeds), at -O1 329 s (13 s) and with -O1 for the fast code only 341 s (18 s).
+MODEL_OPT ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 LANE_VFLAGS := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_ev_lane $(MODEL_OPT)
 
