@@ -114,8 +114,7 @@ and counts as a kill.
 The models are compiled at ``-O0``, because in most units the C++ build is
 most of a mutant run. The units named in ``dv/mutants/optimized.txt`` keep
 their test's own flags instead, because their simulation outweighs their build
-(at ``-O0`` the unmutated run of the reduction unit, whose testbench holds four
-lanes, once passed a 30-minute limit). Those units start first, since their
+(at ``-O0`` the LSU testbench ran over a hundred times slower). Those units start first, since their
 runs are the longest. ``--optimized`` compiles every unit with its own flags.
 The three survivors below gave the same outcome both ways.
 
@@ -443,7 +442,9 @@ been run since the split.
 The ev_seq testbench now has a progress watchdog like the LSU testbench's, and
 the ev_red testbench ends a seed at its first case whose done never came. M045
 and M046 run only the FP sums (``dv/mutants/cases.txt``), on a copy built at
-``-O0``. ``make mutants-ci MUTANT_JOBS=1`` with ``MUTANT_FLAGS=--ids=...`` gave:
+``-O0``. ``make mutants-ci MUTANT_JOBS=1`` with ``MUTANT_FLAGS=--ids=...`` gave
+the outcomes below. The lane rows were run again because the lane unit test
+now builds at ``-O0``, as the mutant copies always did.
 
 ====== ======= ========================================= ===================== ==========
 row    unit    ended at                                  row, with the build   CPU
@@ -453,6 +454,8 @@ M002   seq     ``ev_seq_chk`` assertion                  0.0 min               0
 M003   seq     43 errors                                 0.1 min               0.0 min
 M004   seq     2 errors                                  0.1 min               0.0 min
 M005   seq     progress watchdog, cycle 4,072            0.0 min               0.0 min
+M019   lane    ``ev_lane_chk`` assertion                 2.9 min (build)       3.3 min
+M020   lane    ``ev_opq_chk`` assertion                  0.0 min               0.0 min
 M045   red     case watchdog, case 2 (``vfredusum``)     5.3 min (build)       5.4 min
 M046   red     case watchdog, case 0 (``vfredosum``)     0.2 min               0.2 min
 ====== ======= ========================================= ===================== ==========
