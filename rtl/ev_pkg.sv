@@ -139,12 +139,12 @@ package ev_pkg;
   } vtype_t;
 
   localparam vtype_t VTYPE_RESET = '{
-    vill: 1'b1,
-    vma: 1'b0,
-    vta: 1'b0,
-    sew_hi: 1'b0,
-    vsew: SEW_8,
-    vlmul: LMUL_1
+      vill: 1'b1,
+      vma: 1'b0,
+      vta: 1'b0,
+      sew_hi: 1'b0,
+      vsew: SEW_8,
+      vlmul: LMUL_1
   };
 
   // Response port kinds
@@ -343,19 +343,19 @@ package ev_pkg;
 
   // Reductions of ev_red; the widening sums set widen
   typedef enum logic [UOP_OP_W-1:0] {
-    RED_SUM     = 6'd0,
-    RED_MAXU    = 6'd1,
-    RED_MAX     = 6'd2,
-    RED_MINU    = 6'd3,
-    RED_MIN     = 6'd4,
-    RED_AND     = 6'd5,
-    RED_OR      = 6'd6,
-    RED_XOR     = 6'd7,
-    RED_SUMU    = 6'd8,
-    RED_FUSUM   = 6'd9,
-    RED_FOSUM   = 6'd10,
-    RED_FMAX    = 6'd11,
-    RED_FMIN    = 6'd12
+    RED_SUM   = 6'd0,
+    RED_MAXU  = 6'd1,
+    RED_MAX   = 6'd2,
+    RED_MINU  = 6'd3,
+    RED_MIN   = 6'd4,
+    RED_AND   = 6'd5,
+    RED_OR    = 6'd6,
+    RED_XOR   = 6'd7,
+    RED_SUMU  = 6'd8,
+    RED_FUSUM = 6'd9,
+    RED_FOSUM = 6'd10,
+    RED_FMAX  = 6'd11,
+    RED_FMIN  = 6'd12
   } red_op_e;
 
   // FP formats at the FMA ports
@@ -448,21 +448,21 @@ package ev_pkg;
   } sb_opnd_t;
 
   typedef struct packed {
-    sb_opnd_t                 dst;
-    sb_opnd_t [NUM_SRC-1:0]   src;
-    logic [STEP_CNT_W-1:0]    steps;
+    sb_opnd_t               dst;
+    sb_opnd_t [NUM_SRC-1:0] src;
+    logic [STEP_CNT_W-1:0]  steps;
   } sb_entry_t;
 
   // Response queue entry written at entry
   typedef struct packed {
-    resp_kind_e           kind;
-    logic [XLEN-1:0]      value;
-    logic [CAUSE_W-1:0]   cause;
-    logic [VSTART_W-1:0]  elem;
-    logic [VADDR_W-1:0]   tval;
-    logic                 mem;
+    resp_kind_e          kind;
+    logic [XLEN-1:0]     value;
+    logic [CAUSE_W-1:0]  cause;
+    logic [VSTART_W-1:0] elem;
+    logic [VADDR_W-1:0]  tval;
+    logic                mem;
     // the value comes later from ev_perm on the scalar-value channel
-    logic                 val_pend;
+    logic                val_pend;
   } resp_entry_t;
 
   // Page check answer of one memory instruction
@@ -481,9 +481,7 @@ package ev_pkg;
   } xlat_t;
 
   // Checker to pipe: one result per instruction
-  typedef struct packed {
-    logic [VL_W-1:0] elem_limit;
-  } chk_res_t;
+  typedef struct packed {logic [VL_W-1:0] elem_limit;} chk_res_t;
 
   // Instruction of ev_perm as it leaves the PERM unit queue. scalar holds the
   // slide offset, the gather index or the scalar element, already truncated or

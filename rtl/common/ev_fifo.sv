@@ -3,14 +3,14 @@ module ev_fifo #(
     parameter int unsigned DEPTH = 4,
     parameter type data_t = logic
 ) (
-    input  logic  clk_i,
-    input  logic  rst_ni,
-    input  logic  flush_i,
-    input  logic  push_valid_i,
-    output logic  push_ready_o,
-    input  data_t push_data_i,
-    output logic  pop_valid_o,
-    input  logic  pop_ready_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic push_valid_i,
+    output logic push_ready_o,
+    input data_t push_data_i,
+    output logic pop_valid_o,
+    input logic pop_ready_i,
     output data_t pop_data_o,
     output logic [$clog2(DEPTH+1)-1:0] count_o
 );
@@ -43,7 +43,7 @@ module ev_fifo #(
     if (!rst_ni || flush_i) begin
       rd_ptr <= '0;
       wr_ptr <= '0;
-      count <= '0;
+      count  <= '0;
     end else begin
       if (push) wr_ptr <= next_ptr(wr_ptr);
       if (pop) rd_ptr <= next_ptr(rd_ptr);

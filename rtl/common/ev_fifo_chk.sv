@@ -31,11 +31,16 @@ module ev_fifo_chk #(
   logic pop;
 
   assign push = push_valid_i & push_ready_o;
-  assign pop = pop_valid_o & pop_ready_i;
+  assign pop  = pop_valid_o & pop_ready_i;
 
   a_count_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !flush_i |=> count_o == $past(count_o) + CNT_W'($past(push)) - CNT_W'($past(pop)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_i |=> count_o == $past(
+      count_o
+  ) + CNT_W'($past(
+      push
+  )) - CNT_W'($past(
+      pop
+  )));
 
 endmodule
 

@@ -15,7 +15,7 @@ module ev_fma_prefix
     output logic [FRAME_W-1:0] stop_o
 );
 
-  logic [FRAME_W-1:0] gen[LAST-FIRST+1];
+  logic [FRAME_W-1:0] gen [LAST-FIRST+1];
   logic [FRAME_W-1:0] prop[LAST-FIRST+1];
   logic [FRAME_W-1:0] stop[LAST-FIRST+1];
 

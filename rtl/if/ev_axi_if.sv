@@ -2,11 +2,11 @@
 interface ev_axi_if;
   import ev_pkg::*;
 
-  logic [AXI_ID_W-1:0]   aw_id;
+  logic [  AXI_ID_W-1:0] aw_id;
   logic [AXI_ADDR_W-1:0] aw_addr;
-  logic [7:0]            aw_len;
-  logic [2:0]            aw_size;
-  logic [1:0]            aw_burst;
+  logic [           7:0] aw_len;
+  logic [           2:0] aw_size;
+  logic [           1:0] aw_burst;
   logic                  aw_valid;
   logic                  aw_ready;
 
@@ -16,22 +16,22 @@ interface ev_axi_if;
   logic                  w_valid;
   logic                  w_ready;
 
-  logic [AXI_ID_W-1:0]   b_id;
-  logic [1:0]            b_resp;
+  logic [  AXI_ID_W-1:0] b_id;
+  logic [           1:0] b_resp;
   logic                  b_valid;
   logic                  b_ready;
 
-  logic [AXI_ID_W-1:0]   ar_id;
+  logic [  AXI_ID_W-1:0] ar_id;
   logic [AXI_ADDR_W-1:0] ar_addr;
-  logic [7:0]            ar_len;
-  logic [2:0]            ar_size;
-  logic [1:0]            ar_burst;
+  logic [           7:0] ar_len;
+  logic [           2:0] ar_size;
+  logic [           1:0] ar_burst;
   logic                  ar_valid;
   logic                  ar_ready;
 
-  logic [AXI_ID_W-1:0]   r_id;
+  logic [  AXI_ID_W-1:0] r_id;
   logic [AXI_DATA_W-1:0] r_data;
-  logic [1:0]            r_resp;
+  logic [           1:0] r_resp;
   logic                  r_last;
   logic                  r_valid;
   logic                  r_ready;

@@ -6,17 +6,23 @@ interface ev_mask_if;
 
   // Bit k belongs to element k of source row step of instruction id, lanes
   // concatenated, at the source SEW; active marks the bits to be written
-  logic                    valid;
-  logic [ID_W-1:0]         id;
-  logic                    last;
-  logic [STEP_W-1:0]       step;
-  vsew_e                   sew;
-  logic [ROW_ELEMS-1:0]    bits;
-  logic [ROW_ELEMS-1:0]    active;
+  logic                  valid;
+  logic  [     ID_W-1:0] id;
+  logic                  last;
+  logic  [   STEP_W-1:0] step;
+  vsew_e                 sew;
+  logic  [ROW_ELEMS-1:0] bits;
+  logic  [ROW_ELEMS-1:0] active;
 
   // always taken: the lane unit pipelines cannot stall
-  modport src(output valid, output id, output last, output step, output sew, output bits,
-              output active);
-  modport perm(input valid, input id, input last, input step, input sew, input bits,
-               input active);
+  modport src(
+      output valid,
+      output id,
+      output last,
+      output step,
+      output sew,
+      output bits,
+      output active
+  );
+  modport perm(input valid, input id, input last, input step, input sew, input bits, input active);
 endinterface

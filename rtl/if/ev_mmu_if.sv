@@ -4,12 +4,12 @@ interface ev_mmu_if;
 
   logic                req_valid;
   logic                req_ready;
-  logic [VPN_W-1:0]    req_vpn;
+  logic [   VPN_W-1:0] req_vpn;
   logic                req_store;
 
   // responses come back in request order and are always taken
   logic                resp_valid;
-  logic [PPN_W-1:0]    resp_ppn;
+  logic [   PPN_W-1:0] resp_ppn;
   logic [PGSIZE_W-1:0] resp_size;
   logic                resp_read;
   logic                resp_write;

@@ -3,13 +3,13 @@ interface ev_prog_if;
   import ev_pkg::*;
 
   // rd_count steps of instruction rd_id have read all their source rows
-  logic            rd_valid;
-  logic [ID_W-1:0] rd_id;
+  logic                  rd_valid;
+  logic [      ID_W-1:0] rd_id;
   logic [STEP_CNT_W-1:0] rd_count;
 
   // wr_count destination rows of instruction wr_id are written
-  logic            wr_valid;
-  logic [ID_W-1:0] wr_id;
+  logic                  wr_valid;
+  logic [      ID_W-1:0] wr_id;
   logic [STEP_CNT_W-1:0] wr_count;
 
   modport unit(

@@ -2,8 +2,8 @@
 interface ev_uop_if;
   import ev_pkg::*;
 
-  logic      valid;
-  logic      ready;
+  logic valid;
+  logic ready;
   lane_uop_t uop;
 
   // unit_ready[u] is registered: the operand queue of lane unit u takes a micro-op.

@@ -4,9 +4,9 @@ interface ev_vrf_wr_if;
 
   logic                 valid;
   logic                 ready;
-  logic [ID_W-1:0]      id;
+  logic [     ID_W-1:0] id;
   logic [ROW_IDX_W-1:0] row;
-  logic [ROW_W-1:0]     data;
+  logic [    ROW_W-1:0] data;
   logic [ROW_BYTES-1:0] be;
 
   // ready never depends on valid in the same cycle

@@ -28,8 +28,7 @@ module ev_lsu_segbuf_chk
 
   // a bank that is full or open takes no stream row
   a_write_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (in_fire && use_row) |-> !full_q[target]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (in_fire && use_row) |-> !full_q[target]);
 
   // a stream row has its place inside the group
   a_pos_range :
@@ -61,7 +60,11 @@ module ev_lsu_segbuf_chk
 
   a_out_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (out_valid && !out_ready) |=> (out_valid && $stable(field_q) && $stable(out_tab)));
+                   (out_valid && !out_ready) |=> (out_valid && $stable(
+      field_q
+  ) && $stable(
+      out_tab
+  )));
 
 endmodule
 

@@ -36,28 +36,82 @@ module ev_sb
       .MAX_STEPS(MAX_STEPS),
       .NUM_PROG (NUM_UNIT_PORTS)
   ) u_core (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .alloc_valid_i    (sb.alloc_valid),
-      .alloc_id_i       (sb.alloc_id),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .alloc_valid_i(sb.alloc_valid),
+      .alloc_id_i(sb.alloc_id),
       .alloc_dst_valid_i(sb.alloc_entry.dst.valid),
-      .alloc_dst_base_i (sb.alloc_entry.dst.base),
-      .alloc_dst_rows_i (sb.alloc_entry.dst.rows),
+      .alloc_dst_base_i(sb.alloc_entry.dst.base),
+      .alloc_dst_rows_i(sb.alloc_entry.dst.rows),
       .alloc_src_valid_i(src_valid),
-      .alloc_src_base_i (src_base),
-      .alloc_src_rows_i (src_rows),
-      .alloc_src_rate_i (src_rate),
-      .alloc_steps_i    (sb.alloc_entry.steps),
-      .free_valid_i     (sb.free_valid),
-      .free_id_i        (sb.free_id),
-      .rd_valid_i       ({red_prog.rd_valid, perm_prog.rd_valid, st_prog.rd_valid, ld_prog.rd_valid, fdiv_prog.rd_valid, cvt_prog.rd_valid, ialu_prog.rd_valid, fma_prog.rd_valid}),
-      .rd_id_i          ({red_prog.rd_id, perm_prog.rd_id, st_prog.rd_id, ld_prog.rd_id, fdiv_prog.rd_id, cvt_prog.rd_id, ialu_prog.rd_id, fma_prog.rd_id}),
-      .rd_count_i       ({red_prog.rd_count, perm_prog.rd_count, st_prog.rd_count, ld_prog.rd_count, fdiv_prog.rd_count, cvt_prog.rd_count, ialu_prog.rd_count, fma_prog.rd_count}),
-      .wr_valid_i       ({red_prog.wr_valid, perm_prog.wr_valid, st_prog.wr_valid, ld_prog.wr_valid, fdiv_prog.wr_valid, cvt_prog.wr_valid, ialu_prog.wr_valid, fma_prog.wr_valid}),
-      .wr_id_i          ({red_prog.wr_id, perm_prog.wr_id, st_prog.wr_id, ld_prog.wr_id, fdiv_prog.wr_id, cvt_prog.wr_id, ialu_prog.wr_id, fma_prog.wr_id}),
-      .wr_count_i       ({red_prog.wr_count, perm_prog.wr_count, st_prog.wr_count, ld_prog.wr_count, fdiv_prog.wr_count, cvt_prog.wr_count, ialu_prog.wr_count, fma_prog.wr_count}),
-      .src_lim_o        (src_lim),
-      .dst_lim_o        (dst_lim)
+      .alloc_src_base_i(src_base),
+      .alloc_src_rows_i(src_rows),
+      .alloc_src_rate_i(src_rate),
+      .alloc_steps_i(sb.alloc_entry.steps),
+      .free_valid_i(sb.free_valid),
+      .free_id_i(sb.free_id),
+      .rd_valid_i({
+        red_prog.rd_valid,
+        perm_prog.rd_valid,
+        st_prog.rd_valid,
+        ld_prog.rd_valid,
+        fdiv_prog.rd_valid,
+        cvt_prog.rd_valid,
+        ialu_prog.rd_valid,
+        fma_prog.rd_valid
+      }),
+      .rd_id_i({
+        red_prog.rd_id,
+        perm_prog.rd_id,
+        st_prog.rd_id,
+        ld_prog.rd_id,
+        fdiv_prog.rd_id,
+        cvt_prog.rd_id,
+        ialu_prog.rd_id,
+        fma_prog.rd_id
+      }),
+      .rd_count_i({
+        red_prog.rd_count,
+        perm_prog.rd_count,
+        st_prog.rd_count,
+        ld_prog.rd_count,
+        fdiv_prog.rd_count,
+        cvt_prog.rd_count,
+        ialu_prog.rd_count,
+        fma_prog.rd_count
+      }),
+      .wr_valid_i({
+        red_prog.wr_valid,
+        perm_prog.wr_valid,
+        st_prog.wr_valid,
+        ld_prog.wr_valid,
+        fdiv_prog.wr_valid,
+        cvt_prog.wr_valid,
+        ialu_prog.wr_valid,
+        fma_prog.wr_valid
+      }),
+      .wr_id_i({
+        red_prog.wr_id,
+        perm_prog.wr_id,
+        st_prog.wr_id,
+        ld_prog.wr_id,
+        fdiv_prog.wr_id,
+        cvt_prog.wr_id,
+        ialu_prog.wr_id,
+        fma_prog.wr_id
+      }),
+      .wr_count_i({
+        red_prog.wr_count,
+        perm_prog.wr_count,
+        st_prog.wr_count,
+        ld_prog.wr_count,
+        fdiv_prog.wr_count,
+        cvt_prog.wr_count,
+        ialu_prog.wr_count,
+        fma_prog.wr_count
+      }),
+      .src_lim_o(src_lim),
+      .dst_lim_o(dst_lim)
   );
 
   for (genvar i = 0; i < NUM_IDS; i++) begin : g_lim

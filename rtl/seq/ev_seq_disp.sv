@@ -7,25 +7,25 @@ module ev_seq_disp
   import ev_pkg::*;
   import ev_seq_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     iq_valid_i,
-    output logic                     iq_ready_o,
-    input  seq_instr_t               iq_instr_i,
-    output logic                     sb_alloc_valid_o,
-    output logic          [ID_W-1:0] sb_alloc_id_o,
-    output sb_entry_t                sb_alloc_entry_o,
-    input  logic                     sb_free_valid_i,
-    input  logic          [ID_W-1:0] sb_free_id_i,
-           ev_mem_if.src             ld,
-           ev_mem_if.src             st,
-           ev_perm_if.src            perm,
-           ev_red_if.src             red,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               iq_valid_i,
+    output logic                               iq_ready_o,
+    input  seq_instr_t                         iq_instr_i,
+    output logic                               sb_alloc_valid_o,
+    output logic          [          ID_W-1:0] sb_alloc_id_o,
+    output sb_entry_t                          sb_alloc_entry_o,
+    input  logic                               sb_free_valid_i,
+    input  logic          [          ID_W-1:0] sb_free_id_i,
+           ev_mem_if.src                       ld,
+           ev_mem_if.src                       st,
+           ev_perm_if.src                      perm,
+           ev_red_if.src                       red,
     output logic          [NUM_LANE_UNITS-1:0] lq_valid_o,
     input  logic          [NUM_LANE_UNITS-1:0] lq_ready_i,
     output seq_uq_entry_t [NUM_LANE_UNITS-1:0] lq_entry_o,
-    output logic                     v0_busy_o,
-    output logic                     busy_o
+    output logic                               v0_busy_o,
+    output logic                               busy_o
 );
 
   localparam int unsigned IQ_CNT_W = $clog2(IQ_DEPTH + 1);

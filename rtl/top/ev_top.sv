@@ -10,14 +10,14 @@ module ev_top
     input logic rst_ni,
 
     // issue
-    input  logic             issue_valid_i,
-    output logic             issue_ready_o,
-    input  logic [     31:0] issue_insn_i,
-    input  logic [ XLEN-1:0] issue_rs1_i,
-    input  logic [ XLEN-1:0] issue_rs2_i,
-    input  logic [      2:0] issue_frm_i,
-    input  logic [      1:0] issue_vxrm_i,
-    input  logic             issue_trap_taken_i,
+    input  logic            issue_valid_i,
+    output logic            issue_ready_o,
+    input  logic [    31:0] issue_insn_i,
+    input  logic [XLEN-1:0] issue_rs1_i,
+    input  logic [XLEN-1:0] issue_rs2_i,
+    input  logic [     2:0] issue_frm_i,
+    input  logic [     1:0] issue_vxrm_i,
+    input  logic            issue_trap_taken_i,
 
     // response
     output logic                   resp_valid_o,
@@ -75,14 +75,14 @@ module ev_top
     output logic                  axi_rready_o,
 
     // status
-    output logic                  fflags_valid_o,
-    output logic [  FFLAGS_W-1:0] fflags_o,
-    output logic                  vxsat_valid_o,
-    output logic                  drained_o,
-    output logic                  mem_busy_o,
-    output logic                  bus_error_o,
-    output logic [   PADDR_W-1:0] bus_error_addr_o,
-    input  logic                  bus_error_clear_i
+    output logic                fflags_valid_o,
+    output logic [FFLAGS_W-1:0] fflags_o,
+    output logic                vxsat_valid_o,
+    output logic                drained_o,
+    output logic                mem_busy_o,
+    output logic                bus_error_o,
+    output logic [ PADDR_W-1:0] bus_error_addr_o,
+    input  logic                bus_error_clear_i
 );
 
   // Unit connections
@@ -386,12 +386,12 @@ module ev_top
       .mask     (cvt_mask)
   );
 
-  assign lsu_rd.resp_valid = lane_rd[0].resp_valid;
-  assign lsu_rd.resp_data = lane_rd_word;
+  assign lsu_rd.resp_valid  = lane_rd[0].resp_valid;
+  assign lsu_rd.resp_data   = lane_rd_word;
   assign perm_rd.resp_valid = lane_perm_rd[0].resp_valid;
-  assign perm_rd.resp_data = lane_perm_rd_word;
-  assign red_rd.resp_valid = lane_red_rd[0].resp_valid;
-  assign red_rd.resp_data = lane_red_rd_word;
+  assign perm_rd.resp_data  = lane_perm_rd_word;
+  assign red_rd.resp_valid  = lane_red_rd[0].resp_valid;
+  assign red_rd.resp_data   = lane_red_rd_word;
 
   // Operand exchange: each lane sees the words every lane read last cycle
   logic [NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words;
