@@ -34,7 +34,7 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang lint-verilator-chk lint-slang-chk elab elab-top test coverage docs formal accuracy synth \
+.PHONY: all ci lint lint-format lint-verilator lint-slang lint-verilator-chk lint-slang-chk elab elab-top test coverage docs formal accuracy synth \
   synth-fma synth-ialu synth-cvt synth-fdiv synth-perm synth-lane synth-lsu traces \
   clean
 
@@ -58,8 +58,24 @@ ci:
 	  $(CI_REPORT) --jobs $(JOBS) \
 	  --logdir $(BUILD)/logs
 
-lint: lint-verilator lint-slang lint-verilator-chk lint-slang-chk
+lint: lint-format lint-verilator lint-slang lint-verilator-chk lint-slang-chk
 	@echo "lint: PASS"
+
+# Every RTL file, the checkers included, must already be in the style of rtl/verible.flags.
+# --verify exits 0 on a file it cannot parse, so any message fails the check as well.
+VERIBLE_FORMAT ?= verible-verilog-format
+RTL_SV = $(sort $(shell find rtl -name '*.sv'))
+
+lint-format:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint-format: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@test -n "$(RTL_SV)" || { echo "lint-format: no RTL files found"; exit 1; }
+	@failed=0; \
+	for file in $(RTL_SV); do \
+	  out=$$($(VERIBLE_FORMAT) --flagfile=rtl/verible.flags --verify $$file 2>&1) && test -z "$$out" || \
+	    { echo "$${out:-$$file: $(VERIBLE_FORMAT) failed}"; failed=$$((failed + 1)); }; \
+	done; \
+	test $$failed -eq 0 || { echo "lint-format: $$failed of $(words $(RTL_SV)) files fail"; exit 1; }
+	@echo "lint-format: $(words $(RTL_SV)) files in the style of rtl/verible.flags"
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(RTL_F)

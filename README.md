@@ -95,7 +95,8 @@ The test command, which CI runs, is
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the shipped file list, and
+It runs `make lint` (Verible's format check of every file under `rtl/` in the
+style of `rtl/verible.flags`, then Verilator `-Wall` and slang on the shipped file list, and
 again with the bound checkers of `rtl/ev_top_chk.f` added, with the waivers and
 their reasons in `rtl/lint.vlt` and, for the checkers, `rtl/lint_chk.vlt`), `make elab` (Yosys reads each unit
 on its own and finds no latch, combinational loop, undriven or multiply
@@ -131,8 +132,9 @@ Yosys), `make netlist-sim` and `make netlist-xreset` on the netlist of
 `make coverage` (the tests of `make test` and the coverage report alone),
 `make accuracy`, `make traces` and `make test-top-long`.
 
-The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, OpenSTA
-and Python 3 with softfloatpy. The traces of the RVV test programs were made
+The tools are Verilator 5.052, slang 11, Verible (`verible-verilog-format`
+built from its sources of 2026-06-09, which carry no release number), Yosys
+0.69 with SymbiYosys, OpenSTA and Python 3 with softfloatpy. The traces of the RVV test programs were made
 with QEMU user mode (qemu-user) in place of Spike, which no package registry
 available to the project serves.
 
