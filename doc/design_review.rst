@@ -43,7 +43,9 @@ the split of narrowing instructions at fractional LMUL.
 R62 records a netlist reset check that failed on the X of the cell models
 rather than on the netlist, and the proofs that now decide such bits.
 A review of the segment, write-owner and reduction landings added R63 and R64,
-which record gaps in the reference model and the tests.
+which record gaps in the reference model and the tests. R65 and R66 record two
+findings against the RTL rules, a file past the split limit and files out of
+the Verible style.
 
 .. list-table::
    :header-rows: 1
@@ -788,3 +790,40 @@ which record gaps in the reference model and the tests.
        instructions, at 15, 16 and 17 other pages, and with a hit on the
        page before the 16th fill, on a one-cycle and a noisy MMU.
      - ``tlb_bound_indexed``, ``tlb_bound_strided``
+   * - R65
+     - ``rtl/seq/ev_seq_dec.sv`` held 619 lines, over the split rule of about
+       600 lines of logic per file.
+     - minor
+     - The decode of loads and stores moved into ``ev_seq_dec_mem``: the
+       EEW from the width field, the access mode from mop and lumop, EMUL,
+       the effective length of mask and whole-register accesses, the
+       legality checks (width, EMUL range, segment bounds, overlap of data
+       and index) and the scoreboard entry of a memory instruction.
+       ``ev_seq_dec`` keeps the fields, vset and the CSR accesses, the FMA
+       decode and the choice between the decoders, now in 503 lines, and its
+       ports are unchanged. The lines of mutant rows M003, M004 and M005
+       moved up in ``ev_seq_dec.sv`` with their text unchanged, and each text
+       still stands on exactly one line, which is how ``dv/mutants/run.py``
+       finds it.
+     - ``make -f dv/unit/seq/seq.mk test-seq``, ``make lint-verilator``,
+       ``make lint-slang``, ``decode_sweep``, ``class_sweep``, mutants M003
+       to M005
+   * - R66
+     - The RTL rule asks for RTL formatted with Verible, but no check ran it.
+       ``verible-verilog-format --verify`` in its default style flagged 19 of
+       the 183 files under ``rtl/``. Most differed in the column alignment of
+       ports and declarations (``ev_top``, ``ev_seq_disp``, ``ev_pkg``, ten
+       interfaces). ``ev_sb`` connected the progress ports in lines of up to
+       180 columns.
+     - minor
+     - The style is kept in ``rtl/verible.flags``: Verible's default, with a
+       100-column limit and two-space indents, in which the other 164 files
+       already stood. No single change of an alignment, wrapping, indentation
+       or column option left more of them unchanged. The 19 files were
+       formatted with it and differ only in blanks. ``make lint-format``,
+       which ``make lint`` runs first, fails on any file under ``rtl/`` that
+       Verible would change or cannot parse, and when Verible is missing.
+       Note that the default infers the layout of each group of
+       declarations from the file, so the check accepts a group either
+       aligned or flush left.
+     - ``make lint-format``
