@@ -867,3 +867,13 @@ stores used single-beat transfers, and it passes with the store bursts.
 - The twins of the proofs (`doc/verification.rst`, Proofs) have run in the
   sb, FMA and reduction unit tests. `a_lop_top_zero`, `a_raw_row`,
   `a_waw_row` and `a_war_row` have not yet run in a top-level test.
+- `make lint` now begins with `make lint-format`, the Verible check of every
+  file under `rtl/`. The whole `make lint` passes, in 7.2 minutes at a load
+  of 12 to 13, of which the format check took 10 s. A CI run with it has not
+  been run.
+- `ev_seq_dec_lane` places a scalar in its slots with `b % slot_w`, where
+  `slot_w` follows SEW and the widening bit, so `make elab-ev_seq` reads 128
+  `$mod` cells with a divisor that is a signal. The divisor is always a power
+  of two from 8 to 128, so a mask would do the same, but the RTL rule against
+  a divide on signals is not yet met there. Whether synthesis reduces these
+  cells has not been checked.
