@@ -95,7 +95,8 @@ The test command, which CI runs, is
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the shipped file list, and
+It runs `make lint` (Verible's format check of every file under `rtl/` in the
+style of `rtl/verible.flags`, then Verilator `-Wall` and slang on the shipped file list, and
 again with the bound checkers of `rtl/ev_top_chk.f` added, with the waivers and
 their reasons in `rtl/lint.vlt` and, for the checkers, `rtl/lint_chk.vlt`), `make elab` (Yosys reads each unit
 on its own and finds no latch, combinational loop, undriven or multiply
@@ -135,8 +136,9 @@ Yosys), `make netlist-sim` and `make netlist-xreset` on the netlist of
 `make coverage` (the tests of `make test` and the coverage report alone),
 `make accuracy`, `make traces` and `make test-top-long`.
 
-The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, OpenSTA
-and Python 3 with softfloatpy. The traces of the RVV test programs were made
+The tools are Verilator 5.052, slang 11, Verible (`verible-verilog-format`
+built from its sources of 2026-06-09, which carry no release number), Yosys
+0.69 with SymbiYosys, OpenSTA and Python 3 with softfloatpy. The traces of the RVV test programs were made
 with QEMU user mode (qemu-user) in place of Spike, which no package registry
 available to the project serves.
 
@@ -885,3 +887,13 @@ stores used single-beat transfers, and it passes with the store bursts.
 - The twins of the proofs (`doc/verification.rst`, Proofs) have run in the
   sb, FMA and reduction unit tests. `a_lop_top_zero`, `a_raw_row`,
   `a_waw_row` and `a_war_row` have not yet run in a top-level test.
+- `make lint` now begins with `make lint-format`, the Verible check of every
+  file under `rtl/`. The whole `make lint` passes, in 7.2 minutes at a load
+  of 12 to 13, of which the format check took 10 s. A CI run with it has not
+  been run.
+- `ev_seq_dec_lane` places a scalar in its slots with `b % slot_w`, where
+  `slot_w` follows SEW and the widening bit, so `make elab-ev_seq` reads 128
+  `$mod` cells with a divisor that is a signal. The divisor is always a power
+  of two from 8 to 128, so a mask would do the same, but the RTL rule against
+  a divide on signals is not yet met there. Whether synthesis reduces these
+  cells has not been checked.
