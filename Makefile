@@ -34,7 +34,7 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang lint-verilator-chk lint-slang-chk elab elab-top test coverage docs formal accuracy synth \
+.PHONY: all ci lint lint-verilator lint-slang lint-verilator-chk lint-slang-chk elab elab-top elab-top_nets elab-stubs test coverage docs formal accuracy synth \
   synth-fma synth-ialu synth-cvt synth-fdiv synth-perm synth-lane synth-lsu traces \
   clean
 
@@ -76,12 +76,17 @@ lint-slang-chk:
 	$(SLANG) --top $(TOP) -f $(RTL_F) -f $(CHK_F)
 
 # Elaboration in parts that run side by side: every unit on its own (syn/elab.tcl), each lane
-# with its own LANE, and the nets and loops between the units (syn/elab_top.tcl). The longest
-# parts come first.
+# with its own LANE, and then the nets and loops between the units (syn/elab_top.tcl), which
+# reads ev_top over stubs of the units and the port arcs the unit parts wrote. The longest
+# parts come first. LANE picks the slices of the shared buses that a lane drives and reads
+# and, in ev_xchg_sel, the words a narrowing micro-op takes, so it changes the wiring and
+# every lane is elaborated with its own value.
+PYTHON ?= python3
 ELAB_UNITS := ev_seq ev_sb ev_cmt ev_perm ev_red ev_lsu ev_lane ev_v0_bcast ev_lane_join \
   ev_lane_mask_join
-ELAB_PARTS := top ev_lsu lane0 lane1 lane2 lane3 ev_red ev_sb ev_perm ev_seq \
-  ev_cmt ev_v0_bcast ev_lane_join ev_lane_mask_join
+ELAB_UNIT_PARTS := ev_lsu lane0 lane1 lane2 lane3 ev_red ev_sb ev_perm ev_seq ev_cmt \
+  ev_v0_bcast ev_lane_join ev_lane_mask_join
+ELAB_PARTS := top_nets $(ELAB_UNIT_PARTS) top
 ELAB_PARAMS_ev_seq := MASK_CREDITS=ev_perm_pkg::MASK_CREDITS
 ELAB_JOBS ?= $(JOBS)
 
@@ -91,15 +96,25 @@ elab:
 	$(MAKE) --no-print-directory -k -j $(ELAB_JOBS) $(addprefix elab-,$(ELAB_PARTS))
 	@echo "elab: PASS"
 
-elab-top:
+elab-stubs:
+	mkdir -p $(BUILD)/elab/arcs
+	$(PYTHON) syn/elab_stubs.py --list $(RTL_F) --out $(BUILD)/elab/stubs $(ELAB_UNITS)
+
+# The nets of ev_top are checked on their own as well, so that they are reported
+# when a unit part fails and the loops across units cannot be looked for
+elab-top_nets: elab-stubs
+	ELAB_DIR=$(BUILD)/elab ELAB_UNITS="$(ELAB_UNITS)" ELAB_NETS_ONLY=1 $(YOSYS) -q -l $(BUILD)/elab/top_nets.log \
+	  -c syn/elab_top.tcl > $(BUILD)/elab/top_nets.out 2>&1 || { tail -20 $(BUILD)/elab/top_nets.out; exit 1; }
+
+elab-top: $(addprefix elab-,$(ELAB_UNIT_PARTS))
 	ELAB_DIR=$(BUILD)/elab ELAB_UNITS="$(ELAB_UNITS)" $(YOSYS) -q -l $(BUILD)/elab/top.log \
 	  -c syn/elab_top.tcl > $(BUILD)/elab/top.out 2>&1 || { tail -20 $(BUILD)/elab/top.out; exit 1; }
 
-elab-lane%:
+elab-lane%: elab-stubs
 	ELAB_DIR=$(BUILD)/elab ELAB_TOP=ev_lane ELAB_PARAMS="LANE=$*" $(YOSYS) -q -l $(BUILD)/elab/lane$*.log \
 	  -c syn/elab.tcl > $(BUILD)/elab/lane$*.out 2>&1 || { tail -20 $(BUILD)/elab/lane$*.out; exit 1; }
 
-elab-ev_%:
+elab-ev_%: elab-stubs
 	ELAB_DIR=$(BUILD)/elab ELAB_TOP=ev_$* ELAB_PARAMS="$(ELAB_PARAMS_ev_$*)" $(YOSYS) -q -l $(BUILD)/elab/ev_$*.log \
 	  -c syn/elab.tcl > $(BUILD)/elab/ev_$*.out 2>&1 || { tail -20 $(BUILD)/elab/ev_$*.out; exit 1; }
 
