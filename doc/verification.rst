@@ -1308,19 +1308,33 @@ their test's own flags and start first.
 count by default). Each unit instantiated in ``ev_top`` is read on its own and
 flattened (``syn/elab.tcl``), every lane once for each value of ``LANE``, and
 is checked for latches and, with Yosys ``check``, for loops and for undriven
-and multiply driven nets. ``read_slang`` drives a variable that nothing
-assigns with ``x`` through a buffer, which ``check`` counts as a driver, so
-such buffers are reported as undriven nets. A last part (``syn/elab_top.tcl``)
-reads ``ev_top`` with its hierarchy kept and checks the nets of ``ev_top``
-itself in the same way. It fails when ``ev_top`` holds an instance that is not
-one of the checked units. For the loops that pass through more than one unit,
-it then removes every flip-flop, clocked memory read and memory write, keeps
-what is left of each unit that reaches the unit's outputs, flattens that and
-runs ``check`` on it bit by bit. Yosys ``scc`` was not used, because it works
-on whole cells and reports loops through wide cells that no single bit closes
-(it finds one in ``ev_seq``, which ``check`` shows to be none). A latch written
-as an incomplete ``always_comb`` reads in as a loop through its own
-multiplexers and fails ``check``, and an ``always_latch`` gives a latch cell.
+and multiply driven nets. ``LANE`` picks the slices of the shared buses that a
+lane drives and reads, and the words that a narrowing micro-op takes in
+``ev_xchg_sel``, so it changes the wiring and not only constants, and no lane
+stands in for another. ``read_slang`` drives a variable that nothing assigns
+with ``x`` through a buffer, which ``check`` counts as a driver. The check
+gives the ``x`` bits of every buffer a driver of its own and fails on the
+buffers that got one, naming their nets, so no list of all buffers is written.
+
+After its checks, each unit part removes every flip-flop, clocked memory read
+and memory write and keeps only the cells that lie on a path from an input to
+an output. These port arcs go to ``build/elab/arcs``, one file per unit and set
+of parameter values. The last part (``syn/elab_top.tcl``) starts once every
+unit part has passed. It reads ``ev_top`` over stubs of the units, which
+``syn/elab_stubs.py`` writes from each unit's header, so no unit body is
+elaborated or processed a second time. A stub carries the parameter values of
+its instance. The part checks the nets of ``ev_top`` itself as above and fails
+when ``ev_top`` holds an instance that is not one of the checked units, when no
+unit part had the instance's parameter values, or when the ports of the arcs
+differ from those of the instance. It then puts the port arcs in place of the
+stubs, flattens, and runs ``check`` bit by bit for loops that pass through more
+than one unit. The nets of ``ev_top`` are also checked by a part of their
+own that does not wait for the units, so they are reported when a unit part
+fails. Yosys ``scc`` was not used, because it works on whole cells and
+reports loops through wide cells that no single bit closes (it finds one in
+``ev_seq``, which ``check`` shows to be none). A latch written as an
+incomplete ``always_comb`` reads in as a loop through its own multiplexers and
+fails ``check``, and an ``always_latch`` gives a latch cell.
 
 The top-level testbench runs every test task in a process of its own
 (``EV_TEST`` in ``dv/tb/ev_tb_top.sv``), which Verilator turns into a coroutine
@@ -1329,6 +1343,81 @@ a single 22 MB function that compiled in one thread and took 7.9 GB to
 verilate. Verilator now joins its output files into at most ``DVTOP_GROUPS``
 (24) compile units of fast code and as many of slow code, which build in
 parallel.
+
+Elaboration cost
+~~~~~~~~~~~~~~~~
+
+The pass across units used to read the whole design with its hierarchy kept,
+which gives one module for each instance (17,899), and lowered every process of
+it once more. It took 609 s of CPU, about half of it in ``proc_prune``. Reading
+``ev_top`` over the stubs and the port arcs now takes under a second. The unit parts each
+add one read of their stub and the port arcs, a few seconds for the large ones.
+The undriven check no longer writes every buffer of a unit to a file, which
+was 14 MB for each lane and 13 MB for ev_red.
+
+The whole of ``make elab`` was timed before and after the change, on the
+shared build machine pinned to six cores (``taskset -c 2-7``) while other jobs
+kept it at a load of 11 to 18, so the wall times are far above those of idle
+cores. CPU time is user plus system time of the whole make:
+
+================================== ============ ========== =========
+run (make target)                  ELAB_JOBS    wall time  CPU time
+================================== ============ ========== =========
+``make elab``, before              4            854 s      1,132 s
+``make elab``, before              2            1,012 s    1,197 s
+``make elab``                      4            446 s      541 s
+``make elab``                      2            483 s      526 s
+================================== ============ ========== =========
+
+The CPU time of the parts, in the two runs with ``ELAB_JOBS=4``, was as
+follows (seconds):
+
+=============================== ========= =========
+part                            before    after
+=============================== ========= =========
+pass across units               609       0.5
+nets of ``ev_top`` on their own           0.3
+``ev_lsu``                      302       311
+four lanes together             174       171
+``ev_sb``                       20        24
+``ev_red``                      18        23
+the other six units             9         12
+=============================== ========= =========
+
+``ev_lsu`` is now the longest part, and at two jobs it ends the run. Half of
+its time is spent in ``check`` and a sixth in ``opt_clean``, and that part was
+not changed.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+The faults below were put into two scratch copies of the tree, never into the
+design, and ``make elab`` was run once on each copy. The first copy holds one
+fault in each of five units, and each part failed on its own fault:
+
+========================================= ================== ===========================
+fault                                     unit               result
+========================================= ================== ===========================
+``always_comb`` without the default of    ev_v0_bcast        ``ev_v0_bcast`` fails,
+one variable                                                 loop through the latch's
+                                                             multiplexers (6 bits)
+``always_latch``                          ev_lane_mask_join  ``ev_lane_mask_join``
+                                                             fails, latch cell
+loop of two assignments                   ev_lane_join       ``ev_lane_join`` fails,
+                                                             logic loop
+variable that nothing assigns             ev_cmt             ``ev_cmt`` fails, undriven
+                                                             net named
+second driver on a ``wire``               ev_perm            ``ev_perm`` fails,
+                                                             multiple drivers
+========================================= ================== ===========================
+
+In that run the nets of ``ev_top`` passed, and the pass across units did not
+run, because it needs the port arcs of every unit. The second copy holds one
+fault. The lane's ``uop.unit_ready`` was made to depend on bit 0 of
+``uop.uop``, which ev_seq already derives from ``unit_ready`` through its
+arbiter. Every unit part passed, and only the pass across units failed, with
+17 loops through ev_seq and the lanes. That copy was run before the nets of
+``ev_top`` had a part of their own, with the same pass across units.
 
 Stage times
 ~~~~~~~~~~~
