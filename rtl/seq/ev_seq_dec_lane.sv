@@ -25,11 +25,14 @@ module ev_seq_dec_lane
     logic [XLEN-1:0] word;
     int unsigned slot_w;
     int unsigned val_w;
+    int unsigned pos;
     word   = '0;
     val_w  = 8 << sew;
     slot_w = widen ? 2 * val_w : val_w;
     for (int unsigned b = 0; b < XLEN; b++) begin
-      if ((b % slot_w) < val_w) word[b] = value[b%slot_w];
+      // slot widths are powers of two
+      pos = b & (slot_w - 1);
+      if (pos < val_w) word[b] = value[pos];
     end
     return word;
   endfunction

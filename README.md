@@ -891,9 +891,3 @@ stores used single-beat transfers, and it passes with the store bursts.
   file under `rtl/`. The whole `make lint` passes, in 7.2 minutes at a load
   of 12 to 13, of which the format check took 10 s. A CI run with it has not
   been run.
-- `ev_seq_dec_lane` places a scalar in its slots with `b % slot_w`, where
-  `slot_w` follows SEW and the widening bit, so `make elab-ev_seq` reads 128
-  `$mod` cells with a divisor that is a signal. The divisor is always a power
-  of two from 8 to 128, so a mask would do the same, but the RTL rule against
-  a divide on signals is not yet met there. Whether synthesis reduces these
-  cells has not been checked.
