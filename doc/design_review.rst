@@ -43,9 +43,9 @@ the split of narrowing instructions at fractional LMUL.
 R62 records a netlist reset check that failed on the X of the cell models
 rather than on the netlist, and the proofs that now decide such bits.
 A review of the segment, write-owner and reduction landings added R63 and R64,
-which record gaps in the reference model and the tests. R65 and R66 record two
-findings against the RTL rules, a file past the split limit and files out of
-the Verible style.
+which record gaps in the reference model and the tests. R65 to R67 record three
+findings against the RTL rules, a file past the split limit, files out of
+the Verible style and a modulo by a signal.
 
 .. list-table::
    :header-rows: 1
@@ -827,3 +827,14 @@ the Verible style.
        declarations from the file, so the check accepts a group either
        aligned or flush left.
      - ``make lint-format``
+   * - R67
+     - ``ev_seq_dec_lane`` placed a scalar in its slots with ``b % slot_w``,
+       where the slot width follows SEW and the widening bit. After ``proc``
+       and ``opt_clean`` the sequencer held 128 ``$mod`` cells with a signal
+       divisor, against the rule of no divide on signals.
+     - minor
+     - The slot widths are powers of two (8 to 128 bits), so the position
+       within a slot is now ``b & (slot_w - 1)``. The same Yosys reading of
+       ``ev_seq`` finds no ``$mod`` or ``$div`` cell.
+     - ``make -f dv/unit/seq/seq.mk test-seq``, ``make elab-ev_seq``, the
+       top-level tests of ``make ci``
