@@ -26,9 +26,11 @@ DVTOP_JOBS ?= 2
 DVTOP_GROUPS ?= 24
 
 # The model is compiled at -O1, which took about a third of the CPU time of -Os to compile
-# and gave faster tests
-DVTOP_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
-DVTOP_FLAGS := --binary --timing --assert --coverage-user $(DVTOP_OPT) $(COV_VFLAGS) -j $(DVTOP_JOBS) \
+# and gave faster tests. Its run-once code goes at -O0 and dv/top.vlt keeps the lane units out
+# of the root class, because the build then took a quarter less CPU and the tests ran as fast.
+DVTOP_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+DVTOP_VLT := dv/top.vlt
+DVTOP_FLAGS := --binary --timing --assert --coverage-user $(DVTOP_VLT) $(DVTOP_OPT) $(COV_VFLAGS) -j $(DVTOP_JOBS) \
   --build-jobs $(DVTOP_JOBS) \
   --output-groups $(DVTOP_GROUPS) --top-module ev_tb_top \
   -Wno-fatal -Wno-lint -Wno-style -Idv/tb \
@@ -38,7 +40,7 @@ DVTOP_FLAGS := --binary --timing --assert --coverage-user $(DVTOP_OPT) $(COV_VFL
 
 dvtop-build: $(DVTOP_BIN)
 
-$(DVTOP_BIN): $(DVTOP_TB) $(COV_MODE) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.sv' -o -name '*.f')
+$(DVTOP_BIN): $(DVTOP_TB) $(DVTOP_VLT) $(COV_MODE) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.sv' -o -name '*.f')
 	$(if $(DVTOP_FLISTS_MISSING),$(error missing file list: $(DVTOP_FLISTS_MISSING)))
 	mkdir -p $(DVTOP_BUILD)
 	$(VERILATOR) $(DVTOP_FLAGS) -Mdir $(DVTOP_BUILD)/obj -o ev_tb_top \
