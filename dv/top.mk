@@ -27,11 +27,11 @@ DVTOP_GROUPS ?= 24
 
 # The model is compiled at -O1, which took about a third of the CPU time of -Os to compile
 # and gave faster tests. Its run-once code goes at -O0 and dv/top.vlt keeps the lane units out
-# of the root class, because the build then took a quarter less CPU and the tests ran as fast.
+# of the root class, because the build then took a quarter less CPU and the tests were no slower.
 DVTOP_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 DVTOP_VLT := dv/top.vlt
-DVTOP_FLAGS := --binary --timing --assert --coverage-user $(DVTOP_VLT) $(DVTOP_OPT) $(COV_VFLAGS) -j $(DVTOP_JOBS) \
-  --build-jobs $(DVTOP_JOBS) \
+DVTOP_FLAGS := --binary --timing --assert --coverage-user $(DVTOP_VLT) $(DVTOP_OPT) $(COV_VFLAGS) \
+  -j $(DVTOP_JOBS) --build-jobs $(DVTOP_JOBS) \
   --output-groups $(DVTOP_GROUPS) --top-module ev_tb_top \
   -Wno-fatal -Wno-lint -Wno-style -Idv/tb \
   --x-assign unique --x-initial unique
