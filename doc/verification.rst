@@ -1368,6 +1368,47 @@ The top-level build took 2,617 s of CPU here, where an earlier build on a
 quieter machine took about 1,650 s, so the figure on two idle cores is not
 known.
 
+The flags of the top-level build were then measured on the same shared
+machine, at a load of 10 to 16 with every job pinned to six cores and ccache
+off. We built the testbench twice with ``make dvtop-build DVTOP_JOBS=4``,
+timed by ``/usr/bin/time -v``: once with the flags of the run above, and once
+with the lane units kept out of the root class (``dv/top.vlt``) and the
+run-once code compiled at ``-O0``. Each binary then ran the ten longest
+tests of ``dv/tests/top.list`` with the seeds of the list, one after another
+(``dv/run_tests.py``, the lines of ``make test-top``).
+
+============================================= ============ ======== ======== ======== ===========
+build                                         C++ (files)  wall     CPU      peak     ten tests
+============================================= ============ ======== ======== ======== ===========
+every module inlined, model at ``-O1``        320 MB (347) 2,561 s  2,651 s  3.1 GB   1,039 s CPU
+lane units apart, run-once code at ``-O0``    282 MB (378) 1,589 s  2,022 s  3.1 GB   973 s CPU
+============================================= ============ ======== ======== ======== ===========
+
+Inlined, every unit of the four lanes was emitted once per lane into the
+root class. Kept apart, ev_fma, ev_ialu, ev_cvt, ev_fdiv, ev_lane_red and
+ev_lane_issue each have one class that all four lanes share. ev_vrf still
+has a class per lane, because its ``LANE`` parameter differs, and the
+reduction unit's FMA has its own ev_fma class. The root class went from
+325 MB to 152 MB of C++. The run-once code (81 MB of the 282 MB) runs only
+at the start of a test. Compiled alone, without the precompiled header, two
+of its largest files took 15.6 and 18.5 s of CPU at ``-O0`` against 20.8 and
+28.4 s at ``-O1``. About 13 s of each is the shared header, which the build
+reads precompiled. The two changes were built only together, so
+their shares of the saving are not known. The wall times differ more than the
+CPU times, because the load changed between the two builds, and the peak is
+Verilator's own pass in both.
+
+The ten tests passed on both binaries and ended at the same cycles. Their
+CPU times differ by less than the load moved them (``red_widen_limits`` took
+211 s against 202 s, ``trace_int_fixed`` 94 s against 110 s), so we count
+the tests as no slower, and build and tests together took 2,995 s of CPU
+against 3,690 s. The load was 10 to 15 during the first binary's tests and 6
+to 14 during the second's, and the runner started some of the second
+binary's tests beside another on cores it measured idle. Of the other 110
+tests of the list, the 71 that were run on the new binary, two at a time,
+passed, and the remaining 39 were not run on it. The instrumented build of
+``make coverage`` was not run with these flags.
+
 Before that run, the 122 top-level tests that ``dv/tests/top.list`` then held were
 timed on a plain build of the tree of the time, two at a time, with ``DVTOP_COVDIR`` set as ``make coverage``
 sets it, while other jobs kept the machine at a load of 7 to 12. They took
