@@ -299,8 +299,9 @@ agrees with the simulation, and bit 3 of `resp_value_o`, a data bit that is
 not reset, was proved neither 0 nor 1 and failed the check.
 
 The ev_fma and ev_fdiv rows are of the RTL of commit f7e007c, synthesized
-and checked with the flow of this tree. ev_ialu and ev_cvt have not been
-synthesized alone, so neither check has run on them. The other netlists were
+and checked with the flow of this tree. ev_fma has since been split into its
+two layout halves, so its row is of the older RTL. The ev_ialu and ev_cvt rows
+are of the RTL of commit df1c675. The other netlists were
 synthesized from the RTL of commit d990599, one synthesis at a time on a
 machine shared with other builds, and the reset check was run on them. The
 netlist-sim results are of the netlists of commit 06b6e67. The sb netlist is
@@ -312,16 +313,17 @@ is lane 0, and lanes 1 to 3 stay RTL. The lane was synthesized again from
 the RTL of commit f1bb71f, beside a layout and a testbench build, and its
 row gives that run. The reset checks of the other units were not run again
 after the proofs were cut down, and of them only the sb check needed a
-proof. Since commit d990599 only the bound checkers of ev_cmt, ev_sb, ev_red
-and ev_perm have changed, so their netlists stand for the current RTL.
-ev_seq and ev_lsu have changed since, and their rows are of the older RTL.
-The lane RTL has not changed since commit f1bb71f.
+proof. Since commit d990599 only the bound checkers of ev_cmt, ev_sb and
+ev_perm have changed, so their netlists stand for the current RTL. ev_seq
+and ev_lsu have changed since, and so has the ev_fma inside ev_red's sum
+engine, so their rows are of the older RTL. Since commit f1bb71f the lane
+has changed only in its ev_fma, which was split into two halves.
 
 | unit | netlist (cells, flip-flops, worst slack) | synthesis time, peak memory | netlist-sim tests | netlist-sim result | xreset outputs checked | bits X in simulation | bits proved | xreset result | make targets |
 |---|---|---|---|---|---|---|---|---|---|
 | ev_fma (ev_fma_syn) | 42,406 cells, 2,582 flip-flops, +765.8 ps | 6 min 4 s, 0.89 GB | `smoke`, `fma_fp16`, `fma_fp64` | not run | 1 (1 bit): `out_valid_o` | none | none needed | pass, 21 s and 0.48 GB | `make synth-fma`, `make netlist-sim UNIT=fma`, `make netlist-xreset UNIT=fma` |
-| ev_ialu (ev_ialu_syn) | not synthesized | | `smoke`, `int_extremes`, `fixed_point` | not run | 1 (1 bit): `out_valid_o` | | | not run | `make synth-ialu`, `make netlist-sim UNIT=ialu`, `make netlist-xreset UNIT=ialu` |
-| ev_cvt (ev_cvt_syn) | not synthesized | | `smoke`, `fp_convert` | not run | 1 (1 bit): `out_valid_o` | | | not run | `make synth-cvt`, `make netlist-sim UNIT=cvt`, `make netlist-xreset UNIT=cvt` |
+| ev_ialu (ev_ialu_syn) | 35,648 cells, 2,234 flip-flops, +698.7 ps | 4 min 19 s, 0.25 GB | `smoke`, `int_extremes`, `fixed_point` | not run | 1 (1 bit): `out_valid_o` | none | none needed | pass, 15 s and 0.41 GB | `make synth-ialu`, `make netlist-sim UNIT=ialu`, `make netlist-xreset UNIT=ialu` |
+| ev_cvt (ev_cvt_syn) | 23,742 cells, 1,887 flip-flops, +1,115.8 ps | 1 min 49 s, 0.21 GB | `smoke`, `fp_convert` | not run | 1 (1 bit): `out_valid_o` | none | none needed | pass, 15 s and 0.27 GB | `make synth-cvt`, `make netlist-sim UNIT=cvt`, `make netlist-xreset UNIT=cvt` |
 | ev_fdiv (ev_fdiv_syn) | 35,424 cells, 1,749 flip-flops, +885.0 ps | 7 min 32 s, 0.27 GB | `smoke`, `trace_fp_cvt_div`, `wrport_div` | not run | 3 (3 bits): `in_ready_o`, `out_valid_o`, `out_soon_o` | none | none needed | pass, 24 s and 0.40 GB | `make synth-fdiv`, `make netlist-sim UNIT=fdiv`, `make netlist-xreset UNIT=fdiv` |
 | ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 7 s, 0.16 GB | `smoke`, `flags` | pass (both) | 8 (8 bits): `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | none | none needed | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
 | ev_seq | 56,632 cells, 9,356 flip-flops, +668.4 ps | 3 min 24 s, not measured | `smoke`, `hazards` | not run | 13 (13 bits): `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | none | none needed | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
@@ -752,13 +754,12 @@ stores used single-beat transfers, and it passes with the store bursts.
   hand-written wrappers of ev_perm and ev_red have not been compiled. The
   lane's wrapper, which keeps lanes 1 to 3 as RTL through a renamed copy of
   ev_lane, has not been run at all.
-- `make netlist-xreset` passes on ev_fma, ev_fdiv, ev_cmt, ev_seq, ev_sb,
-  ev_red, ev_perm, ev_lsu and ev_lane (see Netlist checks by unit). It has
-  not run on ev_ialu and ev_cvt, which have not been synthesized alone. The
-  checks of ev_cmt, ev_seq, ev_sb, ev_red, ev_perm and ev_lsu ran on
+- `make netlist-xreset` passes on every unit (see Netlist checks by unit).
+  The checks of ev_cmt, ev_seq, ev_sb, ev_red, ev_perm and ev_lsu ran on
   netlists of commit d990599, before the proofs were cut to the bit's cone,
-  and were not run again. The synthesized RTL of ev_seq and ev_lsu has
-  changed since.
+  and were not run again. The synthesized RTL of ev_seq, ev_lsu, ev_red and
+  the lane (through ev_fma) has changed since, and so has that of ev_fma
+  since its own netlist (commit f7e007c).
 - In the ev_sb_core netlist, bit 147 of `src_lim_o` (ID 5, source slot 1,
   bit 0) is X in Icarus after the one reset edge and known from the next edge
   on, although the RTL resets that register synchronously. The platform's
