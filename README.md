@@ -215,7 +215,20 @@ synthesize each of them through a wrapper in `syn/<unit>/` that gives it the
 tag the lane gives it (`fma_tag_t` or `unit_tag_t`) under the unit's own port
 names, so the netlist maps straight onto the RTL ports. The four lanes share
 one module of each unit, so in `make netlist-sim` the netlist takes the
-unit's place in every lane.
+unit's place in every lane. The FMA netlist also takes the place of the
+ev_fma inside ev_red's sum engine, whose tag is narrower than `fma_tag_t`.
+Verilator connects that tag zero-extended and takes the low bits of the
+result back, which is right only while the FMA carries its tag through
+unchanged. The width warnings of that connection are hidden by `-Wno-lint`
+of the testbench build, and the FMA build has not run.
+
+Verilator inlines the unit netlist into each of the four lanes, so a lane
+unit's netlist weighs four times in the build. With the ev_cvt netlist
+(`make netlist-sim UNIT=cvt DVTOP_JOBS=4`) the Verilator process peaked at
+4.52 GB, against 2.6 GB with the small ev_cmt netlist, and with its four compile
+jobs beside it the build's processes held 7.56 GB together (sampled every
+5 s). A larger lane unit can therefore need fewer compile jobs to stay
+within a given memory.
 
 `make netlist-xreset UNIT=<unit>` compiles the
 unit netlist in Icarus with the platform's cell models, so every flip-flop
@@ -323,7 +336,7 @@ has changed only in its ev_fma, which was split into two halves.
 |---|---|---|---|---|---|---|---|---|---|
 | ev_fma (ev_fma_syn) | 42,406 cells, 2,582 flip-flops, +765.8 ps | 6 min 4 s, 0.89 GB | `smoke`, `fma_fp16`, `fma_fp64` | not run | 1 (1 bit): `out_valid_o` | none | none needed | pass, 21 s and 0.48 GB | `make synth-fma`, `make netlist-sim UNIT=fma`, `make netlist-xreset UNIT=fma` |
 | ev_ialu (ev_ialu_syn) | 35,648 cells, 2,234 flip-flops, +698.7 ps | 4 min 19 s, 0.25 GB | `smoke`, `int_extremes`, `fixed_point` | not run | 1 (1 bit): `out_valid_o` | none | none needed | pass, 15 s and 0.41 GB | `make synth-ialu`, `make netlist-sim UNIT=ialu`, `make netlist-xreset UNIT=ialu` |
-| ev_cvt (ev_cvt_syn) | 23,742 cells, 1,887 flip-flops, +1,115.8 ps | 1 min 49 s, 0.21 GB | `smoke`, `fp_convert` | not run | 1 (1 bit): `out_valid_o` | none | none needed | pass, 15 s and 0.27 GB | `make synth-cvt`, `make netlist-sim UNIT=cvt`, `make netlist-xreset UNIT=cvt` |
+| ev_cvt (ev_cvt_syn) | 23,742 cells, 1,887 flip-flops, +1,115.8 ps | 1 min 49 s, 0.21 GB | `smoke`, `fp_convert` | pass (both), build 18 min 40 s and 4.52 GB | 1 (1 bit): `out_valid_o` | none | none needed | pass, 15 s and 0.27 GB | `make synth-cvt`, `make netlist-sim UNIT=cvt`, `make netlist-xreset UNIT=cvt` |
 | ev_fdiv (ev_fdiv_syn) | 35,424 cells, 1,749 flip-flops, +885.0 ps | 7 min 32 s, 0.27 GB | `smoke`, `trace_fp_cvt_div`, `wrport_div` | not run | 3 (3 bits): `in_ready_o`, `out_valid_o`, `out_soon_o` | none | none needed | pass, 24 s and 0.40 GB | `make synth-fdiv`, `make netlist-sim UNIT=fdiv`, `make netlist-xreset UNIT=fdiv` |
 | ev_cmt | 6,762 cells, 1,003 flip-flops, +1,113.9 ps | 7 s, 0.16 GB | `smoke`, `flags` | pass (both) | 8 (8 bits): `resp_in.ready`, `resp_in.spare`, `sb.free_valid`, `resp_valid_o`, `fflags_valid_o`, `vxsat_valid_o`, `drained_o`, `mem_busy_o` | none | none needed | pass | `make synth-cmt`, `make netlist-sim UNIT=cmt`, `make netlist-xreset UNIT=cmt` |
 | ev_seq | 56,632 cells, 9,356 flip-flops, +668.4 ps | 3 min 24 s, not measured | `smoke`, `hazards` | not run | 13 (13 bits): `issue_ready_o`, `idle_o`, the valids of `resp`, `chk`, `ld`, `st`, `perm`, `red`, `sb.alloc` and `uop`, and the `v0_busy` of `chk`, `ld` and `st` | none | none needed | pass | `make synth-seq`, `make netlist-sim UNIT=seq`, `make netlist-xreset UNIT=seq` |
@@ -344,9 +357,10 @@ at the test's mid-run reset are left unchecked by the testbench). The build took
 5 min 47 s and 1.56 GB. The ev_fdiv testbench reads a state register inside
 the unit, so it does not build on the netlist.
 
-The times are those of `/usr/bin/time` around each make target, except for
-the synthesis of seq, whose time is from the build slot's log and whose
-memory was not measured. The peak memory is that of the largest process.
+The times are those of `/usr/bin/time` around each make target (for
+netlist-sim, around its testbench build, which `build.time` in the unit's
+folder records), except for the synthesis of seq, whose time is from the
+build slot's log and whose memory was not measured. The peak memory is that of the largest process.
 The synthesis times of the units from commit d990599 are about a fifth of
 those of earlier runs of the same targets, and the cause was not looked into.
 
@@ -737,14 +751,18 @@ stores used single-beat transfers, and it passes with the store bursts.
   between units stays RTL in every build, and a unit netlist is synthesized on
   its own, with ideal port timing. Without `UNIT`, `make netlist-xreset` runs
   no proofs and fails on any X bit.
-- `make netlist-sim` has run on one unit only. With the ev_cmt netlist in
+- `make netlist-sim` has run on two units only. With the ev_cmt netlist in
   place of its RTL, `smoke` and `flags` pass (`make netlist-sim UNIT=cmt`).
-  The testbench build took 56 minutes and 2.6 GB at a low priority on a
-  loaded machine. The builds of ev_fma, ev_ialu, ev_cvt, ev_fdiv, ev_seq,
+  That testbench build took 56 minutes and 2.6 GB at a low priority on a
+  loaded machine. With the ev_cvt netlist in every lane, `smoke` and
+  `fp_convert` pass (`make netlist-sim UNIT=cvt`), and the build took
+  18 min 40 s and 4.52 GB on the shared machine. The builds of ev_fma, ev_ialu, ev_fdiv, ev_seq,
   ev_sb, ev_red, ev_perm, the lane and ev_lsu have not run. Each needs a
-  testbench build, and every unit but ev_fma and ev_fdiv a unit synthesis
-  first, in the build slot that the layouts and the coverage run also use,
-  and the slot was not free for them on the shared machine. The generated
+  testbench build of about 20 minutes on the shared machine, and every unit
+  but ev_ialu a unit synthesis of the current RTL first, in the build slot
+  that the layouts and other testbench builds also use, and the slot had no
+  time left for them. The generated wrappers of ev_ialu and ev_cvt were
+  elaborated in ev_top with slang without an error. The generated
   wrappers of ev_cmt and ev_seq were read, and the order in which the
   unpacked row limits are streamed into a netlist port was checked against
   Yosys in a small Verilator run. The generated wrappers of ev_fma and
