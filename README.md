@@ -531,10 +531,12 @@ larger cap would not change them.
 | `ialu` | `ev_ialu_lane` | 36,941 | 39,771 | 4,975.5 | 42.1% | +327.0 / +54.0 | +1,248.0 / +24.7 | 0 | 26.2 min | pass |
 | `fdiv` | `ev_fdiv_lane` | 35,884 | 36,983 | 4,162.3 | 41.0% | +59.7 / +91.6 | +1,353.4 / +48.9 | 0 | 35.7 min | pass |
 | `lsu_rd_asm` | `ev_lsu_rd_asm` | 15,334 | 17,425 | 2,210.3 | 44.0% | +820.1 / +38.9 | +1,191.7 / +30.2 | 0 | 96.4 min | pass |
+| `fma_front` | `ev_fma_front_lane` | 20,259 | 21,872 | 2,626.6 | 41.9% | +624.9 / +42.7 | +1,386.6 / +32.0 | 0 | 91.6 min | pass |
 
 Every signal net of these blocks is routed. The router needed five passes on
 `red_int` (2,206, 320, 301, 3 and 0 violations) and on `lsu_rd_asm` (3,993,
-432, 205, 1 and 0). The detailed routing of `lsu_rd_asm` took 70 minutes on
+432, 205, 1 and 0), and seven on `fma_front` (4,013, 463, 273, 5, 3, 3 and 0),
+which ran with four threads (`NUM_CORES=4`). The detailed routing of `lsu_rd_asm` took 70 minutes on
 the flow's two threads and at most 5.4 GB, and its clock tree step placed
 1,470 hold buffers. Its detailed routing was
 stopped once when the memory that the machine had free fell under 3 GB, and
@@ -852,8 +854,10 @@ stores used single-beat transfers, and it passes with the store bursts.
   90% of the RTL's lines or branches or on a test-plan cover bin that is
   neither hit nor listed in `dv/coverage_exclusions.txt`. It passed one whole
   run (99.97% of lines, 99.8% of branches, every bin hit or listed) on the RTL
-  before the split of ev_fma, and runs outside CI. Two lines and five branches
-  are not hit (see Code coverage) and have no test yet.
+  before the split of ev_fma, and runs outside CI. Of the two lines and five
+  branch arms it missed, three now have unit tests that hit them and two are
+  listed as unreachable (see Code coverage). A whole run has not been made
+  since.
 - Mutant row M042 survives and is waived as equivalent. eqy cannot prove it,
   because it matches registers by name and the mutated reset value makes the
   walk state differ. A miter of the two address generators from reset was
@@ -903,9 +907,9 @@ stores used single-beat transfers, and it passes with the store bursts.
   counts at 5 bits. It now compares them at their full width, and
   `make -f dv/unit/lsu/lsu.mk test-lsu` passes with it. The whole
   `make lint` and a CI run with the longer lint have not been run.
-- The twins of the proofs (`doc/verification.rst`, Proofs) have run in the
-  sb, FMA and reduction unit tests. `a_lop_top_zero`, `a_raw_row`,
-  `a_waw_row` and `a_war_row` have not yet run in a top-level test.
+- The twins of the proofs (`doc/verification.rst`, Proofs) run in the sb,
+  FMA and reduction unit tests and, through `rtl/ev_top_chk.f`, in every
+  top-level test of `make ci`.
 - `make lint` now begins with `make lint-format`, the Verible check of every
   file under `rtl/`. The whole `make lint` passes, in 7.2 minutes at a load
   of 12 to 13, of which the format check took 10 s. A CI run with it has not
