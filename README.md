@@ -532,11 +532,13 @@ larger cap would not change them.
 | `fdiv` | `ev_fdiv_lane` | 35,884 | 36,983 | 4,162.3 | 41.0% | +59.7 / +91.6 | +1,353.4 / +48.9 | 0 | 35.7 min | pass |
 | `lsu_rd_asm` | `ev_lsu_rd_asm` | 15,334 | 17,425 | 2,210.3 | 44.0% | +820.1 / +38.9 | +1,191.7 / +30.2 | 0 | 96.4 min | pass |
 | `fma_front` | `ev_fma_front_lane` | 20,259 | 21,872 | 2,626.6 | 41.9% | +624.9 / +42.7 | +1,386.6 / +32.0 | 0 | 91.6 min | pass |
+| `fma_back` | `ev_fma_back_lane` | 22,939 | 25,611 | 2,883.5 | 43.2% | +440.6 / +38.7 | +1,527.5 / +28.8 | 0 | 50.2 min | pass |
 
 Every signal net of these blocks is routed. The router needed five passes on
 `red_int` (2,206, 320, 301, 3 and 0 violations) and on `lsu_rd_asm` (3,993,
-432, 205, 1 and 0), and seven on `fma_front` (4,013, 463, 273, 5, 3, 3 and 0),
-which ran with four threads (`NUM_CORES=4`). The detailed routing of `lsu_rd_asm` took 70 minutes on
+432, 205, 1 and 0), and seven on `fma_front` (4,013, 463, 273, 5, 3, 3 and 0) and `fma_back`
+(6,607, 1,055, 810, 13, 1, 1 and 0). The two FMA halves ran with four
+threads (`NUM_CORES=4`). The detailed routing of `lsu_rd_asm` took 70 minutes on
 the flow's two threads and at most 5.4 GB, and its clock tree step placed
 1,470 hold buffers. Its detailed routing was
 stopped once when the memory that the machine had free fell under 3 GB, and
@@ -579,14 +581,6 @@ The other blocks have not passed:
   it had 14,658 cells, a worst setup slack of +344.0 ps and hold slack of
   +153.5 ps. A second run at 30% has not been started, because the layout
   runs were stopped after `lsu_rd_asm` to give the machine to `make coverage`.
-- `fma_front` and `fma_back`, the halves of the FMA, have not been laid out,
-  and their cell counts are not known yet. The FMA was laid out whole in an
-  earlier run (`fma`, 42,614 cells after synthesis, 45,112 after layout,
-  +467.9 / +52.7 ps at WC, +1,371.3 / +26.4 ps at BC, no DRC violation),
-  which passed the 50,000-cell limit of that time but is over the
-  40,000-cell one. The unit's own testbench and the lane testbench with the
-  real FMA pass on the two halves (`make -f dv/unit/fma/fma.mk test-fma`,
-  `make -f dv/unit/lane/lane.mk test-lane-fma`).
 - `perm_cmp` was started once in an earlier run and stopped 10 minutes later,
   still in the technology mapping of its synthesis, when the memory that the
   machine had free fell under 3 GB. It has no cell count yet.
@@ -822,11 +816,10 @@ stores used single-beat transfers, and it passes with the store bursts.
   row buffer (8 rows, 2,472 bits), the segment buffer and the store
   interleave (2 banks of 8 rows, 4,096 bits each) are at or under the
   4,096-bit limit and stay in flip-flops.
-- `make pnr` has laid out nine blocks to the end within the 40,000-cell
-  limit, ev_cmt, ev_red_int, ev_v0_bcast, the lane joins, three of the
-  lane's four arithmetic units and the row assembly of the read pipe. The FMA passed as one block, but at 42,614
-  cells it is over the limit, and its two halves have not been laid out yet.
-  ev_v0_bcast meets hold only with 806 hold buffers, because one minimum
+- `make pnr` has laid out eleven blocks to the end within the 40,000-cell
+  limit: ev_cmt, ev_red_int, ev_v0_bcast, the lane joins, the lane's four
+  arithmetic units (the FMA as its two halves) and the row assembly of the
+  read pipe. ev_v0_bcast meets hold only with 806 hold buffers, because one minimum
   input delay serves both corners. Most blocks have not been laid out. The
   detailed routing of ev_lsu_rd_req needed more than 14 GB and was ended by
   the out-of-memory killer. `ev_seq`, `ev_lsu_rd` and `ev_fma` are over the
