@@ -1450,33 +1450,45 @@ Stage times
 ~~~~~~~~~~~
 
 The latest ``.ci/run`` ran on a clean clone with an empty ``HOME``, pinned to
-six of the eight cores (``taskset -c 0-5``, so ``JOBS=6``), while a layout and
-an instrumented ``make coverage`` run used the machine as well. It passed all
-139 checks in 2,700 s (45.0 minutes) with 11,692 s of CPU. Its lines ended as
-follows (wall and CPU time of the line, and when its chain ended):
+two of the eight cores (``taskset -c 0,1 bash .ci/run``, so ``JOBS=2``),
+while a layout ran on four of the other cores. It passed all 139 checks in
+5,096 s (84.9 minutes, against the 90 of the budget) with 8,202 s of CPU
+(7,983 s user, 219 s system) and at most 3.2 GB in one process. Its lines
+ended as follows (wall and CPU time of the line, and when its chain ended):
 
 ================================== ============ ============ ================
 line                               time (s)     CPU (s)      chain ended (s)
 ================================== ============ ============ ================
-``build:top``, four cores          933          2,617
-top-level tests, 120 lines         6 to 74      2,118        2,700
-``red_unit``                       596          953
-``lane_unit``                      274          417
-other unit tests, 12 lines         7 to 152     1,083        2,651
-``lint``                           398          399
-``elab``                           571          1,087
-``formal``                         125          229
-``docs``                           4            4            2,237
-``mutants``, schema copies         733          2,787        1,666
+``build:top``, two cores           978          1,704
+top-level tests, 120 lines         0.5 to 164   2,155        5,096
+``red_unit``                       423          656
+``lane_unit``                      226          289
+other unit tests, 12 lines         10 to 137    876          3,546
+``lint``                           378          379
+``elab``                           284          513
+``formal``                         142          263
+``docs``                           4            4            5,042
+``mutants``, schema copies         957          1,356        1,936
 ================================== ============ ============ ================
 
-The mutant stage ran one schema copy per unit and killed every row but M042,
-which is waived. With the LSU testbench's progress watchdog, the four ev_lsu
-rows that used to end at its global time-out were killed in 2.1 minutes
-(M022) and in seconds (M023, M027, M029). The scheduler started the
-elaboration and later unit tests on cores that it measured idle. The
-top-level tests were queued behind the unit tests and started about 20
-minutes after their build had ended.
+The mutant stage killed every row but M042, which is waived, in 15.9 minutes
+of run time and 22.6 minutes of CPU summed over the rows. The longest
+top-level tests were ``red_widen_limits`` (164 s) and ``segidx_fields``
+(155 s). On eight cores the CI of the previous version, before the changes
+below, took 1,616 s; this version was not run on eight idle cores.
+
+The run before, on the version without the changes below, was pinned to six
+cores while a layout and an instrumented ``make coverage`` run shared the
+machine. It passed in 2,700 s with 11,692 s of CPU: ``build:top`` 2,617 s,
+the top-level tests 2,118 s, ``red_unit`` 953 s, ``lane_unit`` 417 s, the
+other unit tests 1,083 s, ``lint`` 399 s, ``elab`` 1,087 s, ``formal`` 229 s
+and the mutant stage 2,787 s of CPU. Its top-level tests were queued behind
+the unit tests and started about 20 minutes after their build had ended.
+The cuts since then are the top-level build flags, the elaboration over port
+arcs (see Elaboration cost), the ev_seq progress watchdog, the ev_red mutant rows
+on the FP sums alone and the lane unit testbench at ``-O0``. Their separate
+figures follow, each taken on the loaded machine, so the two runs differ by
+load as well.
 
 The unit-test lines of that run are mostly builds. Summed over the runs of
 each test, Verilator reported 107 s of simulation CPU for ``red_unit``
@@ -1511,12 +1523,6 @@ at ``-O0``. Each figure is one run on a loaded machine, so the difference of
 dv/unit/perm/perm.mk test-perm`` took 230 s of CPU at ``-O0`` (174 s in its
 three seeds) and 96 s at its own flags (12 s), so it keeps them. The other
 unit testbenches were not tried at ``-O0``.
-
-At 11,692 s of CPU, two cores need at least 97 minutes, so the run pinned to
-two cores was not made. The CPU times above were taken on a loaded machine.
-The top-level build took 2,617 s of CPU here, where an earlier build on a
-quieter machine took about 1,650 s, so the figure on two idle cores is not
-known.
 
 The flags of the top-level build were then measured on the same shared
 machine, at a load of 10 to 16 with every job pinned to six cores and ccache
