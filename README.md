@@ -533,12 +533,13 @@ larger cap would not change them.
 | `lsu_rd_asm` | `ev_lsu_rd_asm` | 15,334 | 17,425 | 2,210.3 | 44.0% | +820.1 / +38.9 | +1,191.7 / +30.2 | 0 | 96.4 min | pass |
 | `fma_front` | `ev_fma_front_lane` | 20,259 | 21,872 | 2,626.6 | 41.9% | +624.9 / +42.7 | +1,386.6 / +32.0 | 0 | 91.6 min | pass |
 | `fma_back` | `ev_fma_back_lane` | 22,939 | 25,611 | 2,883.5 | 43.2% | +440.6 / +38.7 | +1,527.5 / +28.8 | 0 | 50.2 min | pass |
+| `lane_red` | `ev_lane_red` | 20,302 | 20,991 | 2,776.0 | 41.6% | +492.7 / +47.2 | +1,039.7 / +34.1 | 0 | 43.2 min | pass |
 
 Every signal net of these blocks is routed. The router needed five passes on
 `red_int` (2,206, 320, 301, 3 and 0 violations) and on `lsu_rd_asm` (3,993,
 432, 205, 1 and 0), and seven on `fma_front` (4,013, 463, 273, 5, 3, 3 and 0) and `fma_back`
-(6,607, 1,055, 810, 13, 1, 1 and 0). The two FMA halves ran with four
-threads (`NUM_CORES=4`). The detailed routing of `lsu_rd_asm` took 70 minutes on
+(6,607, 1,055, 810, 13, 1, 1 and 0), and on `lane_red` (4,485, 541, 254, 3,
+2, 2 and 0). These three ran with four threads (`NUM_CORES=4`). The detailed routing of `lsu_rd_asm` took 70 minutes on
 the flow's two threads and at most 5.4 GB, and its clock tree step placed
 1,470 hold buffers. Its detailed routing was
 stopped once when the memory that the machine had free fell under 3 GB, and
@@ -598,7 +599,7 @@ The other blocks have not passed:
   chose each output byte among 32 positions came to 31,609 cells in
   `lsu_rd_pick`, and the present one, which takes each output byte straight
   from its source bytes, to 12,717.
-- `perm_mwr`, `lane_red`, `vrf_bank`, `lsu_chk`, `seq_iq`, `sb`, `red_fsum`,
+- `perm_mwr`, `vrf_bank`, `lsu_chk`, `seq_iq`, `sb`, `red_fsum`,
   `perm_pass`, `perm_plan`, `perm_cmp`, `lsu_rd_row` and `lsu_wr` have not
   been started, for the same reason. `make synth` (before placement, about
   7% below the flow's own count on `ev_cmt`) counts 17,615 cells for
@@ -816,10 +817,10 @@ stores used single-beat transfers, and it passes with the store bursts.
   row buffer (8 rows, 2,472 bits), the segment buffer and the store
   interleave (2 banks of 8 rows, 4,096 bits each) are at or under the
   4,096-bit limit and stay in flip-flops.
-- `make pnr` has laid out eleven blocks to the end within the 40,000-cell
+- `make pnr` has laid out twelve blocks to the end within the 40,000-cell
   limit: ev_cmt, ev_red_int, ev_v0_bcast, the lane joins, the lane's four
-  arithmetic units (the FMA as its two halves) and the row assembly of the
-  read pipe. ev_v0_bcast meets hold only with 806 hold buffers, because one minimum
+  arithmetic units (the FMA as its two halves), its reduction engine and the
+  row assembly of the read pipe. ev_v0_bcast meets hold only with 806 hold buffers, because one minimum
   input delay serves both corners. Most blocks have not been laid out. The
   detailed routing of ev_lsu_rd_req needed more than 14 GB and was ended by
   the out-of-memory killer. `ev_seq`, `ev_lsu_rd` and `ev_fma` are over the
