@@ -30,10 +30,13 @@ DVTOP_GROUPS ?= 24
 # of the root class, because the build then took a quarter less CPU and the tests were no slower.
 DVTOP_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 DVTOP_VLT := dv/top.vlt
+# A checker's $fatal or $error at elaboration is only a warning under -Wno-fatal, so
+# -Werror-USERFATAL and -Werror-USERERROR turn them back into errors. The unit testbench
+# builds pass the same flags.
 DVTOP_FLAGS := --binary --timing --assert --coverage-user $(DVTOP_VLT) $(DVTOP_OPT) $(COV_VFLAGS) \
   -j $(DVTOP_JOBS) --build-jobs $(DVTOP_JOBS) \
   --output-groups $(DVTOP_GROUPS) --top-module ev_tb_top \
-  -Wno-fatal -Wno-lint -Wno-style -Idv/tb \
+  -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style -Idv/tb \
   --x-assign unique --x-initial unique
 
 .PHONY: test-top test-top-long dvtop-build

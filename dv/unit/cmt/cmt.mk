@@ -11,7 +11,7 @@ CMT_SEEDS ?= 1 2 3 4 5
 
 $(CMT_SIM): $(COV_MODE) dv/unit/cmt/tb.f dv/unit/cmt/ev_cmt_tb.sv $(wildcard rtl/cmt/*) rtl/ev_pkg.sv
 	mkdir -p $(CMT_DIR)
-	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module ev_cmt_tb -Mdir $(CMT_DIR)/obj -f dv/unit/cmt/tb.f \
 	  > $(CMT_DIR)/build.log 2>&1 || { tail -40 $(CMT_DIR)/build.log; exit 1; }
 

@@ -20,7 +20,7 @@ CVT_DEPS := rtl/ev_pkg.sv rtl/fma/ev_lzc.sv $(wildcard rtl/cvt/*.sv) rtl/cvt/ev_
 
 $(CVT_SIM): $(COV_MODE) $(CVT_DEPS)
 	mkdir -p $(CVT_DIR)/obj
-	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module tb_ev_cvt -Mdir $(CVT_DIR)/obj -MAKEFLAGS "OPT_FAST=-O2" \
 	  rtl/ev_pkg.sv rtl/fma/ev_lzc.sv -f rtl/cvt/ev_cvt.f -f rtl/cvt/ev_cvt_chk.f \
 	  dv/unit/cvt/tb_ev_cvt.sv \

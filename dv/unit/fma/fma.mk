@@ -27,7 +27,7 @@ fma-sim: $(FMA_SIM)
 # $(1) object folder, $(2) extra Verilator options
 define fma_build
 	mkdir -p $(1)
-	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint \
+	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint \
 	  -Wno-style --top-module tb_ev_fma -Mdir $(1) $(2) \
 	  rtl/ev_pkg.sv $(FMA_RTL) $(FMA_TB) > $(1)/build.log 2>&1 \
 	  || { tail -40 $(1)/build.log; exit 1; }

@@ -13,7 +13,7 @@ IALU_TB := dv/unit/ialu/ev_ialu_ref_pkg.sv dv/unit/ialu/tb_ev_ialu.sv
 
 $(IALU_SIM): $(COV_MODE) rtl/ev_pkg.sv $(IALU_TB) $(wildcard rtl/ialu/*)
 	mkdir -p $(IALU_DIR)
-	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique --top-module tb_ev_ialu -Mdir $(IALU_DIR)/obj \
 	  rtl/ev_pkg.sv -f rtl/ialu/ev_ialu.f -f rtl/ialu/ev_ialu_chk.f $(IALU_TB) \
 	  > $(IALU_DIR)/build.log 2>&1 || { tail -40 $(IALU_DIR)/build.log; exit 1; }

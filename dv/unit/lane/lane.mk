@@ -11,7 +11,7 @@ LANE_SEEDS := 1 2 3 4
 # The build is most of the test. At -O0 the test took 287 s of CPU (91 s of it the four
 # seeds), at -O1 329 s (13 s) and with -O1 for the fast code only 341 s (18 s).
 MODEL_OPT ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
-LANE_VFLAGS := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+LANE_VFLAGS := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
   --top-module tb_ev_lane $(MODEL_OPT)
 
 .PHONY: test-lane test-lane-fma

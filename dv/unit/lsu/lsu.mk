@@ -13,7 +13,7 @@ lsu-sim: $(LSU_SIM)
 
 $(LSU_SIM): $(COV_MODE) dv/unit/lsu/tb.f dv/unit/lsu/*.sv rtl/lsu/*.sv rtl/lsu/*.f
 	mkdir -p $(LSU_DIR)
-	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module tb_ev_lsu -Mdir $(LSU_DIR)/obj -f dv/unit/lsu/tb.f > $(LSU_DIR)/build.log 2>&1 \
 	  || { tail -40 $(LSU_DIR)/build.log; exit 1; }
 
@@ -37,7 +37,7 @@ LSU_PLANQ_SIM := $(LSU_DIR)/planq/Vtb_ev_lsu_planq
 $(LSU_PLANQ_SIM): $(COV_MODE) dv/unit/lsu/planq.f dv/unit/lsu/tb_ev_lsu_planq.sv rtl/lsu/ev_lsu_planq*.sv \
   rtl/common/ev_fifo*.sv rtl/common/ev_ram_1r1w.sv
 	mkdir -p $(LSU_DIR)/planq
-	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module tb_ev_lsu_planq -Mdir $(LSU_DIR)/planq -f dv/unit/lsu/planq.f \
 	  > $(LSU_DIR)/planq/build.log 2>&1 || { tail -40 $(LSU_DIR)/planq/build.log; exit 1; }
 

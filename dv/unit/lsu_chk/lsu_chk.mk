@@ -12,7 +12,7 @@ LSU_CHK_RUNS := 1:6:3000 2:1:3000 3:40:2000 4:12:5000
 $(LSU_CHK_SIM): $(COV_MODE) dv/unit/lsu_chk/tb.f dv/unit/lsu_chk/tb_ev_lsu_chk.sv $(wildcard rtl/lsu/ev_lsu_chk*) \
     rtl/lsu/ev_utlb.sv rtl/common/ev_ram_1r1w.sv rtl/common/ev_fifo.sv rtl/ev_pkg.sv
 	mkdir -p $(LSU_CHK_DIR)
-	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module tb_ev_lsu_chk -Mdir $(LSU_CHK_DIR)/obj -f dv/unit/lsu_chk/tb.f \
 	  > $(LSU_CHK_DIR)/build.log 2>&1 || { tail -40 $(LSU_CHK_DIR)/build.log; exit 1; }
 

@@ -11,7 +11,7 @@ PERM_SEEDS ?= 1 2 3
 
 $(PERM_SIM): $(COV_MODE) dv/unit/perm/tb.f dv/unit/perm/tb_ev_perm.sv $(wildcard rtl/perm/*) rtl/ev_pkg.sv
 	mkdir -p $(PERM_DIR)
-	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module tb_ev_perm -Mdir $(PERM_DIR)/obj -f dv/unit/perm/tb.f \
 	  > $(PERM_DIR)/build.log 2>&1 || { tail -40 $(PERM_DIR)/build.log; exit 1; }
 

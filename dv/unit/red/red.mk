@@ -33,7 +33,7 @@ $(RED_SIM): $(COV_MODE) dv/unit/red/tb.f dv/unit/red/tb_ev_red.sv dv/unit/red/tb
   rtl/lane/ev_lane_pkg.sv rtl/lane/ev_lane_red.sv rtl/if/ev_red_lane_if.sv rtl/ev_pkg.sv \
   dv/unit/red/red_hier.vlt
 	mkdir -p $(RED_DIR)
-	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module tb_ev_red $(MODEL_OPT) $(COV_VFLAGS) $(RED_HIER) -Mdir $(RED_DIR)/obj -f dv/unit/red/tb.f \
 	  > $(RED_DIR)/build.log 2>&1 || { tail -40 $(RED_DIR)/build.log; exit 1; }
 

@@ -11,7 +11,7 @@ SB_SEEDS ?= 1 2 3
 
 $(SB_SIM): $(COV_MODE) dv/unit/sb/tb.f dv/unit/sb/ev_sb_tb.sv $(wildcard rtl/sb/*) rtl/ev_pkg.sv
 	mkdir -p $(SB_DIR)
-	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module ev_sb_tb -Mdir $(SB_DIR)/obj -f dv/unit/sb/tb.f \
 	  > $(SB_DIR)/build.log 2>&1 || { tail -40 $(SB_DIR)/build.log; exit 1; }
 

@@ -21,7 +21,7 @@ MODEL_OPT ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOB
 
 $(SEQ_SIM): $(COV_MODE) dv/unit/seq/tb.f $(SEQ_TB) $(wildcard rtl/seq/*) rtl/ev_pkg.sv
 	mkdir -p $(SEQ_DIR)
-	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(COV_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module ev_seq_tb -Idv/unit/seq $(MODEL_OPT) -Mdir $(SEQ_DIR)/obj -f dv/unit/seq/tb.f \
 	  > $(SEQ_DIR)/build.log 2>&1 || { tail -40 $(SEQ_DIR)/build.log; exit 1; }
 
