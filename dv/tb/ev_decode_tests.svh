@@ -175,11 +175,11 @@
   // first wrong register write of a failing seed
   task automatic test_decode_sweep();
     int count = 400;
-    int skipped = 0;
     bit step_dumps = $test$plusargs("STEP_DUMPS");
     void'($value$plusargs("DECODE_COUNT=%d", count));
     init_registers();
     u_issue.mode = MODE_STEP;
+    skip_unknown_start();
     for (int i = 0; i < count; i++) begin
       logic [31:0] insn;
       logic [63:0] rs1 = 0;
@@ -206,11 +206,6 @@
         insn = 32'(rnd64());
         if (rnd_pct(50)) insn[6:0] = 7'(rnd_range(0, 127));
       end
-      // the model cannot predict an access or a scalar answer that rests on unknown bytes
-      if (ev_ref_model_pkg::unknown_operand(insn)) begin
-        skipped++;
-        continue;
-      end
       u_issue.issue(insn, rs1, rs2);
       if (step_dumps)
         dump_and_check($sformatf("decode sweep after #%0d 0x%08h", u_issue.accepted - 1, insn));
@@ -218,11 +213,10 @@
     end
     u_issue.frm = FRM_RNE;
     settle("decode sweep");
+    skip_unknown_stop("decode sweep");
 
     tb_info($sformatf("decode sweep: %0d answers compared with the model, %0d of them illegal",
                       u_issue.responses, u_issue.illegal_expected));
-    tb_info($sformatf({"decode sweep: %0d drawn instructions skipped, their address, mask or",
-                       " scalar answer rests on register bytes the model does not know"}, skipped));
 
     // forms that the random draw rarely reaches
     for (int nf = 2; nf <= 8; nf++) begin

@@ -473,8 +473,7 @@
     init_registers();
     load_random_indices();
     u_issue.mode = mode;
-    u_issue.skipped_unknown = 0;
-    u_issue.skip_unknown = 1;
+    skip_unknown_start();
     vsetvli(32, 1, -1);
     for (int n = 0; n < count; n++) begin
       int p = rnd_range(0, 99);
@@ -494,9 +493,8 @@
         load_random_indices();
       end
     end
-    u_issue.skip_unknown = 0;
     u_issue.mode = MODE_STEP;
-    log_skipped_unknown("random segment and indexed stream");
+    skip_unknown_stop("random segment and indexed stream");
   endtask
 
   // Test processes

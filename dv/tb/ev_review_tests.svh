@@ -531,8 +531,7 @@
     init_registers();
     load_random_indices();
     u_issue.mode = mode;
-    u_issue.skipped_unknown = 0;
-    u_issue.skip_unknown = 1;
+    skip_unknown_start();
     vsetvli(32, 1, -1);
     for (int n = 0; n < count; n++) begin
       int p = rnd_range(0, 99);
@@ -556,7 +555,6 @@
         load_random_indices();
       end
     end
-    u_issue.skip_unknown = 0;
     u_issue.mode = MODE_STEP;
-    log_skipped_unknown("random review");
+    skip_unknown_stop("random review");
   endtask

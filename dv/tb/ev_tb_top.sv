@@ -299,6 +299,7 @@ module ev_tb_top;
   int test_processes = 0;
   int test_processes_done = 0;
   int tests_chosen = 0;
+  int skip_counts_printed = 0;
   bit test_start = 0;
 
   task automatic run_test(input string name);
@@ -306,6 +307,8 @@ module ev_tb_top;
     wait (test_processes_done == test_processes);
     if (tests_chosen == 0) tb_error($sformatf("unknown test %s", name));
     if (tests_chosen > 1) tb_error($sformatf("test %s runs in %0d processes", name, tests_chosen));
+    if ((name.substr(0, 6) == "random_" || name == "decode_sweep") && skip_counts_printed == 0)
+      tb_error($sformatf("random test %s printed no count of skipped draws", name));
   endtask
 
   // A process for one test task without arguments that vary by name

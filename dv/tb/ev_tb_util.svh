@@ -123,8 +123,16 @@
     u_issue.issue(enc_vleff(eew, vd, X_BASE, vm), va);
   endtask
 
-  // Count of draws a random stream left out
-  function automatic void log_skipped_unknown(string stream);
+  // Every random stream leaves out a draw whose address, mask or scalar answer rests on
+  // register bytes the model does not know, and prints how many it left out
+  function automatic void skip_unknown_start();
+    u_issue.skipped_unknown = 0;
+    u_issue.skip_unknown = 1;
+  endfunction
+
+  function automatic void skip_unknown_stop(string stream);
+    u_issue.skip_unknown = 0;
+    skip_counts_printed++;
     tb_info($sformatf({"%s: %0d drawn instructions skipped, their address, mask or scalar",
                        " answer rests on register bytes the model does not know"}, stream,
                       u_issue.skipped_unknown));

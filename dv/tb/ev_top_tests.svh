@@ -234,6 +234,7 @@
     end
     init_registers();
     u_issue.mode = mode;
+    skip_unknown_start();
     vsetvli(32, 1, -1);
     for (int n = 0; n < count; n++) begin
       int p = rnd_range(0, 99);
@@ -249,6 +250,7 @@
       end
     end
     u_issue.mode = MODE_STEP;
+    skip_unknown_stop("random stream");
   endtask
 
   // Chained FMA programs at one SEW

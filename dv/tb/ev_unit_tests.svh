@@ -780,6 +780,7 @@
     if (noisy) bus_noisy();
     init_registers();
     u_issue.mode = mode;
+    skip_unknown_start();
     vsetvli(32, 1, -1);
     for (int n = 0; n < count; n++) begin
       int p = rnd_range(0, 99);
@@ -798,6 +799,7 @@
       end
     end
     u_issue.mode = MODE_STEP;
+    skip_unknown_stop(red_pct != 0 ? "random reduction stream" : "random unit stream");
   endtask
 
   // Compares whose mask destination is still held by an older instruction: a masked

@@ -384,6 +384,7 @@
     if (step_dumps) mode = MODE_STEP;
     wr_prologue();
     u_issue.mode = mode;
+    skip_unknown_start();
     vsetvli(32, 1, -1);
     for (int n = 0; n < count; n++) begin
       int p = rnd_range(0, 99);
@@ -411,6 +412,7 @@
       end
     end
     u_issue.mode = MODE_STEP;
+    skip_unknown_stop("random write port stream");
   endtask
 
   `EV_TEST("wrport_load_perm", test_wrport_load_perm())
