@@ -136,7 +136,6 @@ module ev_lsu_segbuf
     end else begin
       if (in_fire) begin
         if (need_new) begin
-          if (open_q) full_q[open_bank] <= 1'b1;
           open_q <= 1'b1;
           fill_q <= !fill_q;
           final_q[fill_q] <= 1'b0;

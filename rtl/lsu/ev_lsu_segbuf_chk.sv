@@ -31,9 +31,8 @@ module ev_lsu_segbuf_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) (in_fire && use_row) |-> !full_q[target]);
 
   // The stream rows of a segment load come without a gap, so the last row of a group or the
-  // final entry has closed the open bank before a row of the next group arrives. The close
-  // of an open bank for a new group in ev_lsu_segbuf is never taken, which the coverage
-  // exclusions list.
+  // final entry has closed the open bank before a row of the next group arrives.
+  // ev_lsu_segbuf has no close for an open bank when a new group starts.
   a_open_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (in_fire && need_new) |-> !open_q);
 
