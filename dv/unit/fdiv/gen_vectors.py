@@ -409,21 +409,6 @@ def random_lines(op, width, count, seed, all_active=False):
         yield words(op, width, gen, rng, pairs, rm, active)
 
 
-def exhaustive_lines(op, width, seed):
-    """Every FP16 input of an estimate; an overflowing one under every rounding mode."""
-    rng = random.Random(f"{seed}:{op}:{width}:all")
-    gen = Generator(op, width, rng)
-    slots = 64 // width
-    inputs = list(range(1 << width))
-    for start in range(0, len(inputs), slots):
-        chunk = inputs[start:start + slots]
-        modes = [rng.randrange(5)]
-        if op == "rec7" and any((x & 0x7FFF) < 0x100 for x in chunk):
-            modes = range(5)
-        for rm in modes:
-            yield words(op, width, gen, rng, [(x, 0) for x in chunk], rm, (1 << slots) - 1)
-
-
 def integer_pairs_lines(op, seed):
     """Every pair of 8-bit operands of one integer divide, eight to a word."""
     rng = random.Random(f"{seed}:{op}:8:all")
@@ -433,31 +418,68 @@ def integer_pairs_lines(op, seed):
         yield words(op, 8, gen, rng, pairs[start:start + 8], 0, 0xFF)
 
 
+def check_estimates(path):
+    """Compares the estimate model with every line of an estimate vector file."""
+    code_op = {code: op for op, code in OP_CODE.items()}
+    code_sew = {code: sew for sew, code in SEW_CODE.items()}
+    lines = mismatches = 0
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            fields = text.split()
+            if len(fields) != 9:
+                sys.exit(f"{path}:{number}: unparsed line")
+            op, width = code_op[int(fields[0])], code_sew[int(fields[1])]
+            if op not in ("rec7", "rsqrt7"):
+                sys.exit(f"{path}:{number}: {op} is not an estimate")
+            fmt, rm = Fmt(width), int(fields[2])
+            vs2, active, result, flags = (int(f, 16) for f in fields[4:8])
+            mask = (1 << width) - 1
+            seen_result = seen_flags = 0
+            for slot in range(64 // width):
+                if active >> slot & 1:
+                    value, fl = estimate(fmt, op, vs2 >> (slot * width) & mask, rm)
+                    seen_result |= value << (slot * width)
+                    seen_flags |= fl
+                else:
+                    seen_result |= result & (mask << (slot * width))
+            lines += 1
+            if (seen_result, seen_flags) != (result, flags):
+                mismatches += 1
+                if mismatches <= 10:
+                    print(f"{path}:{number}: {op}_{width} rm {rm} vs2 {vs2:016x}: expected "
+                          f"{result:016x} flags {flags:02x}, model {seen_result:016x} "
+                          f"flags {seen_flags:02x}")
+    print(f"estimate model: {lines} lines, {mismatches} mismatches against {path}")
+    if lines == 0 or mismatches:
+        sys.exit(1)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=2000, help="elements per format and op")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--only", help="one op:width, for example sqrt:32")
     parser.add_argument("--ops", help="comma-separated ops, every width")
-    parser.add_argument("--exhaustive", action="store_true",
-                        help="every FP16 input of vfrec7 and vfrsqrt7")
     parser.add_argument("--exhaustive-int", action="store_true",
                         help="every pair of 8-bit operands of the integer divides")
     parser.add_argument("--all-active", action="store_true",
                         help="every slot active, so every element is checked")
+    parser.add_argument("--check-estimates", metavar="FILE",
+                        help="compare the estimate model with an estimate vector file")
     parser.add_argument("--out", default="-")
     args = parser.parse_args()
     for op, operand, result in SPEC_EXAMPLES:
         if estimate(Fmt(32), op, operand, 0)[0] != result:
             sys.exit(f"estimate model disagrees with the specification's {op} example")
+    if args.check_estimates:
+        check_estimates(args.check_estimates)
+        return
     out = sys.stdout if args.out == "-" else open(args.out, "w")
     if args.exhaustive_int:
         for op in INT_OPS:
             for line in integer_pairs_lines(op, args.seed):
-                out.write(line + "\n")
-    elif args.exhaustive:
-        for op in ("rec7", "rsqrt7"):
-            for line in exhaustive_lines(op, 16, args.seed):
                 out.write(line + "\n")
     else:
         selected = list(combos())

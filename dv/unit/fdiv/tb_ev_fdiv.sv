@@ -1,5 +1,5 @@
-// ev_fdiv unit testbench: word vectors from gen_vectors.py with random input
-// gaps, random output backpressure and an optional reset in mid-traffic
+// ev_fdiv unit testbench: word vectors from gen_vectors.py or Spike's estimate
+// file, with random input gaps, output backpressure and a reset in mid-traffic
 module tb_ev_fdiv;
   import ev_pkg::*;
 
@@ -198,14 +198,21 @@ module tb_ev_fdiv;
     end
   end
 
-  function automatic bit read_vector(int file, int line, output vector_t v);
+  // Next vector line; blank lines and lines starting with # are skipped
+  function automatic bit read_vector(int file, inout int line, output vector_t v);
+    string text;
     int op;
     int sew;
     int code;
     string name;
-    code = $fscanf(
-        file,
-        "%d %d %d %h %h %h %h %h %s\n",
+    forever begin
+      if ($fgets(text, file) == 0) return 0;
+      line++;
+      if (text.len() > 1 && text[0] != "#") break;
+    end
+    code = $sscanf(
+        text,
+        "%d %d %d %h %h %h %h %h %s",
         op,
         sew,
         v.rm,
@@ -216,7 +223,7 @@ module tb_ev_fdiv;
         v.flags,
         name
     );
-    if (code != 9) return 0;
+    if (code != 9) $fatal(1, "line %0d: unparsed vector line: %s", line, text);
     v.op   = fdiv_op_e'(op);
     v.sew  = vsew_e'(sew);
     v.name = name;
@@ -257,9 +264,8 @@ module tb_ev_fdiv;
     line = 0;
     after_reset = 1;
     while (read_vector(
-        file, line + 1, v
+        file, line, v
     )) begin
-      line++;
       // the first offer comes in the first cycle after reset; an offer held
       // through a reset in mid-traffic stays up in its first cycle too
       while ($urandom_range(
@@ -297,6 +303,7 @@ module tb_ev_fdiv;
       @(negedge clk);
       drive_idle();
     end
+    if (line == 0) $fatal(1, "no vectors in %s", path);
     while (pending.size() != 0) @(negedge clk);
     repeat (4) @(negedge clk);
     foreach (latency_min[key]) begin
