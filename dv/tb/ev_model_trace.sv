@@ -1,5 +1,5 @@
 // Replays a trace on the reference model alone and compares it with the trace, so that the
-// model is checked against QEMU without the design
+// model is checked against Spike without the design
 module ev_model_trace;
   import ev_tb_pkg::*;
   import ev_ref_mem_pkg::*;
@@ -32,24 +32,35 @@ module ev_model_trace;
     return 8'(value);
   endfunction
 
+  function automatic string register_text(int reg_number);
+    string text = "";
+    for (int k = VLENB - 1; k >= 0; k--) text = {text, $sformatf("%02h", vrf[reg_number][k])};
+    return text;
+  endfunction
+
   function automatic void error(int line_number, string msg, string line);
     tb_error($sformatf("trace line %0d: %s\n  %s", line_number, msg, line));
   endfunction
 
-  // The fflags of the comment are those after the instruction; a program that clears them
-  // before each FP instruction gets an exact check of those with +EXACT_FLAGS
-  function automatic void check_flags(int line_number, string line, bit fp,
-                                      ref logic [4:0] earlier);
-    int p = line.len() - 1;
-    logic [4:0] after;
-    while (p > 0 && line[p] == "\n") p--;
-    while (p > 0 && line[p] != " ") p--;
-    after = 5'(hex_value(line.substr(p + 1, line.len() - 1)));
-    if ((fflags & ~after) != 0 || (after & ~earlier & ~fflags) != 0 || (fp && $test$plusargs(
-            "EXACT_FLAGS"
-        ) && after != fflags))
-      error(line_number, $sformatf("fflags model 0x%02h, trace 0x%02h", fflags, after), line);
-    earlier = after;
+  // The comment gives fflags and vxsat before and after the instruction. A flag the model raises
+  // must be set after, a flag that rises in the trace must come from the model, and where the
+  // flags were clear before, the two must be equal.
+  function automatic void check_flags(int line_number, string line);
+    int flags_before = trace_comment_value(line, "fflags", 0);
+    int flags_after = trace_comment_value(line, "fflags", 1);
+    int sat_before = trace_comment_value(line, "vxsat", 0);
+    int sat_after = trace_comment_value(line, "vxsat", 1);
+    if (flags_before < 0 || flags_after < 0 || sat_before < 0 || sat_after < 0) begin
+      error(line_number, "no fflags or vxsat in the trace comment", line);
+      return;
+    end
+    if (flags_differ(fflags, 5'(flags_before), 5'(flags_after)))
+      error(line_number, $sformatf(
+            "fflags: model raised 0x%02h, trace 0x%02h to 0x%02h", fflags, flags_before, flags_after
+            ), line);
+    if (flags_differ(5'(vxsat), 5'(sat_before), 5'(sat_after)))
+      error(line_number, $sformatf(
+            "vxsat: model raised %0d, trace %0d to %0d", vxsat, sat_before, sat_after), line);
   endfunction
 
   task automatic replay();
@@ -58,7 +69,6 @@ module ev_model_trace;
     int fd;
     int line_number = 0;
     int count = 0;
-    logic [4:0] trace_flags = 0;
     if (!$value$plusargs("TRACE=%s", path)) begin
       $display("FAIL model_trace: no +TRACE=<file>");
       $finish;
@@ -96,14 +106,15 @@ module ev_model_trace;
         resp_t r;
         count++;
         fflags = 0;
+        vxsat = 0;
         r = execute(insn, rs1, rs2, frm, vxrm);
         if (r.kind == RESP_ILLEGAL) error(line_number, "the model answers illegal", line);
         forever begin
           string token = next_token(rest);
           if (token == "") break;
           if (token[0] == "#") begin
-            check_flags(line_number, line, insn[6:0] == OPC_OPV && insn[13:12] == 2'b01,
-                        trace_flags);
+            // Spike refused the instruction, so its comment holds the flags from before it
+            if (text_find(line, "not run on Spike") < 0) check_flags(line_number, line);
             break;
           end
           if (token.substr(0, 1) == "x=") begin
@@ -123,7 +134,36 @@ module ev_model_trace;
                 ) || !vrf_known[reg_number][VLENB-1-k])
               differ++;
             if (differ != 0)
-              error(line_number, $sformatf("v%0d differs in %0d bytes", reg_number, differ), line);
+              error(line_number, $sformatf(
+                    "v%0d differs in %0d bytes\n  model %s\n  trace %s",
+                    reg_number,
+                    differ,
+                    register_text(
+                        reg_number
+                    ),
+                    data
+                    ), line);
+          end else if (token[0] == "m") begin
+            int eq = 0;
+            longint unsigned va;
+            string data;
+            while (token[eq] != "=") eq++;
+            va   = hex_value(token.substr(1, eq - 1));
+            data = token.substr(eq + 1, token.len() - 1);
+            for (int k = 0; 2 * k + 1 < data.len(); k++)
+            if (model_read(va + 64'(k)) != hex_byte(data, k))
+              error(line_number, $sformatf(
+                    "byte at 0x%0h: model 0x%02h, trace 0x%02h",
+                    va + 64'(k),
+                    model_read(
+                        va + 64'(k)
+                    ),
+                    hex_byte(
+                        data, k
+                    )
+                    ), line);
+          end else begin
+            error(line_number, $sformatf("unparsed field %s", token), line);
           end
         end
       end

@@ -466,6 +466,46 @@ package ev_tb_pkg;
     endcase
   endfunction
 
+  // Trace comments: "<name> <before> to <after>" in hex, and the flag rule of the trace replays
+  function automatic int text_find(string line, string text); /*verilator no_inline_task*/
+    for (int i = 0; i + text.len() <= line.len(); i++)
+    if (line.substr(i, i + text.len() - 1) == text) return i;
+    return -1;
+  endfunction
+
+  // Value of "<name> <before> to <after>" in the comment of a trace line, or -1 if it has none
+  function automatic int trace_comment_value(string line, string name, bit want_after); /*verilator no_inline_task*/
+    int hash = text_find(line, "#");
+    int at;
+    string rest;
+    string words[3];
+    int value;
+    int start;
+    int w = 0;
+    if (hash < 0) return -1;
+    rest = line.substr(hash, line.len() - 1);
+    at = text_find(rest, {", ", name, " "});
+    if (at < 0) return -1;
+    start = at + name.len() + 3;
+    for (int i = start; i <= rest.len() && w < 3; i++)
+    if (i == rest.len() || rest[i] == " " || rest[i] == "," || rest[i] == "\n") begin
+      if (i > start) words[w++] = rest.substr(start, i - 1);
+      start = i + 1;
+    end
+    if (w < 3 || words[1] != "to") return -1;
+    if ($sscanf(want_after ? words[2] : words[0], "%h", value) != 1) return -1;
+    return value;
+  endfunction
+
+  // Flags an instruction raised against the trace's flags before and after it: a raised flag
+  // must be set after, a flag that rises in the trace must be raised, and from clear flags the
+  // two are equal
+  function automatic bit flags_differ(logic [4:0] raised, logic [4:0] flags_before,
+                                      logic [4:0] flags_after); /*verilator no_inline_task*/
+    return (raised & ~flags_after) != 0 || (flags_after & ~flags_before & ~raised) != 0 ||
+        (flags_before == 0 && flags_after != raised);
+  endfunction
+
   // Weighted FP operand: cancellation partners, subnormals, overflow, NaN, ties
   function automatic logic [63:0] rnd_fp(int sew);
     return ev_rng::fp(sew);

@@ -1,6 +1,9 @@
 #!/usr/bin/env python3
-"""Builds the RVV test programs, runs them on QEMU user mode and writes their vector traces."""
+"""Builds the RVV test programs bare-metal, runs them on Spike with --log-commits and writes
+their vector traces."""
 import argparse
+import importlib.metadata
+import os
 import pathlib
 import re
 import struct
@@ -9,14 +12,24 @@ import sys
 
 GCC = "riscv64-unknown-elf-gcc"
 OBJDUMP = "riscv64-unknown-elf-objdump"
-QEMU = "qemu-riscv64"
-QEMU_CPU = "rv64,v=true,vlen=512,elen=64,zvfh=true"
-CFLAGS = ["-march=rv64gcv_zvfh", "-mabi=lp64d", "-nostdlib", "-static", "-mno-relax",
-          "-Wl,--no-relax"]
+NM = "riscv64-unknown-elf-nm"
+SPIKE_PACKAGE = "spike"
+SPIKE_VERSION = "0.0.5.dev20"
+# VLEN 512 (zvl512b), ELEN 64 with double-precision vectors (zve64d), half-precision vectors
+# (zvfh), and misaligned elements accessed rather than trapped (zicclsm), as the design does
+SPIKE_ISA = "rv64gcv_zvl512b_zve64d_zvfh_zicclsm"
+# one MiB at the link address of the programs
+SPIKE_MEMORY = "0x10000:0x100000"
+CFLAGS = ["-march=rv64gcv_zvfh", "-mabi=lp64d", "-nostdlib", "-nostartfiles", "-static",
+          "-mno-relax", "-Wl,--no-relax"]
+START_FILE = "ev_start.S"
+LINK_SCRIPT = "ev_test.ld"
 VLENB = 64
 OBUF_BYTES = 2048
 ROW_BYTES = 32
 VECTOR_CSRS = {0x008: "vstart", 0xC20: "vl", 0xC21: "vtype", 0xC22: "vlenb"}
+SHF_WRITE, SHF_ALLOC, SHT_NOBITS = 1, 2, 8
+EXIT_TRAP_BASE = 64
 
 
 def run(cmd, **kwargs):
@@ -27,27 +40,56 @@ def run(cmd, **kwargs):
     return result
 
 
-def read_segments(elf):
-    """Loadable, writable segments of an ELF64 file as (address, bytes)."""
+def spike_command():
+    """The Spike executable of the pinned package and the environment it runs in."""
+    try:
+        version = importlib.metadata.version(SPIKE_PACKAGE)
+    except importlib.metadata.PackageNotFoundError:
+        sys.exit(f"Python package {SPIKE_PACKAGE}=={SPIKE_VERSION} is not installed (make traces "
+                 "installs it)")
+    if version != SPIKE_VERSION:
+        sys.exit(f"Python package {SPIKE_PACKAGE} is version {version}, the flow needs "
+                 f"{SPIKE_VERSION}")
+    import riscv
+    data = pathlib.Path(riscv.__file__).parent / "data"
+    binary = data / "bin" / "spike"
+    if not binary.is_file():
+        sys.exit(f"no Spike executable in the {SPIKE_PACKAGE} package ({binary})")
+    env = dict(os.environ)
+    env["LD_LIBRARY_PATH"] = os.pathsep.join(
+        p for p in (str(data / "lib"), env.get("LD_LIBRARY_PATH", "")) if p)
+    banner = subprocess.run([str(binary), "--help"], capture_output=True, env=env)
+    text = (banner.stdout + banner.stderr).decode(errors="replace")
+    match = re.search(r"Spike RISC-V ISA Simulator (\S+)", text)
+    if not match or not match.group(1).startswith(SPIKE_VERSION):
+        sys.exit(f"{binary} does not print the Spike {SPIKE_VERSION} banner")
+    return binary, env, match.group(1)
+
+
+def read_sections(elf):
+    """Allocated, writable sections of an ELF64 file as (name, address, bytes)."""
     data = elf.read_bytes()
-    phoff, = struct.unpack_from("<Q", data, 0x20)
-    phentsize, phnum = struct.unpack_from("<HH", data, 0x36)
-    segments = []
-    for index in range(phnum):
-        kind, flags, offset, vaddr, _, filesz, memsz, _ = struct.unpack_from(
-            "<IIQQQQQQ", data, phoff + index * phentsize)
-        if kind == 1 and flags & 2:
-            segments.append((vaddr, data[offset:offset + filesz] + bytes(memsz - filesz)))
-    return segments
+    shoff, = struct.unpack_from("<Q", data, 0x28)
+    shentsize, shnum, shstrndx = struct.unpack_from("<HHH", data, 0x3A)
+    headers = [struct.unpack_from("<IIQQQQIIQQ", data, shoff + k * shentsize) for k in range(shnum)]
+    names = headers[shstrndx][4]
+    sections = []
+    for name, kind, flags, address, offset, size, *_ in headers:
+        title = data[names + name:data.index(b"\0", names + name)].decode()
+        if flags & SHF_ALLOC and flags & SHF_WRITE and size and title != ".tohost":
+            content = bytes(size) if kind == SHT_NOBITS else data[offset:offset + size]
+            sections.append((title, address, content))
+    return sections
 
 
-def read_symbol(elf, name):
-    out = run(["riscv64-unknown-elf-nm", str(elf)]).stdout.decode()
+def read_symbols(elf):
+    out = run([NM, str(elf)]).stdout.decode()
+    symbols = {}
     for line in out.splitlines():
         parts = line.split()
-        if len(parts) == 3 and parts[2] == name:
-            return int(parts[0], 16)
-    sys.exit(f"{elf}: no symbol {name}")
+        if len(parts) == 3:
+            symbols[parts[2]] = int(parts[0], 16)
+    return symbols
 
 
 def disassemble(elf):
@@ -62,29 +104,61 @@ def disassemble(elf):
     return table
 
 
-def parse_states(log):
-    """Architectural state before every executed instruction, from -d cpu,fpu,vpu."""
-    states = []
-    state = None
-    for line in log.splitlines():
-        fields = line.split()
-        if not fields:
+COMMIT = re.compile(r"core\s+\d+:\s+\d+\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)")
+
+
+def parse_commits(log, name):
+    """Spike's commit log as a list of (pc, instruction word, writes), where writes holds
+    x, f and v register values, CSR values by name and the stored bytes."""
+    commits = []
+    for number, line in enumerate(log.splitlines(), 1):
+        if not line.strip():
             continue
-        if fields[0] == "pc":
-            state = {"x": [0] * 32, "f": [0] * 32, "v": [0] * 32}
-            state["pc"] = int(fields[1], 16)
-            states.append(state)
-        elif state is None:
-            continue
-        elif re.match(r"[xf]\d+/", fields[0]):
-            for name, value in zip(fields[0::2], fields[1::2]):
-                kind, number = name[0], int(name[1:].split("/")[0])
-                state[kind][number] = int(value, 16)
-        elif re.fullmatch(r"v\d+", fields[0]):
-            state["v"][int(fields[0][1:])] = int(fields[1], 16)
-        elif fields[0] in ("fcsr", "vstart", "vxsat", "vxrm", "vcsr", "vl", "vtype", "vlenb"):
-            state[fields[0]] = int(fields[1], 16)
-    return states
+        match = COMMIT.fullmatch(line.strip())
+        if not match:
+            sys.exit(f"{name}: Spike log line {number} is not a commit: {line}")
+        tokens = match.group(3).split()
+        writes = {"x": {}, "f": {}, "v": {}, "csr": {}, "store": {}}
+        k = 0
+        while k < len(tokens):
+            token = tokens[k]
+            if token == "mem":
+                address = int(tokens[k + 1], 16)
+                k += 2
+                if k < len(tokens) and tokens[k].startswith("0x"):
+                    digits = tokens[k][2:]
+                    value = int(digits, 16)
+                    for byte in range(len(digits) // 2):
+                        writes["store"][address + byte] = (value >> (8 * byte)) & 0xFF
+                    k += 1
+                continue
+            if re.fullmatch(r"(e\d+|mf?\d+|l\d+)", token):
+                k += 1
+                continue
+            kind = re.fullmatch(r"([xfv])(\d+)|c\d+_(\w+)", token)
+            if not kind or k + 1 >= len(tokens) or not tokens[k + 1].startswith("0x"):
+                sys.exit(f"{name}: Spike log line {number}: unparsed field {token}")
+            value = int(tokens[k + 1], 16)
+            if kind.group(1):
+                if kind.group(1) == "v" and len(tokens[k + 1]) != 2 + 2 * VLENB:
+                    sys.exit(f"{name}: Spike log line {number}: {token} is not {VLENB} bytes, "
+                             "so Spike did not run at VLEN 512")
+                writes[kind.group(1)][int(kind.group(2))] = value
+            else:
+                writes["csr"][kind.group(3)] = value
+            k += 2
+        commits.append((int(match.group(1), 16), int(match.group(2), 16), writes))
+    return commits
+
+
+def apply_csrs(state, csrs):
+    for csr, value in csrs.items():
+        if csr == "fcsr":
+            state["fflags"], state["frm"] = value & 0x1F, (value >> 5) & 7
+        elif csr == "vcsr":
+            state["vxsat"], state["vxrm"] = value & 1, (value >> 1) & 3
+        elif csr in ("fflags", "frm", "vxsat", "vxrm", "vl", "vtype", "vstart"):
+            state[csr] = value
 
 
 def is_vector(insn):
@@ -97,10 +171,6 @@ def is_vector(insn):
     if opcode == 0x73 and funct3 not in (0, 4):
         return (insn >> 20) in VECTOR_CSRS
     return False
-
-
-def is_store(insn):
-    return insn & 0x7F == 0x27
 
 
 def response_value(insn, before, after):
@@ -118,62 +188,42 @@ def response_value(insn, before, after):
     return None
 
 
-def reg_byte(state, reg, offset):
-    """Byte offset of a register group starting at reg."""
-    reg += offset // VLENB
-    return (state["v"][reg % 32] >> (8 * (offset % VLENB))) & 0xFF
+def lmul_of(vtype):
+    code = vtype & 7
+    return 2 ** code if code < 4 else 2.0 ** (code - 8)
 
 
-def store_bytes(insn, state):
-    """Bytes a vector store writes, as {address: value}, from the state before it."""
-    width = (insn >> 12) & 7
-    eew = {0: 1, 5: 2, 6: 4, 7: 8}[width]
-    vs3 = (insn >> 7) & 31
-    rs1, rs2 = (insn >> 15) & 31, (insn >> 20) & 31
-    vm = (insn >> 25) & 1
-    mop = (insn >> 26) & 3
-    nf = ((insn >> 29) & 7) + 1
-    base, stride = state["x"][rs1], state["x"][rs2]
-    vl, vstart, vtype = state["vl"], state["vstart"], state["vtype"]
-    sew = 1 << ((vtype >> 3) & 7)
-    lmul_code = vtype & 7
-    lmul = 2 ** lmul_code if lmul_code < 4 else 2.0 ** (lmul_code - 8)
-    written = {}
+def destination_registers(insn, vtype):
+    """Registers an OP-V instruction may write: one for a mask result, 2 * LMUL when widening."""
+    funct3, funct6, vd = (insn >> 12) & 7, insn >> 26, (insn >> 7) & 31
+    mask_result = (funct6 in (0x11, 0x13) or 0x18 <= funct6 <= 0x1F) and funct3 != 7
+    if mask_result:
+        return [vd]
+    count = max(1, int(lmul_of(vtype)))
+    if funct3 in (1, 2, 5, 6) and funct6 >= 0x30:
+        count *= 2
+    return [(vd + k) % 32 for k in range(count)]
 
-    def active(element):
-        return vm or (state["v"][0] >> element) & 1
 
-    def put(address, reg, offset, size):
-        for k in range(size):
-            written[(address + k) & (2**64 - 1)] = reg_byte(state, reg, offset + k)
-
-    if mop == 0 and rs2 == 8:
-        for element in range(vstart, nf * VLENB // eew):
-            put(base + element * eew, vs3, element * eew, eew)
-    elif mop == 0 and rs2 == 11:
-        for element in range(vstart, (vl + 7) // 8):
-            put(base + element, vs3, element, 1)
-    elif mop in (0, 2):
-        if mop == 0 and rs2 != 0:
-            raise ValueError(f"store form {insn:08x} is not modelled")
-        emul_regs = max(1, int(eew * lmul / sew))
-        step = nf * eew if mop == 0 else stride
-        for element in range(vstart, vl):
-            if active(element):
-                for field in range(nf):
-                    put(base + element * step + field * eew, vs3 + field * emul_regs,
-                        element * eew, eew)
-    else:
-        data_regs = max(1, int(lmul))
-        for element in range(vstart, vl):
-            if active(element):
-                offset = 0
-                for k in range(eew):
-                    offset |= reg_byte(state, rs2, element * eew + k) << (8 * k)
-                for field in range(nf):
-                    put(base + offset + field * sew, vs3 + field * data_regs,
-                        element * sew, sew)
-    return written
+def full_group_write(insn, state):
+    """True when a whole-register load or move, or an unmasked integer or FP operation, move or
+    merge writes every element of its destination group, so that Spike's value of the group no
+    longer depends on what it held."""
+    funct3, funct6 = (insn >> 12) & 7, insn >> 26
+    if state["vstart"]:
+        return False
+    whole_load = insn & 0x7F == 0x07 and (insn >> 20) & 31 == 8 and (insn >> 26) & 3 == 0
+    whole_move = insn & 0x7F == 0x57 and funct3 == 3 and funct6 == 0x27
+    if whole_load or whole_move:
+        return True
+    if insn & 0x7F != 0x57 or not (insn >> 25) & 1:
+        return False
+    integer = funct3 in (0, 3, 4) and (funct6 <= 0x0B or funct6 == 0x17)
+    floating = funct3 in (1, 5) and funct6 in (0x00, 0x02, 0x04, 0x06, 0x08, 0x09, 0x0A, 0x17)
+    if not (integer or floating):
+        return False
+    sew = 8 << ((state["vtype"] >> 3) & 7)
+    return state["vl"] * sew == lmul_of(state["vtype"]) * VLENB * 8
 
 
 def runs(byte_map):
@@ -187,72 +237,112 @@ def runs(byte_map):
     return result
 
 
-def trace_program(source, build, includes):
-    name = source.stem
-    elf = build / f"{name}.elf"
-    run([GCC, *CFLAGS, "-I", str(includes), "-o", str(elf), str(source)])
-    log = build / f"{name}.qemu.log"
-    result = run([QEMU, "-cpu", QEMU_CPU, "-one-insn-per-tb", "-d", "cpu,fpu,vpu,nochain",
-                  "-D", str(log), str(elf)])
-    snapshots = result.stdout
-    if len(snapshots) % OBUF_BYTES:
-        sys.exit(f"{name}: output is not a whole number of store snapshots")
-    states = parse_states(log.read_text())
-    code = disassemble(elf)
-    segments = read_segments(elf)
-    obuf = read_symbol(elf, "obuf")
+def trace_fields(insn, before, after):
+    """Instruction word, rs1, rs2, frm, vxrm and the response value of a trace line."""
+    rs1, rs2 = (insn >> 15) & 31, (insn >> 20) & 31
+    opfvf = insn & 0x7F == 0x57 and (insn >> 12) & 7 == 5
+    rs1_value = before["f"][rs1] if opfvf else before["x"][rs1]
+    fields = [f"0x{insn:08x}", f"0x{rs1_value:x}", f"0x{before['x'][rs2]:x}",
+              str(before["frm"]), str(before["vxrm"])]
+    value = response_value(insn, before, after) if after else None
+    if value is not None:
+        fields.append(f"x=0x{value:x}")
+    return " ".join(fields)
 
-    memory = {}
-    for address, data in segments:
-        for k, value in enumerate(data):
-            memory[address + k] = value
+
+def build_program(source, build, cases):
+    elf = build / f"{source.stem}.elf"
+    run([GCC, *CFLAGS, "-I", str(cases), "-T", str(cases / LINK_SCRIPT), "-o", str(elf),
+         str(cases / START_FILE), str(source)])
+    return elf
+
+
+def trace_program(source, build, cases, spike):
+    name = source.stem
+    binary, env, _ = spike
+    elf = build_program(source, build, cases)
+    log = build / f"{name}.spike.log"
+    with open(log, "w") as out:
+        result = subprocess.run([str(binary), f"--isa={SPIKE_ISA}", f"-m{SPIKE_MEMORY}",
+                                 "--log-commits", str(elf)], stdout=subprocess.PIPE,
+                                stderr=out, env=env, timeout=600)
+    if result.returncode >= EXIT_TRAP_BASE:
+        sys.exit(f"{name}: trap on Spike, mcause {result.returncode - EXIT_TRAP_BASE} (log {log})")
+    if result.returncode != 0:
+        sys.exit(f"{name}: Spike stopped with exit code {result.returncode} (log {log})")
+    commits = parse_commits(log.read_text(), name)
+    code = disassemble(elf)
+    symbols = read_symbols(elf)
+    sections = read_sections(elf)
+    obuf = symbols["obuf"]
+
+    checked = [w["x"].get(5) for pc, _, w in commits if pc == symbols["vlenb_check"]]
+    if checked != [VLENB]:
+        sys.exit(f"{name}: vlenb read {checked} on Spike, expected [{VLENB}] (VLEN 512)")
 
     lines = [f"# generated by dv/tests/gen_traces.py (make traces) from dv/tests/cases/{source.name}"
-             f" on QEMU user mode, -cpu {QEMU_CPU}"]
-    for address, data in segments:
+             f" on Spike {SPIKE_VERSION} (Python package {SPIKE_PACKAGE}), --isa={SPIKE_ISA}"]
+    for _, address, data in sections:
         for offset in range(0, len(data), ROW_BYTES):
             lines.append(f"mem 0x{address + offset:x} {data[offset:offset + ROW_BYTES].hex()}")
 
-    snapshot_index = 0
+    state = {"x": [0] * 32, "f": [0] * 32, "v": [0] * 32, "fflags": 0, "frm": 0, "vxsat": 0,
+             "vxrm": 0, "vl": 0, "vtype": 1 << 63, "vstart": 0, "vlenb": VLENB}
+    traced = False
     vector_count = 0
-    for before, after in zip(states, states[1:]):
-        pc = before["pc"]
-        if pc not in code:
-            sys.exit(f"{name}: no disassembly at pc {pc:x}")
-        insn, text = code[pc]
-        if not is_vector(insn):
+    trap_state = None
+    stale = set()
+    for pc, insn, writes in commits:
+        before = {key: list(value) if isinstance(value, list) else value
+                  for key, value in state.items()}
+        if pc == symbols["trap"]:
+            trap_state = before
+        for kind in "xfv":
+            for reg, value in writes[kind].items():
+                state[kind][reg] = value
+        state["x"][0] = 0
+        apply_csrs(state, writes["csr"])
+        if pc == symbols["test_main"]:
+            traced = True
+        if pc == symbols["test_pass"]:
+            break
+        if pc == symbols["trap_mepc"]:
+            # Spike refused a vector instruction under a nonzero vstart
+            skipped = state["x"][6]
+            if skipped not in code or code[skipped][0] & 0x7F != 0x57 or (code[skipped][0] >> 12) & 7 == 7:
+                sys.exit(f"{name}: Spike skipped {skipped:x}, which is no vector arithmetic instruction")
+            skipped_insn, text = code[skipped]
+            vector_count += 1
+            lines.append(trace_fields(skipped_insn, trap_state, None) +
+                         f"  # {skipped:x}: {text}, not run on Spike (illegal with vstart "
+                         f"{trap_state['vstart']})")
+            stale.update(destination_registers(skipped_insn, trap_state["vtype"]))
             continue
+        if not traced or pc < symbols["test_main"] or not is_vector(insn):
+            if writes["store"] and not is_vector(insn) and obuf <= min(writes["store"]) < obuf + OBUF_BYTES:
+                sys.exit(f"{name}: scalar store into obuf at {pc:x}")
+            continue
+        if pc not in code or code[pc][0] != insn:
+            sys.exit(f"{name}: Spike ran 0x{insn:08x} at {pc:x}, which the disassembly does not show")
+        text = code[pc][1]
         vector_count += 1
-        rs1, rs2 = (insn >> 15) & 31, (insn >> 20) & 31
-        opfvf = insn & 0x7F == 0x57 and (insn >> 12) & 7 == 5
-        rs1_value = before["f"][rs1] if opfvf else before["x"][rs1]
-        fields = [f"0x{insn:08x}", f"0x{rs1_value:x}", f"0x{before['x'][rs2]:x}",
-                  str((before["fcsr"] >> 5) & 7), str(before["vxrm"])]
-        value = response_value(insn, before, after)
-        if value is not None:
-            fields.append(f"x=0x{value:x}")
-        for reg in range(32):
-            if after["v"][reg] != before["v"][reg]:
-                fields.append(f"v{reg}={after['v'][reg]:0{2 * VLENB}x}")
-        if is_store(insn):
-            written = store_bytes(insn, before)
-            if snapshot_index * OBUF_BYTES >= len(snapshots):
-                sys.exit(f"{name}: store at {pc:x} has no snapshot (SNAP missing)")
-            image = snapshots[snapshot_index * OBUF_BYTES:(snapshot_index + 1) * OBUF_BYTES]
-            snapshot_index += 1
-            for address, byte in written.items():
-                if not obuf <= address < obuf + OBUF_BYTES:
-                    sys.exit(f"{name}: store at {pc:x} writes {address:x} outside obuf")
-                memory[address] = byte
-            for k in range(OBUF_BYTES):
-                if image[k] != memory[obuf + k]:
-                    sys.exit(f"{name}: store at {pc:x}: byte {obuf + k:x} is {image[k]:02x} "
-                             f"in QEMU and {memory[obuf + k]:02x} in the store model")
-            for address, data in runs(written):
-                fields.append(f"m0x{address:x}={bytes(data).hex()}")
-        lines.append(" ".join(fields) + f"  # {pc:x}: {text}, fflags after {after['fcsr'] & 0x1f:02x}")
-    if snapshot_index * OBUF_BYTES != len(snapshots):
-        sys.exit(f"{name}: {len(snapshots) // OBUF_BYTES} snapshots for {snapshot_index} stores")
+        fields = [trace_fields(insn, before, state)]
+        for reg in sorted(writes["v"]):
+            if reg in stale and not full_group_write(insn, before):
+                sys.exit(f"{name}: {pc:x} ({text}) writes part of v{reg}, whose value on Spike "
+                         "differs since an instruction it skipped; write the whole register first")
+            stale.discard(reg)
+            fields.append(f"v{reg}={state['v'][reg]:0{2 * VLENB}x}")
+        for address, data in runs(writes["store"]):
+            if not (obuf <= address and address + len(data) <= obuf + OBUF_BYTES):
+                sys.exit(f"{name}: store at {pc:x} writes {address:x} outside obuf")
+            fields.append(f"m0x{address:x}={bytes(data).hex()}")
+        lines.append(" ".join(fields) + f"  # {pc:x}: {text}, vxsat {before['vxsat']} to "
+                     f"{state['vxsat']}, fflags {before['fflags']:02x} to {state['fflags']:02x}")
+    else:
+        sys.exit(f"{name}: the Spike log ends before test_pass")
+    if vector_count == 0:
+        sys.exit(f"{name}: no vector instruction ran")
     lines.append(f"# end of trace, {vector_count} vector instructions")
     return lines
 
@@ -269,11 +359,15 @@ def main():
     out = pathlib.Path(args.out)
     build.mkdir(parents=True, exist_ok=True)
     out.mkdir(parents=True, exist_ok=True)
-    sources = [cases / p for p in args.programs] if args.programs else sorted(cases.glob("*.S"))
+    spike = spike_command()
+    if args.programs:
+        sources = [cases / p for p in args.programs]
+    else:
+        sources = sorted(p for p in cases.glob("*.S") if p.name != START_FILE)
     if not sources:
         sys.exit(f"no programs in {cases}")
     for source in sources:
-        lines = trace_program(source, build, cases)
+        lines = trace_program(source, build, cases, spike)
         (out / f"{source.stem}.trace").write_text("\n".join(lines) + "\n")
         count = sum(1 for line in lines if line.startswith("0x"))
         print(f"{source.stem}: {count} vector instructions")

@@ -1,17 +1,30 @@
-# Vector traces of the RVV test programs, from QEMU user mode; the traces are committed
+# Vector traces of the RVV test programs, from Spike; the traces are committed
 
 BUILD ?= build
 PYTHON ?= python3
-TRACE_CASES := $(wildcard dv/tests/cases/*.S)
+SPIKE_PACKAGE := spike==0.0.5.dev20
+TRACE_DEBIAN := gcc-riscv64-unknown-elf device-tree-compiler
+TRACE_START := dv/tests/cases/ev_start.S
+TRACE_CASES := $(filter-out $(TRACE_START),$(wildcard dv/tests/cases/*.S))
 
-.PHONY: traces
+.PHONY: traces trace-tools
 
-# Needs the Debian packages gcc-riscv64-unknown-elf and qemu-user
-traces: $(TRACE_CASES) dv/tests/cases/ev_test.inc dv/tests/gen_traces.py
-	@for tool in riscv64-unknown-elf-gcc riscv64-unknown-elf-objdump riscv64-unknown-elf-nm \
-	  qemu-riscv64; do \
+# The cross compiler and dtc come from Debian, Spike from its Python package
+trace-tools:
+	@missing=; for package in $(TRACE_DEBIAN); do \
+	  dpkg -s $$package > /dev/null 2>&1 || missing="$$missing $$package"; \
+	done; \
+	if [ -n "$$missing" ]; then \
+	  sudo=; [ "$$(id -u)" -eq 0 ] || sudo=sudo; \
+	  $$sudo apt-get update && $$sudo apt-get install -y --no-install-recommends $$missing; \
+	fi
+	$(PYTHON) -m pip install --quiet $(SPIKE_PACKAGE)
+	@for tool in riscv64-unknown-elf-gcc riscv64-unknown-elf-objdump riscv64-unknown-elf-nm dtc; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+traces: trace-tools $(TRACE_CASES) $(TRACE_START) dv/tests/cases/ev_test.inc \
+  dv/tests/cases/ev_test.ld dv/tests/gen_traces.py
 	$(PYTHON) dv/tests/gen_traces.py --cases dv/tests/cases --out dv/tests/traces \
 	  --build $(BUILD)/traces
 	$(MAKE) -f dv/tests/traces.mk trace-heads
@@ -36,15 +49,14 @@ MODEL_TRACE_SRC := rtl/ev_pkg.sv dv/tb/ev_tb_pkg.sv dv/model/ev_ref_mem_pkg.sv \
 
 $(MODEL_TRACE_BIN): $(MODEL_TRACE_SRC)
 	mkdir -p $(BUILD)/model_trace
-	verilator --binary -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module ev_model_trace -Mdir $(BUILD)/model_trace/obj -o ev_model_trace \
 	  $(MODEL_TRACE_SRC) > $(BUILD)/model_trace/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/model_trace/build.log; exit 1; }
 
 model-traces: $(MODEL_TRACE_BIN)
 	@status=0; for t in $(wildcard dv/tests/traces/*.trace); do \
-	  flags=; case $$t in *fp_cvt_div*|*reductions*) flags=+EXACT_FLAGS;; esac; \
-	  out=$$($(MODEL_TRACE_BIN) +TRACE=$$t $$flags); \
+	  out=$$($(MODEL_TRACE_BIN) +TRACE=$$t); \
 	  echo "$$out" | grep -E '^(PASS|FAIL|\[)'; \
 	  echo "$$out" | grep -q '^PASS' || status=1; \
 	done; exit $$status
@@ -58,7 +70,7 @@ MODEL_LEGALITY_SRC := rtl/ev_pkg.sv dv/tb/ev_tb_pkg.sv dv/model/ev_ref_mem_pkg.s
 
 $(MODEL_LEGALITY_BIN): $(MODEL_LEGALITY_SRC)
 	mkdir -p $(BUILD)/model_legality
-	verilator --binary -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary -j 2 --build-jobs 2 -Wno-fatal -Werror-USERFATAL -Werror-USERERROR -Wno-lint -Wno-style \
 	  --top-module ev_model_legality -Mdir $(BUILD)/model_legality/obj -o ev_model_legality \
 	  $(MODEL_LEGALITY_SRC) > $(BUILD)/model_legality/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/model_legality/build.log; exit 1; }

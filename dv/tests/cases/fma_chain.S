@@ -15,7 +15,6 @@ loop64:
   vle64.v v16, (s2)
   vfmacc.vf v16, fa0, v8
   vse64.v v16, (s3)
-  SNAP
   sub s0, s0, t0
   slli t1, t0, 3
   add s1, s1, t1
@@ -43,7 +42,6 @@ loop32:
   vfmadd.vv v4, v12, v12
   vfnmadd.vf v4, fa1, v12
   vse32.v v4, (s3)
-  SNAP
   addi s4, s4, 1
   li t1, 5
   bne s4, t1, loop32
@@ -68,10 +66,8 @@ loop32:
   fsrmi 2
   vfnmsac.vf v14, fa3, v2
   vse16.v v6, (s3)
-  SNAP
   addi s3, s3, 128
   vse16.v v14, (s3)
-  SNAP
   fsrmi 0
   TEST_EXIT
 

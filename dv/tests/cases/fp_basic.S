@@ -26,7 +26,6 @@
   fld fa1, 8(t2)
   vfmul.vf v7, v1, fa1
   vse16.v v3, (s4)
-  SNAP
 
 # FP32 under RDN and RUP
   vsetvli t0, s0, e32, m2, ta, ma
@@ -47,7 +46,6 @@
   vfsub.vf v20, v8, fa3
   addi t4, s4, 64
   vse32.v v12, (t4)
-  SNAP
 
 # FP64 under RTZ and RMM
   vsetvli t0, s0, e64, m4, ta, ma
@@ -64,7 +62,6 @@
   fsrmi 0
   addi t4, s4, 256
   vse64.v v4, (t4)
-  SNAP
   TEST_EXIT
 
   .data

@@ -125,7 +125,7 @@
   FP_OPS
   FP_WIDE_OPS
 
-# FP64, with vstart above zero on a divide
+# FP64
   la t0, fp64_a
   vl8re64.v v16, (t0)
   la t0, fp64_b
@@ -137,11 +137,15 @@
   li t3, 8
   vsetvli t0, t3, e64, m1, tu, mu
   FP_OPS
-  csrwi vstart, 3
-  F vfdiv.vv v24, v16, v8
 # narrowing from FP64 and 64-bit integers
   vsetvli t0, t3, e32, mf2, tu, mu
   FP_WIDE_OPS
+
+# A divide with vstart above zero comes last, because Spike does not run it and its
+# register differs on Spike from then on
+  vsetvli t0, t3, e64, m1, tu, mu
+  csrwi vstart, 3
+  F vfdiv.vv v24, v16, v8
   TEST_EXIT
 
   .data

@@ -1,6 +1,14 @@
 # Integer, multiply, divide and fixed-point instructions at every SEW, masked and unmasked
   .include "ev_test.inc"
 
+# vxsat is cleared around each saturating instruction, so that the trace shows the vxsat
+# of every instruction on its own
+  .macro S insn:vararg
+  csrwi vxsat, 0
+  \insn
+  csrwi vxsat, 0
+  .endm
+
 # Single-width operations at the current vtype: sources v16 and v8, destination v24
   .macro SINGLE_OPS
   vadd.vv v24, v16, v8
@@ -108,16 +116,16 @@
   .macro FIXED_OPS
   .irp mode, 0, 1, 2, 3
   csrwi vxrm, \mode
-  vsaddu.vv v24, v16, v8
-  vsaddu.vx v24, v16, a1, v0.t
-  vsaddu.vi v24, v16, -1
-  vsadd.vv v24, v16, v8, v0.t
-  vsadd.vx v24, v16, a2
-  vsadd.vi v24, v16, 15
-  vssubu.vv v24, v16, v8
-  vssubu.vx v24, v16, a3
-  vssub.vv v24, v16, v8
-  vssub.vx v24, v16, a1, v0.t
+  S vsaddu.vv v24, v16, v8
+  S vsaddu.vx v24, v16, a1, v0.t
+  S vsaddu.vi v24, v16, -1
+  S vsadd.vv v24, v16, v8, v0.t
+  S vsadd.vx v24, v16, a2
+  S vsadd.vi v24, v16, 15
+  S vssubu.vv v24, v16, v8
+  S vssubu.vx v24, v16, a3
+  S vssub.vv v24, v16, v8
+  S vssub.vx v24, v16, a1, v0.t
   vaaddu.vv v24, v16, v8
   vaaddu.vx v24, v16, a2, v0.t
   vaadd.vv v24, v16, v8, v0.t
@@ -126,9 +134,9 @@
   vasubu.vx v24, v16, a1
   vasub.vv v24, v16, v8
   vasub.vx v24, v16, a2, v0.t
-  vsmul.vv v24, v16, v8
-  vsmul.vv v24, v8, v8
-  vsmul.vx v24, v16, a3, v0.t
+  S vsmul.vv v24, v16, v8
+  S vsmul.vv v24, v8, v8
+  S vsmul.vx v24, v16, a3, v0.t
   vssrl.vv v24, v16, v8
   vssrl.vx v24, v16, a4, v0.t
   vssrl.vi v24, v16, 5
@@ -178,12 +186,12 @@
   vnsra.wi v28, v8, 0
   .irp mode, 0, 1, 2, 3
   csrwi vxrm, \mode
-  vnclipu.wv v28, v8, v16
-  vnclipu.wx v28, v8, a4, v0.t
-  vnclipu.wi v28, v8, 3
-  vnclip.wv v28, v8, v16, v0.t
-  vnclip.wx v28, v8, a5
-  vnclip.wi v28, v8, 9
+  S vnclipu.wv v28, v8, v16
+  S vnclipu.wx v28, v8, a4, v0.t
+  S vnclipu.wi v28, v8, 3
+  S vnclip.wv v28, v8, v16, v0.t
+  S vnclip.wx v28, v8, a5
+  S vnclip.wi v28, v8, 9
   .endr
   csrwi vxrm, 0
   .endm
@@ -246,7 +254,7 @@
   vmadc.vim v1, v24, 1, v0
   vsetvli t0, t1, e8, mf8, tu, mu
   csrwi vstart, 2
-  vsmul.vv v3, v16, v8
+  S vsmul.vv v3, v16, v8
   TEST_EXIT
 
   .data

@@ -16,26 +16,22 @@
   vlseg8e8.v v8, (t3), v0.t
   addi t4, s4, 3
   vsseg8e8.v v8, (t4)
-  SNAP
   li s0, 9
   vsetvli t0, s0, e16, m2, ta, mu
   addi t3, s1, 6
   vlseg4e16.v v16, (t3)
   addi t4, s4, 130
   vsseg4e16.v v16, (t4), v0.t
-  SNAP
   li s0, 5
   vsetvli t0, s0, e64, m1, ta, mu
   vlseg7e64.v v1, (s1)
   addi t4, s4, 240
   vsseg7e64.v v1, (t4)
-  SNAP
   vsetvli t0, x0, e32, mf2, ta, mu
   addi t3, s1, 12
   vlseg5e32.v v10, (t3), v0.t
   addi t4, s4, 520
   vsseg5e32.v v10, (t4)
-  SNAP
 
 # EEW other than SEW, and vstart
   li s0, 12
@@ -50,7 +46,6 @@
   csrw vstart, t1
   addi t4, s4, 760
   vsseg3e16.v v24, (t4), v0.t
-  SNAP
   vlseg2e32ff.v v12, (s1)
 
 # strided segments: positive, negative and smaller than the segment
@@ -61,17 +56,14 @@
   addi t4, s4, 900
   li t1, 22
   vssseg3e16.v v4, (t4), t1, v0.t
-  SNAP
   li t1, -24
   addi t3, s1, 400
   vlsseg2e32.v v12, (t3), t1
   addi t4, s4, 1340
   vssseg2e32.v v12, (t4), t1
-  SNAP
   li t1, 4
   addi t4, s4, 1360
   vssseg3e16.v v4, (t4), t1
-  SNAP
 
 # indexed: byte offsets of EEW 8 and 64 under SEW 64 and 8, ordered store on repeated offsets
   li s0, 16
@@ -82,7 +74,6 @@
   vluxei8.v v4, (s1), v30
   addi t4, s4, 1420
   vsoxei8.v v4, (t4), v30, v0.t
-  SNAP
   la t3, idx64
   vsetvli t0, s0, e64, m2, ta, mu
   vle64.v v20, (t3)
@@ -90,7 +81,6 @@
   vloxei64.v v3, (s1), v20
   addi t4, s4, 1640
   vsuxei64.v v3, (t4), v20
-  SNAP
 
 # indexed with vstart and a mask, and indexed segments
   la t3, idx16
@@ -104,14 +94,12 @@
   vluxseg3ei16.v v9, (s1), v22
   addi t4, s4, 1720
   vsoxseg3ei16.v v9, (t4), v22, v0.t
-  SNAP
   la t3, idx32
   vsetvli t0, s0, e32, m2, ta, mu
   vle32.v v16, (t3)
   vsetvli t0, s0, e16, m1, ta, mu
   vloxseg4ei32.v v4, (s1), v16, v0.t
   vsuxseg2ei32.v v4, (s4), v16
-  SNAP
   vsetvli t0, s0, e8, m1, ta, mu
   vluxseg8ei32.v v24, (s1), v16
   TEST_EXIT

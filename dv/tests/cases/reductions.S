@@ -1,5 +1,5 @@
 # Integer and FP reductions at every SEW, masked and unmasked, with NaNs, vl of 0 and
-# vfredmax/vfredmin specials. QEMU adds the elements of vfredusum and vfwredusum in its own
+# vfredmax/vfredmin specials. Spike adds the elements of vfredusum and vfwredusum in its own
 # order, which need not be ours, so those two only see values whose sum is exact in any order
 # (small integers, and FP32 values near 1 widened to FP64).
   .include "ev_test.inc"
@@ -267,7 +267,6 @@
 # A reduction result stored
   vsetivli t0, 1, e64, m1, ta, ma
   vse64.v v6, (s4)
-  SNAP
   TEST_EXIT
 
   .data

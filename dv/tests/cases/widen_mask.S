@@ -31,13 +31,10 @@
   vfwsub.vf v12, v2, fa0, v0.t
   vsetvli t0, s0, e32, m2, ta, mu
   vse32.v v4, (s4)
-  SNAP
   addi s4, s4, 128
   vse32.v v6, (s4)
-  SNAP
   addi s4, s4, 128
   vse32.v v8, (s4), v0.t
-  SNAP
 
 # FP32 to FP64 at LMUL 2 with a mask loaded from memory and a tail shorter than the group
   li s0, 27
@@ -66,13 +63,10 @@
   vfwsub.wv v12, v12, v6, v0.t
   vsetvli t0, s0, e64, m4, ta, mu
   vse64.v v8, (s4)
-  SNAP
   addi s4, s4, 256
   vse64.v v12, (s4), v0.t
-  SNAP
   addi s4, s4, 256
   vse64.v v16, (s4)
-  SNAP
   fsrmi 0
   TEST_EXIT
 
