@@ -7,7 +7,8 @@ interface ev_vrf_rd_if;
   logic [     ID_W-1:0] req_id;
   logic [ROW_IDX_W-1:0] req_row;
 
-  // responses come back in request order and are always taken
+  // responses come back in request order, two or three cycles after the request
+  // is taken, and are always taken
   logic                 resp_valid;
   logic [    ROW_W-1:0] resp_data;
 

@@ -1,7 +1,7 @@
 // One vector lane: the register file slice with its operand collector and the four
 // lane units. A micro-op is decoded as it enters, waits in its unit's operand queue,
-// reads its rows, crosses the operand exchange and enters its unit from the input flops
-// of ev_lane_issue two cycles after its read. FMA, IALU and CVT results are written in
+// reads its rows, crosses the operand exchange into the exchange registers of every lane
+// and enters its unit from the input flops of ev_lane_issue three cycles after its read. FMA, IALU and CVT results are written in
 // the cycle they leave the unit, into the write slot reserved when the read was granted.
 // Divide results wait in ev_fdiv until every lane has its result and owns the bank of
 // its row, so the four lanes write them in the same cycle.

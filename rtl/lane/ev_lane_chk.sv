@@ -91,14 +91,21 @@ module ev_lane_chk
   a_v0_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni) v0_valid |-> v0_row < ROW_IDX_W'(ROWS_PER_REG));
 
-  // Shared reads are answered in the next cycle
+  // Shared reads are answered two cycles after they are taken, or three when the
+  // read waited for a micro-op that was turned away. A reset in between drops the
+  // taken read, so the cycle after the take must be out of reset.
   a_rd_resp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (rd_req_valid && rd_req_ready) |=> rd_resp_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rd_req_valid && rd_req_ready, 2
+  ) && $past(
+      rst_ni
+  ) && !rd_resp_valid |=> rd_resp_valid);
 
   a_rd_resp_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_resp_valid |-> $past(
-      rd_req_valid && rd_req_ready
+      rd_req_valid && rd_req_ready, 2
+  ) || $past(
+      rd_req_valid && rd_req_ready, 3
   ));
 
   // Nothing is offered or taken in reset

@@ -1,5 +1,5 @@
 // Unit input stage of one lane. The micro-op leaving the operand exchange is loaded
-// into the input flops of its unit, two cycles after its read. An add of the reduction
+// into the input flops of its unit, three cycles after its read. An add of the reduction
 // engine takes the FMA, IALU or CVT input in a cycle in which the lane's own micro-op
 // leaves that unit free, and the divide input register holds its micro-op until ev_fdiv
 // takes it.

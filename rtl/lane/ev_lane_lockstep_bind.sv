@@ -2,7 +2,7 @@
 bind ev_top ev_lane_lockstep_chk u_ev_lane_lockstep_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .uop_ready(uop_ready),
+    .uop_ready({lane_uop[3].ready, lane_uop[2].ready, lane_uop[1].ready, lane_uop[0].ready}),
     .wr_ready(wr_ready),
     .rd_ready(rd_ready),
     .rd_resp_valid({

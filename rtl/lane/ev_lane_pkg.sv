@@ -20,12 +20,13 @@ package ev_lane_pkg;
   localparam int unsigned IALU_LATENCY = 4;
   localparam int unsigned CVT_LATENCY = 3;
 
-  // A micro-op granted in cycle t crosses the exchange in t+1, waits in its unit's input
-  // flops in t+2 and is written when it leaves the unit, so it reserves write slot
-  // LATENCY+2 of the calendar when it is granted
-  localparam int unsigned WR_SLOT_FMA = FMA_LATENCY + 2;
-  localparam int unsigned WR_SLOT_IALU = IALU_LATENCY + 2;
-  localparam int unsigned WR_SLOT_CVT = CVT_LATENCY + 2;
+  // A micro-op granted in cycle t crosses the exchange in t+1, is selected from the
+  // exchange registers in t+2, waits in its unit's input flops in t+3 and is written
+  // when it leaves the unit, so it reserves write slot LATENCY+3 of the calendar when
+  // it is granted
+  localparam int unsigned WR_SLOT_FMA = FMA_LATENCY + 3;
+  localparam int unsigned WR_SLOT_IALU = IALU_LATENCY + 3;
+  localparam int unsigned WR_SLOT_CVT = CVT_LATENCY + 3;
   localparam int unsigned CAL_SLOTS = WR_SLOT_FMA + 1;
 
   // Lane units, the index of their operand queues

@@ -2,9 +2,10 @@
 // so a busy unit holds up only its own queue. Each cycle one queue head is picked
 // in rotating order among those whose write slot is free (and, for the divide, whose
 // input register is free in every lane), and it is granted when its reads fit into
-// the bank ports that the shared read ports leave free. The words read are
-// registered here and leave on the operand exchange; shared reads are answered one
-// cycle later.
+// the bank ports that the shared reads taken in the cycle before leave free. The
+// words read are registered here and leave on the operand exchange. A shared read
+// is registered as it is taken, reads its bank in the next cycle (or the one after,
+// when a micro-op turned away reads first) and is answered in the cycle after that.
 module ev_opc
   import ev_pkg::*;
   import ev_lane_pkg::*;
@@ -74,6 +75,26 @@ module ev_opc
   assign uop.unit_ready = q_push_ready;
   assign uop.ready = q_push_ready[push_unit];
 
+  // Divide permission. The AND of every lane's free divide input register arrives
+  // late from ev_top, so we register it and keep it off the pick. The divides
+  // picked in the two cycles before are not yet in the permission of this cycle,
+  // and they hold the pick back on their own.
+  logic fdiv_issue_ok_q;
+  logic x_fdiv;
+  logic y_fdiv_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fdiv_issue_ok_q <= 1'b0;
+      y_fdiv_q <= 1'b0;
+    end else begin
+      fdiv_issue_ok_q <= fdiv_issue_ok_i;
+      y_fdiv_q <= x_fdiv;
+    end
+  end
+
+  assign x_fdiv = x_valid_o & (unit_index(x_entry_o.uop.unit) == LANE_UNIT_W'(LU_FDIV));
+
   // Pick one queue head: its write slot must be free, and a divide needs every
   // lane's divide input register free
   logic [NUM_UNIT_QUEUES-1:0] eligible;
@@ -91,7 +112,7 @@ module ev_opc
       row  = q_head[u].uop.vd_row;
       slot = unit_slot(LANE_UNIT_W'(u));
       if (u == LU_FDIV) begin
-        eligible[u] = q_head_valid[u] & fdiv_issue_ok_i;
+        eligible[u] = q_head_valid[u] & fdiv_issue_ok_q & ~x_fdiv & ~y_fdiv_q;
       end else begin
         eligible[u] = q_head_valid[u] &
             (~q_head[u].writes | (~busy_i[row[0]][slot] & ~(is_v0_row(row) & v0_busy_i[slot])));
@@ -110,12 +131,42 @@ module ev_opc
     sel_entry = q_head[sel];
   end
 
+  // Shared read requests, registered as they are taken
+  logic shared_ready;
+  logic [NUM_SHARED_RD-1:0] shared_take;
+  logic [NUM_SHARED_RD-1:0] shared_req_q;
+  logic [NUM_SHARED_RD-1:0][ROW_IDX_W-1:0] shared_row_q;
+
+  assign lsu_rd.req_ready = shared_ready;
+  assign perm_rd.req_ready = shared_ready;
+  assign red_rd.req_ready = shared_ready;
+  assign shared_take[RQ_LSU-1] = lsu_rd.req_valid & shared_ready;
+  assign shared_take[RQ_PERM-1] = perm_rd.req_valid & shared_ready;
+  assign shared_take[RQ_RED-1] = red_rd.req_valid & shared_ready;
+
+  // A registered read that found no bank port waits in its register, which takes
+  // nothing new in that cycle because the grant is closed
+  logic [NUM_SHARED_RD-1:0] shared_read;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      shared_req_q <= '0;
+    end else begin
+      shared_req_q <= shared_take | (shared_req_q & ~shared_read);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (shared_take[RQ_LSU-1]) shared_row_q[RQ_LSU-1] <= lsu_rd.req_row;
+    if (shared_take[RQ_PERM-1]) shared_row_q[RQ_PERM-1] <= perm_rd.req_row;
+    if (shared_take[RQ_RED-1]) shared_row_q[RQ_RED-1] <= red_rd.req_row;
+  end
+
   // Read requests; a narrowing micro-op reads its second vs2 row in the vd slot
   logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0] req_rd_en;
   logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][ROW_IDX_W-1:0] req_row;
   logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0] req_bank;
   logic unit_grant;
-  logic shared_ready;
   logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][RD_PORT_W-1:0] port;
   logic unit_fire;
   logic lsu_fire;
@@ -132,12 +183,10 @@ module ev_opc
     req_row[RQ_UNIT][XCHG_VD] = sel_entry.uop.narrow ? (sel_entry.uop.vs2_row | ROW_IDX_W'(1)) :
         sel_entry.uop.vd_row;
 
-    req_rd_en[RQ_LSU][0] = 1'b1;
-    req_row[RQ_LSU][0] = lsu_rd.req_row;
-    req_rd_en[RQ_PERM][0] = 1'b1;
-    req_row[RQ_PERM][0] = perm_rd.req_row;
-    req_rd_en[RQ_RED][0] = 1'b1;
-    req_row[RQ_RED][0] = red_rd.req_row;
+    for (int unsigned s = 0; s < NUM_SHARED_RD; s++) begin
+      req_rd_en[1+s][0] = 1'b1;
+      req_row[1+s][0]   = shared_row_q[s];
+    end
 
     for (int unsigned r = 0; r < NUM_RD_REQ; r++) begin
       for (int unsigned o = 0; o < XCHG_OPNDS; o++) begin
@@ -150,12 +199,11 @@ module ev_opc
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .unit_valid_i  (sel_valid),
-      .lsu_fire_i    (lsu_fire),
-      .perm_fire_i   (perm_fire),
-      .red_fire_i    (red_fire),
+      .shared_valid_i(shared_req_q),
       .req_rd_en_i   (req_rd_en),
       .req_bank_i    (req_bank),
       .unit_grant_o  (unit_grant),
+      .shared_read_o (shared_read),
       .shared_ready_o(shared_ready),
       .port_o        (port)
   );
@@ -164,12 +212,9 @@ module ev_opc
   logic unused_rd_id;
   assign unused_rd_id = ^{lsu_rd.req_id, perm_rd.req_id, red_rd.req_id};
 
-  assign lsu_rd.req_ready = shared_ready;
-  assign perm_rd.req_ready = shared_ready;
-  assign red_rd.req_ready = shared_ready;
-  assign lsu_fire = lsu_rd.req_valid & lsu_rd.req_ready;
-  assign perm_fire = perm_rd.req_valid & perm_rd.req_ready;
-  assign red_fire = red_rd.req_valid & red_rd.req_ready;
+  assign lsu_fire = shared_read[RQ_LSU-1];
+  assign perm_fire = shared_read[RQ_PERM-1];
+  assign red_fire = shared_read[RQ_RED-1];
   assign unit_fire = sel_valid & unit_grant;
 
   always_comb begin

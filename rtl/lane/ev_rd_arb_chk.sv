@@ -3,14 +3,15 @@ module ev_rd_arb_chk
   import ev_pkg::*;
   import ev_lane_pkg::*;
 (
-    input logic                                                 clk_i,
-    input logic                                                 rst_ni,
-    input logic [NUM_RD_REQ-1:0]                                full_valid,
-    input logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0]                req_rd_en_i,
-    input logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0]                req_bank_i,
-    input logic                                                 unit_grant_o,
-    input logic                                                 shared_ready_o,
-    input logic [NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][RD_PORT_W-1:0] port_o
+    input logic                                                    clk_i,
+    input logic                                                    rst_ni,
+    input logic [   NUM_RD_REQ-1:0]                                full_valid,
+    input logic [   NUM_RD_REQ-1:0][XCHG_OPNDS-1:0]                req_rd_en_i,
+    input logic [   NUM_RD_REQ-1:0][XCHG_OPNDS-1:0]                req_bank_i,
+    input logic                                                    unit_grant_o,
+    input logic [NUM_SHARED_RD-1:0]                                shared_read_o,
+    input logic                                                    shared_ready_o,
+    input logic [   NUM_RD_REQ-1:0][XCHG_OPNDS-1:0][RD_PORT_W-1:0] port_o
 );
 
   // The registered grant relies on every shared read fitting beside the others,
@@ -25,7 +26,7 @@ module ev_rd_arb_chk
   logic clash;
   logic bad_port;
 
-  assign granted = {{NUM_SHARED_RD{1'b1}}, unit_grant_o};
+  assign granted = {shared_read_o, unit_grant_o};
 
   always_comb begin
     taken = '0;
@@ -45,14 +46,19 @@ module ev_rd_arb_chk
   a_ports_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !clash && !bad_port);
 
-  // A micro-op turned away reads alone in the next cycle, and the grant is never
-  // closed for two cycles in a row
+  // A micro-op turned away reads first in the next cycle, so the grant is never
+  // closed for two cycles in a row. While the grant is open every registered
+  // shared read gets its port.
   a_unit_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       full_valid[RQ_UNIT] && !unit_grant_o |=> !shared_ready_o && unit_grant_o);
 
   a_grant_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !shared_ready_o |=> shared_ready_o);
+
+  a_shared_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      shared_ready_o |-> shared_read_o == full_valid[NUM_RD_REQ-1:1]);
 
 endmodule
 
@@ -63,6 +69,7 @@ bind ev_rd_arb ev_rd_arb_chk u_ev_rd_arb_chk (
     .req_rd_en_i   (req_rd_en_i),
     .req_bank_i    (req_bank_i),
     .unit_grant_o  (unit_grant_o),
+    .shared_read_o (shared_read_o),
     .shared_ready_o(shared_ready_o),
     .port_o        (port_o)
 );

@@ -1,8 +1,9 @@
 // Register file slice of one lane: two banks of 32 x 64 bits with three reads
 // and one write each, the operand collector, the operand exchange select, the
 // write arbiter and the v0 copy. A micro-op reads its rows in the collector,
-// its words cross the exchange in the next cycle, and it leaves for its unit
-// with the active elements, their byte enables and its v0 bits. Results come back
+// its words cross the exchange in the next cycle into the exchange registers of
+// every lane, and in the cycle after it leaves for its unit with the active
+// elements, their byte enables and its v0 bits. Results come back
 // into their reserved write slot, or through the divide result buffer.
 module ev_vrf
   import ev_pkg::*;
@@ -49,7 +50,7 @@ module ev_vrf
   logic [NUM_BANKS-1:0][BANK_RD_PORTS-1:0][BANK_ADDR_W-1:0] rd_addr;
   logic [NUM_BANKS-1:0][BANK_RD_PORTS-1:0][LANE_W-1:0] rd_data;
   logic [NUM_BANKS-1:0] wr_en;
-  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] wr_addr;
+  logic [NUM_BANKS-1:0][BANK_ROWS-1:0] wr_rows;
   logic [NUM_BANKS-1:0][LANE_W-1:0] wr_data;
   logic [NUM_BANKS-1:0][LANE_BYTES-1:0] wr_be;
 
@@ -59,7 +60,7 @@ module ev_vrf
         .rd_addr_i(rd_addr[b]),
         .rd_data_o(rd_data[b]),
         .wr_en_i  (wr_en[b]),
-        .wr_addr_i(wr_addr[b]),
+        .wr_rows_i(wr_rows[b]),
         .wr_data_i(wr_data[b]),
         .wr_be_i  (wr_be[b])
     );
@@ -100,21 +101,44 @@ module ev_vrf
       .prog_rd_count_o(prog_rd_count_o)
   );
 
+  // Exchange input registers. Every lane's words are registered as they arrive
+  // from ev_top, and the micro-op follows them by one cycle, so the exchange runs
+  // from a flop in one lane to a flop in every lane and the selection below works
+  // on registers.
+  logic y_valid;
+  opq_entry_t y_entry;
+  logic [NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] y_words;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      y_valid <= 1'b0;
+    end else begin
+      y_valid <= x_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (x_valid) begin
+      y_entry <= x_entry;
+      y_words <= xchg_words_i;
+    end
+  end
+
   // Exchange stage
   ev_xchg_sel #(
       .LANE(LANE)
   ) u_xchg_sel (
-      .words_i     (xchg_words_i),
-      .own_i       (xchg_word_o),
-      .sew_i       (x_entry.uop.sew),
-      .widen_i     (x_entry.uop.widen),
-      .vs2_wide_i  (x_entry.uop.vs2_wide),
-      .narrow_i    (x_entry.uop.narrow),
-      .ext_i       (x_entry.uop.ext),
-      .step_i      (x_entry.uop.step[2:0]),
-      .src_half_i  (x_entry.uop.src_half),
-      .use_scalar_i(x_entry.uop.use_scalar),
-      .scalar_i    (x_entry.uop.scalar),
+      .words_i     (y_words),
+      .own_i       (y_words[LANE]),
+      .sew_i       (y_entry.uop.sew),
+      .widen_i     (y_entry.uop.widen),
+      .vs2_wide_i  (y_entry.uop.vs2_wide),
+      .narrow_i    (y_entry.uop.narrow),
+      .ext_i       (y_entry.uop.ext),
+      .step_i      (y_entry.uop.step[2:0]),
+      .src_half_i  (y_entry.uop.src_half),
+      .use_scalar_i(y_entry.uop.use_scalar),
+      .scalar_i    (y_entry.uop.scalar),
       .vs1_o       (iss_vs1_o),
       .vs2_o       (iss_vs2_o),
       .vd_o        (iss_vd_o)
@@ -130,8 +154,8 @@ module ev_vrf
   logic [LANE_W-1:0] wr_v0_word;
   logic [LANE_BYTES-1:0] wr_v0_be;
 
-  assign x_word = {x_entry.uop.step, 2'(LANE)};
-  assign x_dest_sew = dest_sew(x_entry.uop.sew, x_entry.uop.widen);
+  assign x_word = {y_entry.uop.step, 2'(LANE)};
+  assign x_dest_sew = dest_sew(y_entry.uop.sew, y_entry.uop.widen);
 
   ev_v0_copy #(
       .LANE(LANE)
@@ -152,16 +176,16 @@ module ev_vrf
   ev_elem_act u_elem_act (
       .word_i  (x_word),
       .sew_i   (x_dest_sew),
-      .vl_i    (x_entry.uop.vl),
-      .vstart_i(x_entry.uop.vstart),
-      .vm_i    (x_entry.uop.vm | x_entry.v0_data),
+      .vl_i    (y_entry.uop.vl),
+      .vstart_i(y_entry.uop.vstart),
+      .vm_i    (y_entry.uop.vm | y_entry.v0_data),
       .mask_i  (x_mask),
       .active_o(iss_active_o),
       .be_o    (iss_be_o)
   );
 
-  assign iss_valid_o = x_valid;
-  assign iss_entry_o = x_entry;
+  assign iss_valid_o = y_valid;
+  assign iss_entry_o = y_entry;
   assign iss_v0_o = x_mask;
 
   // Write arbitration
@@ -187,7 +211,7 @@ module ev_vrf
       .fdiv_go_i       (fdiv_wr_go_i),
       .fdiv_wr_i       (fdiv_wr_i),
       .wr_en_o         (wr_en),
-      .wr_addr_o       (wr_addr),
+      .wr_rows_o       (wr_rows),
       .wr_data_o       (wr_data),
       .wr_be_o         (wr_be),
       .v0_valid_o      (wr_v0_valid),

@@ -1,4 +1,5 @@
 // One register file bank: flop array with asynchronous reads and a byte-masked write
+// to a one-hot row
 module ev_vrf_bank
   import ev_pkg::*;
   import ev_lane_pkg::*;
@@ -7,7 +8,7 @@ module ev_vrf_bank
     input  logic [BANK_RD_PORTS-1:0][BANK_ADDR_W-1:0] rd_addr_i,
     output logic [BANK_RD_PORTS-1:0][     LANE_W-1:0] rd_data_o,
     input  logic                                      wr_en_i,
-    input  logic [  BANK_ADDR_W-1:0]                  wr_addr_i,
+    input  logic [    BANK_ROWS-1:0]                  wr_rows_i,
     input  logic [       LANE_W-1:0]                  wr_data_i,
     input  logic [   LANE_BYTES-1:0]                  wr_be_i
 );
@@ -18,11 +19,12 @@ module ev_vrf_bank
     assign rd_data_o[p] = mem[rd_addr_i[p]];
   end
 
-  // contents need no reset
+  // Contents need no reset. The write row comes one-hot, so a row's byte enables
+  // are one AND away from the write port.
   always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
+    for (int unsigned r = 0; r < BANK_ROWS; r++) begin
       for (int unsigned b = 0; b < LANE_BYTES; b++) begin
-        if (wr_be_i[b]) mem[wr_addr_i][b*8+:8] <= wr_data_i[b*8+:8];
+        if (wr_en_i && wr_rows_i[r] && wr_be_i[b]) mem[r][b*8+:8] <= wr_data_i[b*8+:8];
       end
     end
   end

@@ -11,32 +11,32 @@ module ev_wr_arb
 #(
     parameter int unsigned LANE = 0
 ) (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
-    input  logic                                                      res_valid_i,
-    input  logic             [        ROW_IDX_W-1:0]                  res_row_i,
-    input  logic             [$clog2(CAL_SLOTS)-1:0]                  res_slot_i,
-    output logic             [        NUM_BANKS-1:0][  CAL_SLOTS-1:0] busy_o,
-    output logic             [        CAL_SLOTS-1:0]                  v0_busy_o,
-    input  logic             [     NUM_WR_UNITS-1:0]                  unit_wr_valid_i,
-    input  unit_wr_t         [     NUM_WR_UNITS-1:0]                  unit_wr_i,
-           ev_vrf_wr_if.lane                                          lsu_wr,
-           ev_vrf_wr_if.lane                                          perm_wr,
-           ev_vrf_wr_if.lane                                          red_wr,
-    input  logic             [    NUM_SHARED_WR-1:0]                  shared_wr_pend_i,
-    input  logic             [        ROW_IDX_W-1:0]                  fdiv_row_i,
-    output logic                                                      fdiv_ready_o,
-    input  logic                                                      fdiv_next_i,
-    input  logic                                                      fdiv_go_i,
-    input  unit_wr_t                                                  fdiv_wr_i,
-    output logic             [        NUM_BANKS-1:0]                  wr_en_o,
-    output logic             [        NUM_BANKS-1:0][BANK_ADDR_W-1:0] wr_addr_o,
-    output logic             [        NUM_BANKS-1:0][     LANE_W-1:0] wr_data_o,
-    output logic             [        NUM_BANKS-1:0][ LANE_BYTES-1:0] wr_be_o,
-    output logic                                                      v0_valid_o,
-    output logic                                                      v0_row_o,
-    output logic             [           LANE_W-1:0]                  v0_word_o,
-    output logic             [       LANE_BYTES-1:0]                  v0_be_o
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic                                                     res_valid_i,
+    input  logic             [        ROW_IDX_W-1:0]                 res_row_i,
+    input  logic             [$clog2(CAL_SLOTS)-1:0]                 res_slot_i,
+    output logic             [        NUM_BANKS-1:0][ CAL_SLOTS-1:0] busy_o,
+    output logic             [        CAL_SLOTS-1:0]                 v0_busy_o,
+    input  logic             [     NUM_WR_UNITS-1:0]                 unit_wr_valid_i,
+    input  unit_wr_t         [     NUM_WR_UNITS-1:0]                 unit_wr_i,
+           ev_vrf_wr_if.lane                                         lsu_wr,
+           ev_vrf_wr_if.lane                                         perm_wr,
+           ev_vrf_wr_if.lane                                         red_wr,
+    input  logic             [    NUM_SHARED_WR-1:0]                 shared_wr_pend_i,
+    input  logic             [        ROW_IDX_W-1:0]                 fdiv_row_i,
+    output logic                                                     fdiv_ready_o,
+    input  logic                                                     fdiv_next_i,
+    input  logic                                                     fdiv_go_i,
+    input  unit_wr_t                                                 fdiv_wr_i,
+    output logic             [        NUM_BANKS-1:0]                 wr_en_o,
+    output logic             [        NUM_BANKS-1:0][ BANK_ROWS-1:0] wr_rows_o,
+    output logic             [        NUM_BANKS-1:0][    LANE_W-1:0] wr_data_o,
+    output logic             [        NUM_BANKS-1:0][LANE_BYTES-1:0] wr_be_o,
+    output logic                                                     v0_valid_o,
+    output logic                                                     v0_row_o,
+    output logic             [           LANE_W-1:0]                 v0_word_o,
+    output logic             [       LANE_BYTES-1:0]                 v0_be_o
 );
 
   // Reservation calendar: slot k is k cycles from now
@@ -177,29 +177,58 @@ module ev_wr_arb
     end
   end
 
-  // Bank write ports: the reserved unit write, else the owner's row
+  // Bank write ports: the reserved unit write, else the owner's row. Each port's
+  // row is decoded to one-hot as it arrives, the owner's is a flat AND-OR over the
+  // one-hot owner flops, and the unit write is chosen beside it from internal
+  // flops, so a port's row, data and byte enables pass only a few gates before
+  // the bank's row and byte enables.
+  logic [NUM_WR_PORTS-1:0][BANK_ROWS-1:0] port_rows;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_WR_PORTS; p++) begin
+      port_rows[p] = BANK_ROWS'(1) << port_row[p][ROW_IDX_W-1:1];
+    end
+  end
+
+  logic [NUM_BANKS-1:0] unit_en;
+  logic [NUM_BANKS-1:0][BANK_ROWS-1:0] unit_rows;
+  logic [NUM_BANKS-1:0][LANE_W-1:0] unit_data;
+  logic [NUM_BANKS-1:0][LANE_BYTES-1:0] unit_be;
+  logic [NUM_BANKS-1:0] port_en;
+  logic [NUM_BANKS-1:0][BANK_ROWS-1:0] port_wrows;
+  logic [NUM_BANKS-1:0][LANE_W-1:0] port_wdata;
+  logic [NUM_BANKS-1:0][LANE_BYTES-1:0] port_wbe;
+
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      wr_en_o[b]   = 1'b0;
-      wr_addr_o[b] = '0;
-      wr_data_o[b] = '0;
-      wr_be_o[b]   = '0;
-      for (int unsigned p = 0; p < NUM_WR_PORTS; p++) begin
-        if (own_q[b][p]) begin
-          wr_addr_o[b] = port_row[p][ROW_IDX_W-1:1];
-          wr_data_o[b] = port_data[p];
-          wr_be_o[b]   = port_be[p];
-        end
-        if (fire[p] && (port_row[p][0] == b[0])) wr_en_o[b] = 1'b1;
-      end
+      unit_en[b]   = 1'b0;
+      unit_rows[b] = '0;
+      unit_data[b] = '0;
+      unit_be[b]   = '0;
       for (int unsigned u = 0; u < NUM_WR_UNITS; u++) begin
         if (unit_wr_valid_i[u] && (unit_wr_i[u].row[0] == b[0])) begin
-          wr_en_o[b]   = 1'b1;
-          wr_addr_o[b] = unit_wr_i[u].row[ROW_IDX_W-1:1];
-          wr_data_o[b] = unit_wr_i[u].data;
-          wr_be_o[b]   = unit_wr_i[u].be;
+          unit_en[b]   = 1'b1;
+          unit_rows[b] = BANK_ROWS'(1) << unit_wr_i[u].row[ROW_IDX_W-1:1];
+          unit_data[b] = unit_wr_i[u].data;
+          unit_be[b]   = unit_wr_i[u].be;
         end
       end
+      port_en[b]    = 1'b0;
+      port_wrows[b] = '0;
+      port_wdata[b] = '0;
+      port_wbe[b]   = '0;
+      for (int unsigned p = 0; p < NUM_WR_PORTS; p++) begin
+        port_wrows[b] = port_wrows[b] | ({BANK_ROWS{own_q[b][p]}} & port_rows[p]);
+        port_wdata[b] = port_wdata[b] | ({LANE_W{own_q[b][p]}} & port_data[p]);
+        port_wbe[b]   = port_wbe[b] | ({LANE_BYTES{own_q[b][p]}} & port_be[p]);
+        if (fire[p] && (port_row[p][0] == b[0])) port_en[b] = 1'b1;
+      end
+      // A bank the calendar reserves has no owner, so the unit write and the
+      // owner's row never meet and are simply ORed
+      wr_en_o[b]   = unit_en[b] | port_en[b];
+      wr_rows_o[b] = unit_rows[b] | port_wrows[b];
+      wr_data_o[b] = unit_data[b] | port_wdata[b];
+      wr_be_o[b]   = unit_be[b] | port_wbe[b];
     end
   end
 

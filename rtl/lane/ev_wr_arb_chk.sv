@@ -23,7 +23,7 @@ module ev_wr_arb_chk
     input logic     [        NUM_BANKS-1:0][NUM_WR_PORTS-1:0] own_q,
     input logic     [     NUM_WR_PORTS-1:0]                   v0_own_q,
     input logic     [        NUM_BANKS-1:0]                   wr_en_o,
-    input logic     [        NUM_BANKS-1:0][ BANK_ADDR_W-1:0] wr_addr_o,
+    input logic     [        NUM_BANKS-1:0][   BANK_ROWS-1:0] wr_rows_o,
     input logic     [        NUM_BANKS-1:0][      LANE_W-1:0] wr_data_o,
     input logic     [        NUM_BANKS-1:0][  LANE_BYTES-1:0] wr_be_o,
     input logic                                               v0_valid_o,
@@ -117,7 +117,7 @@ module ev_wr_arb_chk
     a_fire_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fire[p] |->
         wr_en_o[port_row[p][0]] &&
-        wr_addr_o[port_row[p][0]] == port_row[p][ROW_IDX_W-1:1] &&
+        wr_rows_o[port_row[p][0]] == BANK_ROWS'(1) << port_row[p][ROW_IDX_W-1:1] &&
         wr_data_o[port_row[p][0]] == port_data[p] && wr_be_o[port_row[p][0]] == port_be[p]);
 
     a_fire_v0 :
@@ -190,7 +190,7 @@ bind ev_wr_arb ev_wr_arb_chk u_ev_wr_arb_chk (
     .own_q          (own_q),
     .v0_own_q       (v0_own_q),
     .wr_en_o        (wr_en_o),
-    .wr_addr_o      (wr_addr_o),
+    .wr_rows_o      (wr_rows_o),
     .wr_data_o      (wr_data_o),
     .wr_be_o        (wr_be_o),
     .v0_valid_o     (v0_valid_o),
