@@ -37,6 +37,30 @@ module ev_lsu
   ev_vrf_rd_if idx_rd ();
   ev_vrf_rd_if data_rd ();
 
+  // Scoreboard limits, registered at the port. A limit of a live ID only
+  // grows, and the scoreboard shows zero from the cycle after an ID is freed
+  // to the cycle after it is allocated again, which is never in the cycle it
+  // is freed. So a limit one cycle old never allows a row that the current
+  // one forbids, and the limits reach no deep logic straight from the port.
+  ev_sb_if sb_q ();
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sb_q.src_lim <= '{default: '0};
+      sb_q.dst_lim <= '{default: '0};
+    end else begin
+      sb_q.src_lim <= sb.src_lim;
+      sb_q.dst_lim <= sb.dst_lim;
+    end
+  end
+
+  // only the limits are carried
+  assign sb_q.alloc_valid = 1'b0;
+  assign sb_q.alloc_id = '0;
+  assign sb_q.alloc_entry = '0;
+  assign sb_q.free_valid = 1'b0;
+  assign sb_q.free_id = '0;
+
   logic [VLEN-1:0] v0_bits;
   logic [NUM_IDS-1:0] v0_ok;
   logic ld_retire;
@@ -47,7 +71,7 @@ module ev_lsu
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .v0     (v0),
-      .sb     (sb),
+      .sb     (sb_q),
       .v0_o   (v0_bits),
       .v0_ok_o(v0_ok)
   );
@@ -78,7 +102,7 @@ module ev_lsu
       .ld_head_id_i   (ld.instr.id),
       .st_head_valid_i(st.valid),
       .st_head_id_i   (st.instr.id),
-      .sb             (sb),
+      .sb             (sb_q),
       .idx_rd         (idx_rd),
       .ld_addr_valid_o(ld_addr_valid),
       .ld_addr_o      (ld_addr),
@@ -125,6 +149,7 @@ module ev_lsu
   logic [ORD_W-1:0] st_taken;
   logic rd_err_valid;
   logic [PADDR_W-1:0] rd_err_addr;
+  logic rd_err_pending;
   logic wr_err_valid;
   logic [PADDR_W-1:0] wr_err_addr;
 
@@ -140,7 +165,7 @@ module ev_lsu
       .ord_valid_i  (ld_ord_valid),
       .ord_other_i  (ld_ord_other),
       .ord_pop_o    (ld_ord_pop),
-      .sb           (sb),
+      .sb           (sb_q),
       .prog         (ld_prog),
       .done         (ld_done),
       .vrf_wr       (vrf_wr),
@@ -153,7 +178,8 @@ module ev_lsu
       .other_taken_i(st_taken),
       .retire_o     (ld_retire),
       .err_valid_o  (rd_err_valid),
-      .err_addr_o   (rd_err_addr)
+      .err_addr_o   (rd_err_addr),
+      .err_pending_o(rd_err_pending)
   );
 
   ev_lsu_wr u_wr (
@@ -168,7 +194,7 @@ module ev_lsu
       .ord_valid_i  (st_ord_valid),
       .ord_other_i  (st_ord_other),
       .ord_pop_o    (st_ord_pop),
-      .sb           (sb),
+      .sb           (sb_q),
       .prog         (st_prog),
       .done         (st_done),
       .vrf_rd       (data_rd),
@@ -185,14 +211,19 @@ module ev_lsu
       .err_addr_o   (wr_err_addr)
   );
 
-  // Sticky bus error, first address kept
+  // Sticky bus error, first address kept. A B error is dropped while an R
+  // error that reached the port no later than it still waits to be reported.
+  logic wr_err_first;
+
+  assign wr_err_first = wr_err_valid && !rd_err_pending;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       bus_error_o <= 1'b0;
       bus_error_addr_o <= '0;
     end else begin
       if (bus_error_clear_i) bus_error_o <= 1'b0;
-      if ((rd_err_valid || wr_err_valid) && (!bus_error_o || bus_error_clear_i)) begin
+      if ((rd_err_valid || wr_err_first) && (!bus_error_o || bus_error_clear_i)) begin
         bus_error_o <= 1'b1;
         bus_error_addr_o <= rd_err_valid ? rd_err_addr : wr_err_addr;
       end

@@ -122,6 +122,38 @@ module ev_lsu_chk
       .idx_idle_o     (idx_idle)
   );
 
+  // MMU responses, registered at the port. The MMU may answer any number of
+  // cycles after the request, so a response a cycle later changes nothing else.
+  logic                mmu_resp_valid_q;
+  logic [   PPN_W-1:0] mmu_resp_ppn_q;
+  logic [PGSIZE_W-1:0] mmu_resp_size_q;
+  logic                mmu_resp_read_q;
+  logic                mmu_resp_write_q;
+  logic                mmu_resp_page_fault_q;
+  logic                mmu_resp_access_fault_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mmu_resp_valid_q <= 1'b0;
+      mmu_resp_ppn_q <= '0;
+      mmu_resp_size_q <= '0;
+      mmu_resp_read_q <= 1'b0;
+      mmu_resp_write_q <= 1'b0;
+      mmu_resp_page_fault_q <= 1'b0;
+      mmu_resp_access_fault_q <= 1'b0;
+    end else begin
+      mmu_resp_valid_q <= mmu.resp_valid;
+      if (mmu.resp_valid) begin
+        mmu_resp_ppn_q <= mmu.resp_ppn;
+        mmu_resp_size_q <= mmu.resp_size;
+        mmu_resp_read_q <= mmu.resp_read;
+        mmu_resp_write_q <= mmu.resp_write;
+        mmu_resp_page_fault_q <= mmu.resp_page_fault;
+        mmu_resp_access_fault_q <= mmu.resp_access_fault;
+      end
+    end
+  end
+
   // Resolve stage
   phase_e                                  phase_q;
   // the step stage has used vstart up
@@ -227,10 +259,10 @@ module ev_lsu_chk
       .fill_replace_i(tlb_fill_replace),
       .fill_idx_i    (tlb_fill_idx),
       .fill_vpn_i    (tlb_fill_vpn),
-      .fill_ppn_i    (mmu.resp_ppn),
-      .fill_size_i   (mmu.resp_size),
-      .fill_read_i   (mmu.resp_read),
-      .fill_write_i  (mmu.resp_write),
+      .fill_ppn_i    (mmu_resp_ppn_q),
+      .fill_size_i   (mmu_resp_size_q),
+      .fill_read_i   (mmu_resp_read_q),
+      .fill_write_i  (mmu_resp_write_q),
       .flush_i       (tlb_flush)
   );
 
@@ -254,17 +286,17 @@ module ev_lsu_chk
   assign mmu.req_vpn = pend_q[PAGE_A] ? s2_page_q[PAGE_A][VPN_W-1:0] : s2_page_q[PAGE_B][VPN_W-1:0];
   assign mmu.req_store = s2_ctx_q.store;
   assign req_fire = mmu.req_valid & mmu.req_ready;
-  assign resp_fire = mmu.resp_valid & req_wait_q;
-  assign resp_fault = mmu.resp_page_fault | mmu.resp_access_fault;
+  assign resp_fire = mmu_resp_valid_q & req_wait_q;
+  assign resp_fault = mmu_resp_page_fault_q | mmu_resp_access_fault_q;
   // The page size of a fault response means nothing, so page B is then asked
   // for on its own
   assign resp_covers_b = (req_page_q == 1'(PAGE_A)) & pend_q[PAGE_B] & !resp_fault & same_page(
-      s2_page_q[PAGE_A], s2_page_q[PAGE_B], mmu.resp_size
+      s2_page_q[PAGE_A], s2_page_q[PAGE_B], mmu_resp_size_q
   );
 
   // Only pages with a usable permission are kept. The PPN and size of a fault
   // response mean nothing, so a fault response is never kept.
-  assign tlb_fill = resp_fire & !resp_fault & (mmu.resp_read | mmu.resp_write);
+  assign tlb_fill = resp_fire & !resp_fault & (mmu_resp_read_q | mmu_resp_write_q);
   assign tlb_fill_replace = upgrade_q[req_page_q];
   assign tlb_fill_idx = hit_idx_q[req_page_q];
   assign tlb_fill_vpn = s2_page_q[req_page_q][VPN_W-1:0];
@@ -489,9 +521,9 @@ module ev_lsu_chk
           if (req_page_q == 1'(p) || (p == PAGE_B && resp_covers_b)) begin
             pend_q[p] <= 1'b0;
             fault_q[p] <= resp_fault;
-            access_q[p] <= mmu.resp_access_fault;
-            ppn_q[p] <= resp_fault ? '0 : mmu.resp_ppn;
-            size_q[p] <= resp_fault ? PGSIZE_4K : mmu.resp_size;
+            access_q[p] <= mmu_resp_access_fault_q;
+            ppn_q[p] <= resp_fault ? '0 : mmu_resp_ppn_q;
+            size_q[p] <= resp_fault ? PGSIZE_4K : mmu_resp_size_q;
           end
         end
       end
@@ -525,7 +557,7 @@ module ev_lsu_chk
   always_ff @(posedge clk_i) begin
     if (resp_fire && resp_fault) begin
       known_page_q   <= s2_page_q[req_page_q];
-      known_access_q <= mmu.resp_access_fault;
+      known_access_q <= mmu_resp_access_fault_q;
     end
   end
 

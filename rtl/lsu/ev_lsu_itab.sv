@@ -47,23 +47,26 @@ module ev_lsu_itab
   logic [ORD_W-1:0] prep_other_q;
   logic [TAB_PTR_W-1:0] head_q;
   logic [TAB_PTR_W-1:0] tail_q;
-  logic [TAB_PTR_W-1:0] used;
+  logic [TAB_PTR_W-1:0] used_q;
   logic take;
 
-  assign used = tail_q - head_q + TAB_PTR_W'(prep_valid_q);
-  assign take = mem.valid && res.valid && ord_valid_i && (used < TAB_PTR_W'(TAB_DEPTH)) && rst_ni;
-  assign mem.ready = take;
+  // Entries in the table or in the prepare stage, counted in a register so
+  // that ready depends on no input and on no pointer arithmetic
+  assign mem.ready = res.valid && ord_valid_i && (used_q < TAB_PTR_W'(TAB_DEPTH)) && rst_ni;
+  assign take = mem.valid && mem.ready;
   assign res.ready = take;
   assign ord_pop_o = take;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      used_q <= '0;
       prep_valid_q <= 1'b0;
       prep_instr_q <= '0;
       prep_limit_q <= '0;
       prep_other_q <= '0;
     end else begin
       prep_valid_q <= take;
+      used_q <= used_q + TAB_PTR_W'(take) - TAB_PTR_W'(free_i);
       if (take) begin
         prep_instr_q <= mem.instr;
         prep_limit_q <= res.res.elem_limit;

@@ -35,7 +35,8 @@ module ev_lsu_rd
 
     output logic               retire_o,
     output logic               err_valid_o,
-    output logic [PADDR_W-1:0] err_addr_o
+    output logic [PADDR_W-1:0] err_addr_o,
+    output logic               err_pending_o
 );
 
   // Request side
@@ -103,7 +104,8 @@ module ev_lsu_rd
       .complete_valid_o(complete_valid),
       .complete_tab_o  (complete_tab),
       .err_valid_o     (err_valid_o),
-      .err_addr_o      (err_addr_o)
+      .err_addr_o      (err_addr_o),
+      .err_pending_o   (err_pending_o)
   );
 
   // Row write stage and the read-out network of its segment buffer

@@ -27,7 +27,8 @@ module ev_lsu_rd_asm
     output logic                 complete_valid_o,
     output logic [TAB_IDX_W-1:0] complete_tab_o,
     output logic                 err_valid_o,
-    output logic [  PADDR_W-1:0] err_addr_o
+    output logic [  PADDR_W-1:0] err_addr_o,
+    output logic                 err_pending_o
 );
 
   // R queue. r_ready comes from its registered count only, so no AXI output
@@ -165,6 +166,24 @@ module ev_lsu_rd_asm
   assign complete_valid_o = beat_take &&
       ((plan.xfer.kind == XFER_MARKER) || (plan.xfer.last && plan_last_beat));
   assign complete_tab_o = plan.xfer.tab;
+
+  // An erroring R beat is reported only when the beat stage takes it, so we
+  // flag it from its R handshake on. A B error that comes after it, or in the
+  // same cycle, is then not the first bus error at the port.
+  logic r_err_hs;
+  logic [$clog2(RQ_DEPTH+1)-1:0] err_queued_q;
+
+  assign r_err_hs = r_valid_i && r_ready_o && r_resp_i[1];
+  assign err_pending_o = r_err_hs || (err_queued_q != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_queued_q <= '0;
+    end else begin
+      err_queued_q <= err_queued_q + $bits(err_queued_q)'(r_err_hs) -
+          $bits(err_queued_q)'(err_valid_o);
+    end
+  end
 
   // Row assembly with a one-row carry. The last row of an instruction waits in
   // the carry with its final flag and leaves together with the first beat of

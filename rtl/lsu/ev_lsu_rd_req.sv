@@ -133,17 +133,26 @@ module ev_lsu_rd_req
       .block_o      (blocked)
   );
 
-  // A slot is used again in the cycle its last R beat arrives
-  assign slot_free = (outstanding_q < OUT_CNT_W'(MAX_READS)) || r_last_hs_i;
+  // Read slots are counted from the AR handshake, and the AR queue holds two
+  // transfers ready behind them. The last R beat of a burst is registered and
+  // frees its slot for the next AR in the following cycle, so the R channel
+  // reaches only that flop.
+  logic ar_hs;
+  logic r_last_q;
+
   assign cand_data = cand.kind == XFER_DATA;
-  assign cand_ready = plan_push_ready && (!cand_data || (ar_free && slot_free && !blocked));
+  assign cand_ready = plan_push_ready && (!cand_data || (ar_free && !blocked));
   assign ar_load = cand_valid && cand_ready && cand_data;
+  assign slot_free = (outstanding_q < OUT_CNT_W'(MAX_READS)) || r_last_q;
+  assign ar_hs = ar_valid_o && ar_ready_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      r_last_q <= 1'b0;
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + OUT_CNT_W'(ar_load) - OUT_CNT_W'(r_last_hs_i);
+      r_last_q <= r_last_hs_i;
+      outstanding_q <= outstanding_q + OUT_CNT_W'(ar_hs) - OUT_CNT_W'(r_last_q);
     end
   end
 
@@ -169,13 +178,13 @@ module ev_lsu_rd_req
       .push_ready_o(ar_free),
       .push_data_i ('{addr: cand.addr[AXI_ADDR_W-1:0], len: cand.two_beats ? 8'd1 : 8'd0}),
       .pop_valid_o (arq_valid),
-      .pop_ready_i (ar_ready_i),
+      .pop_ready_i (ar_ready_i && slot_free),
       .pop_data_o  (arq_head),
       .count_o     (unused_arq_count)
   );
 
   // handshake outputs are held low in every reset cycle, the first one included
-  assign ar_valid_o = arq_valid && rst_ni;
+  assign ar_valid_o = arq_valid && slot_free && rst_ni;
   assign ar_addr_o = arq_head.addr;
   assign ar_len_o = arq_head.len;
   assign ar_id_o = AXI_RD_ID;

@@ -106,10 +106,7 @@ module ev_lsu_rd_row
   logic e2_valid_q;
   logic e2_has_row_q;
   logic e2_final_q;
-  // kept for the bound checker, which lets segment rows leave row order
-  /* verilator lint_off UNUSEDSIGNAL */
   logic e2_seg_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic e2_report_q;
   logic [ID_W-1:0] e2_id_q;
   logic [REL_ROW_W-1:0] e2_row_q;
@@ -120,16 +117,12 @@ module ev_lsu_rd_row
   logic e2_write;
   logic e2_done;
   logic lim_ok;
+  logic out_space;
 
   assign e2_write = e2_valid_q && e2_has_row_q && (e2_be_q != '0);
-  assign lim_ok = ROW_LIM_W'(e2_abs_q) < sb.dst_lim[e2_id_q];
-  assign vrf_wr.valid = e2_write && lim_ok && rst_ni;
-  assign vrf_wr.id = e2_id_q;
-  assign vrf_wr.row = e2_abs_q;
-  assign vrf_wr.data = e2_data_q;
-  assign vrf_wr.be = e2_be_q;
-  assign e2_done = e2_valid_q && (!e2_write || (lim_ok && vrf_wr.ready));
-  assign e2_free = !e2_valid_q || e2_done;
+  assign lim_ok   = ROW_LIM_W'(e2_abs_q) < sb.dst_lim[e2_id_q];
+  assign e2_done  = e2_valid_q && out_space && (!e2_write || lim_ok);
+  assign e2_free  = !e2_valid_q || e2_done;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -164,6 +157,70 @@ module ev_lsu_rd_row
     end
   end
 
+  // Port queue. Every row that leaves the write stage waits here, with or
+  // without a write, so the port is driven by flops, the lanes' ready reaches
+  // only the queue, and progress is reported after the row's own write. Two
+  // entries keep one row a cycle while the lanes stay ready.
+  localparam int unsigned OUT_DEPTH = 2;
+
+  typedef struct packed {
+    logic                 write;
+    logic                 final_row;
+    logic                 report;
+    logic                 seg;
+    logic [ID_W-1:0]      id;
+    logic [REL_ROW_W-1:0] row;
+    logic [REL_ROW_W-1:0] rows;
+    logic [ROW_IDX_W-1:0] abs;
+    logic [ROW_W-1:0]     data;
+    logic [ROW_BYTES-1:0] be;
+  } out_row_t;
+
+  out_row_t e2_out;
+  logic out_valid;
+  // seg is kept for the bound checker, which lets segment rows leave row order
+  /* verilator lint_off UNUSEDSIGNAL */
+  out_row_t out_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic out_done;
+  logic [$clog2(OUT_DEPTH+1)-1:0] unused_out_count;
+
+  assign e2_out = '{
+          write: e2_write,
+          final_row: e2_final_q,
+          report: e2_report_q,
+          seg: e2_seg_q,
+          id: e2_id_q,
+          row: e2_row_q,
+          rows: e2_rows_q,
+          abs: e2_abs_q,
+          data: e2_data_q,
+          be: e2_be_q
+      };
+
+  ev_fifo #(
+      .DEPTH (OUT_DEPTH),
+      .data_t(out_row_t)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(e2_done),
+      .push_ready_o(out_space),
+      .push_data_i (e2_out),
+      .pop_valid_o (out_valid),
+      .pop_ready_i (out_done),
+      .pop_data_o  (out_head),
+      .count_o     (unused_out_count)
+  );
+
+  assign vrf_wr.valid = out_valid && out_head.write && rst_ni;
+  assign vrf_wr.id = out_head.id;
+  assign vrf_wr.row = out_head.abs;
+  assign vrf_wr.data = out_head.data;
+  assign vrf_wr.be = out_head.be;
+  assign out_done = out_valid && (!out_head.write || vrf_wr.ready);
+
   // Progress and completion
   logic done_q;
   logic [ID_W-1:0] done_id_q;
@@ -183,18 +240,19 @@ module ev_lsu_rd_row
       final_q <= 1'b0;
       final_id_q <= '0;
     end else begin
-      prog.wr_valid <= e2_done && (e2_final_q || e2_report_q);
-      prog.rd_valid <= e2_done && e2_final_q;
-      if (e2_done) begin
-        prog.wr_id <= e2_id_q;
-        prog.rd_id <= e2_id_q;
-        prog.wr_count <= e2_final_q ? STEP_CNT_W'(e2_rows_q) : STEP_CNT_W'(e2_row_q + 1'b1);
-        prog.rd_count <= STEP_CNT_W'(e2_rows_q);
+      prog.wr_valid <= out_done && (out_head.final_row || out_head.report);
+      prog.rd_valid <= out_done && out_head.final_row;
+      if (out_done) begin
+        prog.wr_id <= out_head.id;
+        prog.rd_id <= out_head.id;
+        prog.wr_count <= out_head.final_row ? STEP_CNT_W'(out_head.rows) :
+            STEP_CNT_W'(out_head.row + 1'b1);
+        prog.rd_count <= STEP_CNT_W'(out_head.rows);
       end
       // done follows the final progress report by one cycle
-      final_q <= e2_done && e2_final_q;
+      final_q <= out_done && out_head.final_row;
       done_q  <= final_q;
-      if (e2_done && e2_final_q) final_id_q <= e2_id_q;
+      if (out_done && out_head.final_row) final_id_q <= out_head.id;
       if (final_q) done_id_q <= final_id_q;
     end
   end

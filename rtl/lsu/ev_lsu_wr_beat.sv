@@ -235,11 +235,9 @@ module ev_lsu_wr_beat
   logic wb_last_q;
   logic [ROW_W-1:0] rot_data;
   logic [ROW_BYTES-1:0] rot_be;
-  logic w_free;
-  logic w_valid_q;
+  logic w_space;
 
-  assign w_free  = !w_valid_q || w_ready_i;
-  assign wb_free = !wb_valid_q || w_free;
+  assign wb_free = !wb_valid_q || w_space;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -267,23 +265,43 @@ module ev_lsu_wr_beat
       .mask_o  (rot_be)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      w_data_o  <= '0;
-      w_strb_o  <= '0;
-      w_last_o  <= 1'b0;
-    end else if (w_free) begin
-      w_valid_q <= wb_valid_q;
-      if (wb_valid_q) begin
-        w_data_o <= rot_data;
-        w_strb_o <= rot_be;
-        w_last_o <= wb_last_q;
-      end
-    end
-  end
+  // W queue. Two entries in place of one W register keep a beat a cycle while
+  // w_ready stays high, and w_ready reaches only this queue.
+  localparam int unsigned W_DEPTH = 2;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } w_beat_t;
+
+  w_beat_t w_in;
+  w_beat_t w_head;
+  logic w_valid;
+  logic [$clog2(W_DEPTH+1)-1:0] unused_w_count;
+
+  assign w_in = '{data: rot_data, strb: rot_be, last: wb_last_q};
+
+  ev_fifo #(
+      .DEPTH (W_DEPTH),
+      .data_t(w_beat_t)
+  ) u_w (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(wb_valid_q),
+      .push_ready_o(w_space),
+      .push_data_i (w_in),
+      .pop_valid_o (w_valid),
+      .pop_ready_i (w_ready_i),
+      .pop_data_o  (w_head),
+      .count_o     (unused_w_count)
+  );
 
   // handshake outputs are held low in every reset cycle, the first one included
-  assign w_valid_o = w_valid_q && rst_ni;
+  assign w_valid_o = w_valid && rst_ni;
+  assign w_data_o  = w_head.data;
+  assign w_strb_o  = w_head.strb;
+  assign w_last_o  = w_head.last;
 
 endmodule
