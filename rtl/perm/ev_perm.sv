@@ -44,6 +44,24 @@ module ev_perm
     end
   end
 
+  // Scoreboard limits, one cycle late. The engine and the mask writer gate their
+  // requests on these copies, so no request waits on ev_sb's port in its own
+  // cycle. A late limit is never above the current one, because an ID's limits
+  // only grow while it is live and read zero from its release until after its
+  // next registration.
+  logic [NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim_q[NUM_IDS];
+  logic [ROW_LIM_W-1:0] dst_lim_q[NUM_IDS];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      src_lim_q <= '{default: '0};
+      dst_lim_q <= '{default: '0};
+    end else begin
+      src_lim_q <= sb.src_lim;
+      dst_lim_q <= sb.dst_lim;
+    end
+  end
+
   // Mask assembly of the lane units
   logic [NUM_JOB_SRC-1:0] job_valid;
   logic [NUM_JOB_SRC-1:0] job_ready;
@@ -190,7 +208,7 @@ module ev_perm
       .job_ready_o   (job_ready),
       .job_i         (job),
       .job_pop_o     (job_pop),
-      .dst_lim_i     (sb.dst_lim),
+      .dst_lim_i     (dst_lim_q),
       .rd_valid_o    (mwr_rd_valid),
       .rd_grant_i    (mwr_rd_grant),
       .rd_id_o       (mwr_rd_id),
@@ -225,8 +243,8 @@ module ev_perm
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .instr            (instr),
-      .src_lim_i        (sb.src_lim),
-      .dst_lim_i        (sb.dst_lim),
+      .src_lim_i        (src_lim_q),
+      .dst_lim_i        (dst_lim_q),
       .rd_valid_o       (eng_rd_valid),
       .rd_grant_i       (eng_rd_grant),
       .rd_id_o          (eng_rd_id),

@@ -66,8 +66,12 @@ module tb_ev_perm;
     assign sb.dst_lim[i] = lim_q;
   end
 
+  // A climbing limit starts at zero a cycle before its instruction is issued,
+  // as ev_sb's limits of a new ID do, because ev_perm reads them a cycle late
+  bit lim_zero;
+
   always @(posedge clk) begin
-    if (instr.valid && instr.ready && lim_climb) lim_q <= '0;
+    if (lim_zero) lim_q <= '0;
     else if (!lim_climb) lim_q <= ROW_LIM_W'(NUM_ROWS);
     else if (lim_q != ROW_LIM_W'(NUM_ROWS) && $urandom_range(0, 1) == 0) lim_q <= lim_q + 1'b1;
     if (rst_n && vrf_rd.req_valid && vrf_rd.req_ready && {1'b0, vrf_rd.req_row} >= lim_q) begin
@@ -601,6 +605,11 @@ module tb_ev_perm;
       );
       seen_before = done_seen[in.id];
       if ($test$plusargs("trace")) $display("%0d issue %s", cycle, current);
+      if (lim_climb) begin
+        lim_zero <= 1'b1;
+        @(posedge clk);
+        lim_zero <= 1'b0;
+      end
       issue(in);
       wait_done(in.id, seen_before);
       repeat (2) @(posedge clk);
