@@ -42,6 +42,23 @@ module ev_red
   assign lane_tree = cur_q.op != RED_FOSUM;
   assign ordered   = cur_q.op == RED_FOSUM;
 
+  // Scoreboard limits, one cycle late, so the read and write requests wait on
+  // flops and not on ev_sb's port. A late limit is never above the current one,
+  // because an ID's limits only grow while it is live and read zero from its
+  // release until after its next registration.
+  logic [NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim_q[NUM_IDS];
+  logic [ROW_LIM_W-1:0] dst_lim_q[NUM_IDS];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      src_lim_q <= '{default: '0};
+      dst_lim_q <= '{default: '0};
+    end else begin
+      src_lim_q <= sb.src_lim;
+      dst_lim_q <= sb.dst_lim;
+    end
+  end
+
   // Reads: v0 rows when masked, vs1 row 0, then the vs2 rows
   logic [READ_CNT_W-1:0] v0_reads;
   logic [READ_CNT_W-1:0] vs2_rows;
@@ -75,7 +92,7 @@ module ev_red
       req_row = {cur_q.vs2, 1'b0} + ROW_IDX_W'(vs2_index);
       req_src = 2'(SRC_VS2);
     end
-    req_allowed = ROW_LIM_W'(req_row) < sb.src_lim[cur_q.id][req_src];
+    req_allowed = ROW_LIM_W'(req_row) < src_lim_q[cur_q.id][req_src];
   end
 
   // A vs2 row needs a credit of every lane's row queue, or of the ordered row buffer
@@ -94,11 +111,43 @@ module ev_red
     for (int l = 0; l < NUM_LANES; l++) if (credit_q[l] == '0) lanes_room = 1'b0;
   end
 
-  assign vrf_rd.req_valid = rst_ni && state_q == RED_READ && req_cnt_q != total_reads &&
-      req_allowed && tag_room && (!req_vs2 || (lane_tree ? lanes_room : order_room));
-  assign vrf_rd.req_id = cur_q.id;
-  assign vrf_rd.req_row = req_row;
-  assign rd_fire = vrf_rd.req_valid && vrf_rd.req_ready;
+  typedef struct packed {
+    logic [ID_W-1:0]      id;
+    logic [ROW_IDX_W-1:0] row;
+  } rd_req_t;
+
+  logic req_valid;
+  logic slice_room;
+  logic slice_valid;
+  rd_req_t slice_req;
+
+  assign req_valid = state_q == RED_READ && req_cnt_q != total_reads && req_allowed && tag_room &&
+      (!req_vs2 || (lane_tree ? lanes_room : order_room));
+  assign rd_fire = rst_ni && req_valid && slice_room;
+
+  // Read requests leave from a two-entry slice, because the lanes pick their banks on the
+  // request in its own cycle. Tags and credits are taken when a request enters the slice.
+  ev_fifo #(
+      .DEPTH (2),
+      .data_t(rd_req_t)
+  ) u_rd_slice (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(rd_fire),
+      .push_ready_o(slice_room),
+      .push_data_i ('{id: cur_q.id, row: req_row}),
+      .pop_valid_o (slice_valid),
+      .pop_ready_i (vrf_rd.req_ready),
+      .pop_data_o  (slice_req),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign vrf_rd.req_valid = rst_ni && slice_valid;
+  assign vrf_rd.req_id = slice_req.id;
+  assign vrf_rd.req_row = slice_req.row;
   assign lane_send = rd_fire && req_vs2 && lane_tree;
   assign order_send = rd_fire && req_vs2 && ordered;
 
@@ -335,7 +384,7 @@ module ev_red
   logic wr_fire;
 
   assign res_be = LANE_BYTES'((9'd1 << (4'd1 << esize)) - 9'd1);
-  assign dst_open = ROW_LIM_W'({cur_q.vd, 1'b0}) < sb.dst_lim[cur_q.id];
+  assign dst_open = ROW_LIM_W'({cur_q.vd, 1'b0}) < dst_lim_q[cur_q.id];
 
   assign vrf_wr.valid = rst_ni && state_q == RED_WRITE && dst_open;
   assign vrf_wr.id = cur_q.id;
