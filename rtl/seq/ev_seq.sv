@@ -2,7 +2,7 @@
 // vtype, vl and vstart and answers it on the response channel, the dispatcher
 // gives queued instructions their IDs and unit queues, and a sequencer per lane
 // unit splits them into row micro-ops as the scoreboard allows. The sequencers
-// share the lanes' micro-op channel through an arbiter.
+// buffer their micro-ops and share the lanes' micro-op channel through an arbiter.
 module ev_seq
   import ev_pkg::*;
 #(
@@ -94,6 +94,11 @@ module ev_seq
   lane_uop_t [NUM_LANE_UNITS-1:0] lu_uop;
   logic [NUM_LANE_UNITS-1:0] lu_fire;
   logic [NUM_LANE_UNITS-1:0] lu_credit;
+  logic [NUM_LANE_UNITS-1:0] lu_room;
+  logic [NUM_LANE_UNITS-1:0] offer_valid;
+  lane_uop_t [NUM_LANE_UNITS-1:0] offer_uop;
+  logic [NUM_LANE_UNITS-1:0] offer_fire;
+  logic [NUM_LANE_UNITS-1:0] offer_busy;
 
   // Mask row credits from ev_perm
   always_comb begin
@@ -120,17 +125,41 @@ module ev_seq
         .uop_o    (lu_uop[u]),
         .busy_o   (lu_busy[u])
     );
+
+    // Each sequencer's micro-ops wait in a two-entry buffer of their own, so the
+    // scoreboard check and the step logic end in flops and never reach the lanes'
+    // ports. A unit whose buffer is full holds up no other unit.
+    logic [1:0] offer_count;
+
+    ev_fifo #(
+        .DEPTH (2),
+        .data_t(lane_uop_t)
+    ) u_offer (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_valid_i(lu_valid[u]),
+        .push_ready_o(lu_room[u]),
+        .push_data_i (lu_uop[u]),
+        .pop_valid_o (offer_valid[u]),
+        .pop_ready_i (offer_fire[u]),
+        .pop_data_o  (offer_uop[u]),
+        .count_o     (offer_count)
+    );
+
+    assign lu_fire[u] = lu_valid[u] & lu_room[u];
+    assign offer_busy[u] = offer_count != '0;
   end
 
   ev_seq_uop_arb u_uop_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(lu_valid),
-      .uop_i  (lu_uop),
-      .fire_o (lu_fire),
+      .valid_i(offer_valid),
+      .uop_i  (offer_uop),
+      .fire_o (offer_fire),
       .uop    (uop)
   );
 
-  assign idle_o = !entry_busy & !disp_busy & (lu_busy == '0);
+  assign idle_o = !entry_busy & !disp_busy & (lu_busy == '0) & (offer_busy == '0);
 
 endmodule

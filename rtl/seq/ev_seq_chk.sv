@@ -2,35 +2,36 @@
 module ev_seq_chk
   import ev_pkg::*;
 (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   issue_valid_i,
-    input logic                   issue_ready_o,
-    input logic                   issue_trap_taken_i,
-    input logic                   accept_mem,
-    input logic                   resp_valid,
-    input logic                   resp_ready,
-    input resp_entry_t            resp_entry,
-    input logic                   ans_valid,
-    input resp_kind_e             ans_kind,
-    input logic                   chk_valid,
-    input logic                   chk_ready,
-    input mem_instr_t             chk_instr,
-    input logic                   ld_valid,
-    input logic                   ld_ready,
-    input mem_instr_t             ld_instr,
-    input logic                   st_valid,
-    input logic                   st_ready,
-    input mem_instr_t             st_instr,
-    input logic                   alloc_valid,
-    input logic        [ID_W-1:0] alloc_id,
-    input sb_entry_t              alloc_entry,
-    input logic                   free_valid,
-    input logic        [ID_W-1:0] free_id,
-    input logic                   uop_valid,
-    input logic                   uop_ready,
-    input lane_uop_t              uop,
-    input logic                   idle_o
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             issue_valid_i,
+    input logic                             issue_ready_o,
+    input logic                             issue_trap_taken_i,
+    input logic                             accept_mem,
+    input logic                             resp_valid,
+    input logic                             resp_ready,
+    input resp_entry_t                      resp_entry,
+    input logic                             ans_valid,
+    input resp_kind_e                       ans_kind,
+    input logic                             chk_valid,
+    input logic                             chk_ready,
+    input mem_instr_t                       chk_instr,
+    input logic                             ld_valid,
+    input logic                             ld_ready,
+    input mem_instr_t                       ld_instr,
+    input logic                             st_valid,
+    input logic                             st_ready,
+    input mem_instr_t                       st_instr,
+    input logic                             alloc_valid,
+    input logic        [          ID_W-1:0] alloc_id,
+    input sb_entry_t                        alloc_entry,
+    input logic                             free_valid,
+    input logic        [          ID_W-1:0] free_id,
+    input logic                             uop_valid,
+    input logic                             uop_ready,
+    input lane_uop_t                        uop,
+    input logic        [NUM_LANE_UNITS-1:0] uop_unit_ready,
+    input logic                             idle_o
 );
 
   logic accept;
@@ -99,9 +100,11 @@ module ev_seq_chk
                    st_valid && $stable(
       st_instr
   ));
+  // A micro-op offer that is turned away may give way only once its unit has
+  // no room in some lane
   a_uop_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid && !uop_ready |=>
-                   uop_valid && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uop_valid && !uop_ready &&
+                   uop_unit_ready[LANE_UNIT_W'(uop.unit-UNIT_FMA)] |=> uop_valid && $stable(
       uop
   ));
 
@@ -197,5 +200,6 @@ bind ev_seq ev_seq_chk u_ev_seq_chk (
     .uop_valid         (uop.valid),
     .uop_ready         (uop.ready),
     .uop               (uop.uop),
+    .uop_unit_ready    (uop.unit_ready),
     .idle_o            (idle_o)
 );

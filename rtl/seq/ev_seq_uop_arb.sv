@@ -1,8 +1,9 @@
-// Micro-op channel arbiter. The lane unit sequencers share the lanes' micro-op
-// channel; each cycle the first ready sequencer after the last one served goes, and
-// only towards a unit whose operand queues in every lane have room. An offer that
-// was not taken is held until it is; a sequencer never withdraws an offer, because
-// the scoreboard limits of a live instruction only grow.
+// Micro-op channel arbiter. The lane unit sequencers' offer buffers share the
+// lanes' micro-op channel; each cycle the first buffer head after the last one
+// served goes, and only towards a unit whose operand queues in every lane had room
+// in the cycle before. The pick works on flops only, so the channel leaves from
+// flops and a short select. An offer that is not taken stays while its unit keeps
+// room, and gives way to another unit once its unit's registered unit_ready falls.
 module ev_seq_uop_arb
   import ev_pkg::*;
 (
@@ -17,11 +18,14 @@ module ev_seq_uop_arb
   logic [LANE_UNIT_W-1:0] first_q;
   logic [LANE_UNIT_W-1:0] held_sel_q;
   logic held_q;
+  logic [NUM_LANE_UNITS-1:0] unit_ready_q;
   logic [NUM_LANE_UNITS-1:0] eligible;
   logic [LANE_UNIT_W-1:0] sel;
   logic any;
 
-  assign eligible = valid_i & uop.unit_ready;
+  // The lanes' unit_ready is taken a cycle late. A queue that filled in the cycle
+  // before can turn an offer away once, and the offer then gives way.
+  assign eligible = valid_i & unit_ready_q;
 
   always_comb begin
     sel = first_q;
@@ -32,13 +36,10 @@ module ev_seq_uop_arb
         any = 1'b1;
       end
     end
-    if (held_q) begin
-      sel = held_sel_q;
-      any = valid_i[held_sel_q];
-    end
+    if (held_q && eligible[held_sel_q]) sel = held_sel_q;
   end
 
-  assign uop.valid = any;
+  assign uop.valid = rst_ni & any;
   assign uop.uop   = uop_i[sel];
 
   always_comb begin
@@ -51,7 +52,9 @@ module ev_seq_uop_arb
       first_q <= '0;
       held_q <= 1'b0;
       held_sel_q <= '0;
+      unit_ready_q <= '0;
     end else begin
+      unit_ready_q <= uop.unit_ready;
       held_q <= any & ~uop.ready;
       held_sel_q <= sel;
       if (any && uop.ready) first_q <= sel + 1'b1;

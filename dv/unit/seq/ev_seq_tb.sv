@@ -906,14 +906,14 @@ module ev_seq_tb;
 
     // Scoreboard gating: hold the limits of the next ID
     set_vtype(vt(3, 2), 32, 32);
-    hold_lim[alloc_log.size()%NUM_IDS] = 10;
+    hold_lim[alloc_log.size()%NUM_IDS] <= 10;
     expect_accept("vfmul gated", opf(VFMUL, 0, 1, 8, 16, 24));
     repeat (30) @(posedge clk);
     if (uop_log.size() != 0) fail("micro-op sent past the scoreboard limit");
-    hold_lim[(alloc_log.size()-1)%NUM_IDS] = 17;
+    hold_lim[(alloc_log.size()-1)%NUM_IDS] <= 17;
     repeat (30) @(posedge clk);
     if (uop_log.size() != 1) fail($sformatf("limit 17 let %0d micro-ops go", uop_log.size()));
-    hold_lim[(alloc_log.size()-1)%NUM_IDS] = NUM_ROWS;
+    hold_lim[(alloc_log.size()-1)%NUM_IDS] <= NUM_ROWS;
     expect_uops("vfmul gated", 8, 8, 24, 16, 0, 0);
 
     // v0 writers keep v0_busy up until they are freed
@@ -1073,14 +1073,14 @@ module ev_seq_tb;
     // A v0 writer still in the queue also raises v0_busy
     drain();
     set_vtype(vt(3, 0), 8, 8);
-    hold_lim[alloc_log.size()%NUM_IDS] = 0;
+    hold_lim[alloc_log.size()%NUM_IDS] <= 0;
     for (int i = 0; i < 5; i++) expect_accept("vfadd behind a held one", opf(VFADD, 0, 1, 2, 4, 6));
     repeat (5) @(posedge clk);
     if (chk.v0_busy) fail("v0_busy without a v0 writer");
     expect_accept("vfadd into v0", opf(VFADD, 0, 1, 0, 4, 6));
     repeat (5) @(posedge clk);
     if (!chk.v0_busy) fail("v0_busy low with a v0 writer in the queue");
-    hold_lim[(alloc_log.size()-5)%NUM_IDS] = NUM_ROWS;
+    hold_lim[(alloc_log.size()-5)%NUM_IDS] <= NUM_ROWS;
     drain();
     if (chk.v0_busy) fail("v0_busy high after the v0 writer was freed");
     uop_log.delete();
