@@ -245,7 +245,7 @@ module ev_cmt
   end
 
   // The oldest ID retires in the cycle its last done arrives and takes the
-  // flags of that cycle along, which frees it one cycle earlier
+  // flags of that cycle along
   logic oldest_last;
   logic retire;
   logic live_after_retire;
@@ -264,8 +264,24 @@ module ev_cmt
   assign retire_vxsat = vxsat_acc_q[oldest_q] | id_vxsat[oldest_q];
   assign live_after_retire = |(live_q & ~(NUM_IDS'(retire) << oldest_q));
 
-  assign sb.free_valid = rst_ni && retire;
-  assign sb.free_id = oldest_q;
+  // The release leaves from a register, so ev_sb and the dispatcher see it one
+  // cycle after the last done. ev_sb moves its whole age table on a release and
+  // has no room left for the done ports' compares in front of that.
+  logic free_valid_q;
+  logic [ID_W-1:0] free_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_id_q <= '0;
+    end else begin
+      free_valid_q <= retire;
+      if (retire) free_id_q <= oldest_q;
+    end
+  end
+
+  assign sb.free_valid = rst_ni && free_valid_q;
+  assign sb.free_id = free_id_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -335,6 +351,6 @@ module ev_cmt
   // drained waits out the flag updates of the last retirement, so a core that
   // reads fflags or vxsat in the first drained cycle already has them
   assign drained_o = rst_ni && seq_idle_i && (live_q == '0) && (rq_count_q == '0) && !mem_busy_o &&
-      !fflags_valid_q && !vxsat_valid_q;
+      !free_valid_q && !fflags_valid_q && !vxsat_valid_q;
 
 endmodule

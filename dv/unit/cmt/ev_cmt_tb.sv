@@ -238,6 +238,10 @@ module ev_cmt_tb;
       end
     end
 
+  endtask
+
+  // Flag update of a release, which may be empty
+  task automatic check_flags();
     if (fflags_valid || vxsat_valid) begin
       if (expect_fflags.size() == 0) begin
         $display("ERROR cycle %0d: flag update with no retirement", cycle);
@@ -256,9 +260,14 @@ module ev_cmt_tb;
     end
   endtask
 
-  // Retirements whose flags are due: every retirement is one cycle before
-  // its flag update, which may be empty
+  // The release and its flag update leave in the same cycle
   task automatic check_retire_flags(bit retiring, int id);
+    if (retiring) begin
+      expect_fflags.push_back(int'(ids[id].fflags));
+      expect_vxsat.push_back(int'(ids[id].vxsat));
+      retire_wait++;
+    end
+    check_flags();
     if (retire_wait > 0) begin
       if (expect_fflags.size() > 0 && !(fflags_valid || vxsat_valid)) begin
         if (expect_fflags[0] != 0 || expect_vxsat[0] != 0) begin
@@ -269,11 +278,6 @@ module ev_cmt_tb;
         void'(expect_vxsat.pop_front());
       end
       retire_wait--;
-    end
-    if (retiring) begin
-      expect_fflags.push_back(int'(ids[id].fflags));
-      expect_vxsat.push_back(int'(ids[id].vxsat));
-      retire_wait++;
     end
   endtask
 
