@@ -258,9 +258,12 @@ module ev_top
       .mem_busy_o    (mem_busy_o)
   );
 
-  // Lane fan-out: every lane takes the same micro-op, shared writes and shared reads
-  logic [NUM_LANES-1:0] uop_ready;
+  // Lane fan-out: every lane takes the same micro-op, shared writes and shared reads.
+  // The offered micro-op's ready is picked here from the AND of the lanes' registered
+  // unit readies, so no path runs from a lane's micro-op input to its ready.
   logic [NUM_LANES-1:0][NUM_LANE_UNITS-1:0] uop_unit_ready;
+  logic [NUM_LANE_UNITS-1:0] lanes_unit_ready;
+  logic lanes_uop_ready;
   logic [NUM_LANES-1:0] wr_ready;
   logic [NUM_LANES-1:0] rd_ready;
   logic [NUM_LANES-1:0] perm_wr_ready;
@@ -269,7 +272,6 @@ module ev_top
   logic [NUM_LANES-1:0] red_rd_ready;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_fan
-    assign uop_ready[l] = lane_uop[l].ready;
     assign uop_unit_ready[l] = lane_uop[l].unit_ready;
     assign wr_ready[l] = lane_wr[l].ready;
     assign rd_ready[l] = lane_rd[l].req_ready;
@@ -278,7 +280,7 @@ module ev_top
     assign red_wr_ready[l] = lane_red_wr[l].ready;
     assign red_rd_ready[l] = lane_red_rd[l].req_ready;
 
-    assign lane_uop[l].valid = seq_uop.valid & (&uop_ready);
+    assign lane_uop[l].valid = seq_uop.valid & lanes_uop_ready;
     assign lane_uop[l].uop = seq_uop.uop;
 
     assign lane_wr[l].valid = lsu_wr.valid & (&wr_ready);
@@ -312,11 +314,14 @@ module ev_top
     assign lane_red_rd[l].req_row = red_rd.req_row;
   end
 
-  assign seq_uop.ready = &uop_ready;
   always_comb begin
-    seq_uop.unit_ready = '1;
-    for (int l = 0; l < NUM_LANES; l++) seq_uop.unit_ready &= uop_unit_ready[l];
+    lanes_unit_ready = '1;
+    for (int l = 0; l < NUM_LANES; l++) lanes_unit_ready &= uop_unit_ready[l];
   end
+
+  assign lanes_uop_ready = lanes_unit_ready[ev_lane_pkg::unit_index(seq_uop.uop.unit)];
+  assign seq_uop.ready = lanes_uop_ready;
+  assign seq_uop.unit_ready = lanes_unit_ready;
   assign lsu_wr.ready = &wr_ready;
   assign lsu_rd.req_ready = &rd_ready;
   assign perm_wr.ready = &perm_wr_ready;

@@ -7,7 +7,10 @@ module ev_top_chk
     input logic issue_valid_i,
     input logic issue_ready_o,
     input logic resp_valid_o,
-    input logic resp_ready_i
+    input logic resp_ready_i,
+    input logic uop_valid,
+    input logic uop_ready,
+    input logic [NUM_LANES-1:0] lane_uop_ready
 );
 
   localparam int unsigned OPEN_W = $clog2(RESPQ_DEPTH + 1) + 1;
@@ -42,13 +45,22 @@ module ev_top_chk
   a_resp_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_o |-> open_q != '0);
 
+  // The micro-op ready picked here from the lanes' unit readies is the one each
+  // lane picks for itself
+  a_uop_ready_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      uop_valid |-> lane_uop_ready == {NUM_LANES{uop_ready}});
+
 endmodule
 
 bind ev_top ev_top_chk u_ev_top_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .issue_valid_i(issue_valid_i),
-    .issue_ready_o(issue_ready_o),
-    .resp_valid_o (resp_valid_o),
-    .resp_ready_i (resp_ready_i)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .issue_valid_i (issue_valid_i),
+    .issue_ready_o (issue_ready_o),
+    .resp_valid_o  (resp_valid_o),
+    .resp_ready_i  (resp_ready_i),
+    .uop_valid     (seq_uop.valid),
+    .uop_ready     (seq_uop.ready),
+    .lane_uop_ready({lane_uop[3].ready, lane_uop[2].ready, lane_uop[1].ready, lane_uop[0].ready})
 );
