@@ -14,13 +14,20 @@ LSU_SYN_DIR ?= $(BUILD)/syn/lsu
 SEQ_SYN_DIR ?= $(BUILD)/syn/seq
 CMT_SYN_DIR ?= $(BUILD)/syn/cmt
 
-.PHONY: synth synth-sb synth-fma synth-ialu synth-cvt synth-fdiv synth-perm synth-red synth-lane synth-lsu synth-seq synth-cmt ready-cone
+.PHONY: synth synth-budget synth-sb synth-fma synth-ialu synth-cvt synth-fdiv synth-perm synth-red synth-lane synth-lsu synth-seq synth-cmt ready-cone
 
 # Input cones of one lane's shared port readies, which may hold only flops and the
 # port's own row
 ready-cone:
 	mkdir -p $(BUILD)/cone
 	yosys -q -l $(BUILD)/cone/cone.log -c syn/ready_cone.tcl
+
+# Port budgets of a netlist in budget.rpt, checked by syn/budget.tcl. The
+# whole design fails on a violation, and a unit alone only reports.
+budget_check = SYN_TOP=$(1) SYN_DIR=$(2) $(if $(3),BUDGET_MODULE=$(3)) \
+  sta -no_splash -exit syn/budget.tcl > $(2)/budget.rpt 2>&1
+unit_budget = $(call budget_check,$(1),$(2),$(3)); tail -n 1 $(2)/budget.rpt
+whole_budget = $(call budget_check,ev_top,$(SYN_DIR)); status=$$?; tail -n 1 $(SYN_DIR)/budget.rpt; exit $$status
 
 # ev_top at 2.5 ns before placement, cells per unit in stat.txt, worst paths in timing.rpt
 synth:
@@ -29,6 +36,12 @@ synth:
 	  yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_top SYN_DIR=$(SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(SYN_DIR)
+	$(whole_budget)
+
+# The budget check again on the netlist of make synth
+synth-budget:
+	@test -f $(SYN_DIR)/netlist.v || { echo "no netlist in $(SYN_DIR): run make synth first"; exit 1; }
+	$(whole_budget)
 
 # One lane (lane 0) with its four units, interface ports flattened to pins
 synth-lane:
@@ -37,6 +50,7 @@ synth-lane:
 	  yosys -q -l $(LANE_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_lane SYN_DIR=$(LANE_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(LANE_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(LANE_SYN_DIR)
+	$(call unit_budget,ev_lane,$(LANE_SYN_DIR))
 
 # ev_lsu alone, cells per LSU block
 synth-lsu:
@@ -45,6 +59,7 @@ synth-lsu:
 	  yosys -q -l $(LSU_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_lsu SYN_DIR=$(LSU_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(LSU_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(LSU_SYN_DIR)
+	$(call unit_budget,ev_lsu,$(LSU_SYN_DIR))
 
 # ev_sb_core alone with the eight progress ports of ev_sb
 synth-sb:
@@ -53,6 +68,7 @@ synth-sb:
 	  yosys -q -l $(SB_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_sb_core SYN_DIR=$(SB_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(SB_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(SB_SYN_DIR)
+	$(call unit_budget,ev_sb_core,$(SB_SYN_DIR),ev_sb)
 
 # ev_seq alone, with the mask credits of ev_perm as in ev_top
 synth-seq:
@@ -61,6 +77,7 @@ synth-seq:
 	  yosys -q -l $(SEQ_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_seq SYN_DIR=$(SEQ_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(SEQ_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(SEQ_SYN_DIR)
+	$(call unit_budget,ev_seq,$(SEQ_SYN_DIR))
 
 # ev_cmt alone
 synth-cmt:
@@ -69,6 +86,7 @@ synth-cmt:
 	  yosys -q -l $(CMT_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_cmt SYN_DIR=$(CMT_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(CMT_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(CMT_SYN_DIR)
+	$(call unit_budget,ev_cmt,$(CMT_SYN_DIR))
 
 # The lane units alone, each with the lane's tag through a wrapper
 synth-fma:
@@ -106,6 +124,7 @@ synth-perm:
 	  yosys -q -l $(PERM_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_perm_syn SYN_DIR=$(PERM_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(PERM_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(PERM_SYN_DIR)
+	$(call unit_budget,ev_perm_syn,$(PERM_SYN_DIR),ev_perm)
 
 # ev_red alone at 2.5 ns through a flat-port wrapper; the lane trees are in synth-lane
 synth-red:
@@ -114,6 +133,7 @@ synth-red:
 	  yosys -q -l $(RED_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_red_syn SYN_DIR=$(RED_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(RED_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(RED_SYN_DIR)
+	$(call unit_budget,ev_red_syn,$(RED_SYN_DIR),ev_red)
 
 # Netlist checks outside CI. Without UNIT they take the netlist that make synth
 # wrote. With UNIT they take the netlist of that unit's synth target, and

@@ -61,7 +61,7 @@ foreach base {ev_fma ev_ialu ev_cvt ev_fdiv ev_vrf_bank} {
 hierarchy -top $top
 
 # Units and the LSU's blocks keep their own netlists, so cells are counted per unit
-foreach unit {ev_seq ev_sb ev_cmt ev_perm ev_lane ev_vrf ev_vrf_bank ev_fma ev_ialu ev_cvt ev_fdiv
+foreach unit {ev_seq ev_sb ev_cmt ev_perm ev_red ev_lane ev_vrf ev_vrf_bank ev_fma ev_ialu ev_cvt ev_fdiv
   ev_lsu ev_lsu_v0 ev_lsu_chk ev_lsu_ord ev_lsu_rd ev_lsu_wr ev_lsu_itab ev_lsu_ag ev_lsu_rot
   ev_lsu_ovl ev_utlb ev_lsu_chk_out ev_lsu_chk_buf ev_lsu_rd_req ev_lsu_rd_asm ev_lsu_rd_row
   ev_lsu_seg_pick} {

@@ -7,7 +7,8 @@ export PLATFORM = asap7
 export NUM_CORES ?= 2
 export DESIGN_NICKNAME = $(BLOCK)
 
-# Blocks: top module, wrapper file, top-level parameters (name value pairs)
+# Blocks: top module, the unit whose port pairs it takes where that is another
+# module, wrapper file, top-level parameters (name value pairs)
 # and core utilization in percent where it differs from the default
 TOP_cmt = ev_cmt
 TOP_seq = ev_seq
@@ -15,6 +16,7 @@ MACROS_seq = u_disp.u_iq:seq_iq
 TOP_seq_iq = ev_seq_iq_instr
 FILES_seq_iq = syn/pnr/ev_seq_iq_instr.sv
 TOP_sb = ev_sb_core
+UNIT_sb = ev_sb
 PARAMS_sb = NUM_IDS 8 NUM_PROG 8
 TOP_fma_front = ev_fma_front_lane
 FILES_fma_front = syn/pnr/ev_fma_front_lane.sv
@@ -84,6 +86,10 @@ RTL_FILES = $(subst rtl/common/ev_ram_1r1w.sv,syn/ram/ev_ram_1r1w.sv,$(call read
 export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(RTL_FILES)) \
   $(addprefix $(PROJECT_ROOT)/,$(FILES_$(BLOCK)))
 export SDC_FILE = $(PROJECT_ROOT)/syn/pnr/constraint.sdc
+
+# Port delay pairs, taken by the ports of the unit that the block stands for
+export PORT_BUDGET_FILE = $(PROJECT_ROOT)/syn/pnr/port_budget.tcl
+export PORT_BUDGET_MODULE = $(or $(UNIT_$(BLOCK)),$(DESIGN_NAME))
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -28,5 +28,21 @@ set_input_delay -min 60 -clock clk $inputs
 set_output_delay -max 500 -clock clk [all_outputs]
 set_output_delay -min 30 -clock clk [all_outputs]
 
+# Ports of a delay pair take the pair's figure. The flow names the pairs file
+# and the unit whose ports these are, because the flow reads a copy of this file.
+source $::env(PORT_BUDGET_FILE)
+foreach port $inputs {
+  set pair [port_pair $::env(PORT_BUDGET_MODULE) input [get_name $port]]
+  if {$pair ne ""} {
+    set_input_delay -max [lindex $pair 5] -clock clk $port
+  }
+}
+foreach port [all_outputs] {
+  set pair [port_pair $::env(PORT_BUDGET_MODULE) output [get_name $port]]
+  if {$pair ne ""} {
+    set_output_delay -max [lindex $pair 2] -clock clk $port
+  }
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3.898 [all_outputs]
