@@ -23,7 +23,7 @@ to R20 changed the plan or the design. Of the later rows, those whose fix reads
 "none" record a case that was worked through and found to be handled by the specification as written, so
 they name the rule that handles it and the test that keeps it. Each row is
 covered by the named top-level test (``make test``, ``dv/tests/top.list``) or
-run. The status of each test is in the README's known issues. The tests named
+run. The status of each test is in the verification plan. The tests named
 by R21 to R29 and ``rev_pending_value`` (R20) pass on the design.
 ``random_review_memwait`` once failed with store bytes that the model did not
 expect. The fault was in the reference model, which gave the unmasked ``vmadc``
@@ -45,7 +45,27 @@ rather than on the netlist, and the proofs that now decide such bits.
 A review of the segment, write-owner and reduction landings added R63 and R64,
 which record gaps in the reference model and the tests. R65 to R67 record three
 findings against the RTL rules, a file past the split limit, files out of
-the Verible style and a modulo by a signal.
+the Verible style and a modulo by a signal. R68 and R69 record two gaps in the
+testbenches, an elaboration check that the test builds only warned about and
+random streams that handled unknown register bytes in different ways.
+Every unit is laid out alone with 500 ps outside each port, so a signal
+between two units closes only if the sender leaves from a flop or a short
+path and the receiver reaches a flop soon. R70 to R73 record the crossings of
+``ev_seq``, ``ev_cmt``, ``ev_perm`` and ``ev_red`` that ran through the logic of
+more than one unit in one cycle, R74 a deep input of ``ev_perm``, and R75 the
+paths left as they are.
+A review of the timing budget at the ports of ``ev_lsu``, worked from the
+netlist of ``make synth-lsu`` before the changes, timed with 2,000 ps outside
+every port so that each figure is the logic inside the unit, added R76 to
+R83. Every unit is laid out alone, so a signal between two units closes only
+if both ends keep to that budget. R76 to R82 changed the design, and R83
+records the paths left with their reasons. Of the checks these rows name, the
+LSU unit testbench (``test-lsu``, ``lsu-perf``) and the checker's unit
+testbench were run on the new design and pass. The top-level tests they name
+and the synthesis of the unit have not yet been run on it. R84 records the
+removal of the segment buffer's dead close. A review of the lane's ports and
+of the gates of ``ev_top`` against the block budget, worked from a synthesis
+of the lane's register file alone, added R85 to R90, and R86 closes R45.
 
 .. list-table::
    :header-rows: 1
@@ -493,7 +513,7 @@ the Verible style and a modulo by a signal.
        registers of ``ev_red`` and ``ev_perm``. It is a path through the four
        lanes into a response register, of the kind the grant was to remove.
      - minor
-     - Open. It meets 2.5 ns in one lane with +755.4 ps, the lane's worst
+     - Closed by R69. It met 2.5 ns in one lane with +755.4 ps, the lane's worst
        path after the write owners (+626.4 ps before them). Taking the divide's
        permission from a register, or the shared ports' addresses from their
        own bank ports, would cut it. The first changes the collector's rule
@@ -838,3 +858,344 @@ the Verible style and a modulo by a signal.
        ``ev_seq`` finds no ``$mod`` or ``$div`` cell.
      - ``make -f dv/unit/seq/seq.mk test-seq``, ``make elab-ev_seq``, the
        top-level tests of ``make ci``
+   * - R68
+     - ``ev_lsu_seg_pick_chk`` stops elaboration with ``$fatal`` when the
+       segment read-out network names a byte outside its bank. The top-level
+       and unit testbench builds passed ``-Wno-fatal``, under which Verilator
+       5.052 reports an elaboration ``$fatal`` in a generate block as a
+       USERFATAL warning and goes on, so a test build with the fault would
+       have run its tests. A copy of the ``ev_cmt`` unit testbench with a
+       ``$fatal`` planted in a generate block of its checker built and passed
+       ``cmt_unit``.
+     - minor
+     - Every testbench build (``dv/top.mk``, whose flags ``make netlist-sim``
+       shares, every unit makefile, which the mutant copies build with, and
+       the model trace builds) passes ``-Werror-USERFATAL`` after
+       ``-Wno-fatal``, so an elaboration ``$fatal`` stops the build.
+       ``-Werror-USERERROR`` does the same for an elaboration ``$error``,
+       which Verilator also reports as a warning, and every other warning
+       stays a warning. The planted copy now stops with
+       ``%Error-USERFATAL``, and with ``%Error-USERERROR`` when the planted
+       call is an ``$error``. No committed test checks the flags, because
+       the tests do not test the build scripts. ``make lint`` already stops
+       on the check, since it runs without ``-Wno-fatal``.
+     - every unit test of ``make test``, ``make lint``
+   * - R69
+     - An unordered indexed store whose active elements write one address
+       with different values leaves the byte open, and the reference model
+       cannot predict an access whose address or mask, or a scalar answer
+       whose bytes, come from a load of it. ``decode_sweep`` skipped such
+       draws with a count of its own, and ``random_review`` and
+       ``random_segidx`` through the issue model, while ``random_step`` to
+       ``random_long``, ``random_units``, ``random_red`` and
+       ``random_wrport`` had no rule for them and printed no count.
+     - minor
+     - Every random stream and ``decode_sweep`` skips such a draw through
+       the issue model and prints how many it skipped when it ends. A test
+       whose name begins with ``random_``, or ``decode_sweep``, fails when
+       its run printed no count. The streams without indexed stores cannot
+       make such bytes once their registers are loaded, so they should print 0.
+     - every ``random_`` test and ``decode_sweep`` of ``dv/tests/top.list``
+       and ``dv/tests/top_long.list``
+   * - R70
+     - The lanes' micro-op channel ran through three units in one cycle.
+       ``ev_sb``'s ``src_lim`` and ``dst_lim`` selected by the sequencer's ID,
+       the row compares, the four-way pick and the select of the micro-op
+       drove ``uop.valid`` and ``uop.uop``, and each lane's ``ready`` (its
+       ``unit_ready`` of the offered unit) came back through ``ev_top``'s AND
+       to step the sequencer. ``make elab-ev_seq`` found both limit ports in
+       the input cone of ``uop.valid``.
+     - major
+     - Each sequencer puts its micro-ops into a two-entry offer buffer of its
+       own (``ev_fifo``), so the limit compares and the step logic end in
+       flops and ``ready`` only pops a buffer. The arbiter picks among the
+       buffer heads on ``unit_ready`` registered once more, so the channel
+       leaves from flops and a four-way select, and a waiting divide still
+       holds up no other unit. An offer whose unit's queue filled in the
+       cycle before is turned away once and then gives way, so the rule that
+       an offer holds now applies while its unit has room (``ev_seq_chk``
+       asserts that form). The lanes push on valid and ready alone and never
+       relied on the hold. The channel keeps one micro-op per cycle, and a
+       micro-op reaches the lanes one cycle after its step. ``make elab``
+       finds no path from an input of ``ev_seq`` to ``uop``.
+     - ``make -f dv/unit/seq/seq.mk test-seq``, ``make elab-ev_seq``,
+       ``make lint``; top-level ``fma_loop_64``, ``fma_loop_16``,
+       ``chaining`` not yet run on it
+   * - R71
+     - ``ev_cmt`` drove ``free_valid`` and ``free_id`` from the compares of
+       the eight done ports against the oldest ID, and ``ev_sb`` moves its
+       whole age table on ``free_valid``. The done ports of the lanes, the
+       LSU, ``ev_perm`` and ``ev_red`` thus reached ``ev_sb``'s flops through
+       ``ev_cmt`` in the same cycle.
+     - major
+     - The release leaves ``ev_cmt`` from a register, one cycle after the
+       retirement and together with the flag update, whose timing is
+       unchanged. ``drained_o`` also waits for the release. ``ev_sb`` and
+       the dispatcher see an ID free one cycle later.
+     - ``make -f dv/unit/cmt/cmt.mk test-cmt``, ``make elab-ev_cmt``,
+       ``make lint``; top-level ``fma_loop_64`` not yet run on it
+   * - R72
+     - ``ev_perm``'s write valid (``perm_wr.valid``) compared the engine's row
+       with ``dst_lim`` of its ID straight from ``ev_sb``'s port, and the lanes
+       claim their banks on that valid in the same cycle.
+     - major
+     - ``ev_perm`` keeps its own copy of every limit, one cycle late, and the
+       engine and the mask writer gate their reads and writes on it. A copy
+       is never above the current limit, because an ID's limits only grow
+       while it is live and read zero from its release until after its next
+       registration. The chaining distance behind ``ev_perm`` grows from two
+       cycles to three. The unit testbench had lowered its shared limit in
+       the cycle of an issue, which a new ID's limit never does, and now
+       lowers it a cycle before.
+     - ``make -f dv/unit/perm/perm.mk test-perm``, ``make elab-ev_perm``,
+       ``make lint``; top-level ``vrgather_rate`` and ``perm`` not yet run
+       on it
+   * - R73
+     - ``ev_red``'s read valid (``red_rd.req_valid``) and write valid
+       (``red_wr.valid``) compared its rows with ``src_lim`` and ``dst_lim``
+       straight from ``ev_sb``'s port, and its read row came from adders.
+     - major
+     - As R72, ``ev_red`` gates both requests on its own copy of the limits,
+       one cycle late. Its read requests also leave from a two-entry slice,
+       as ``ev_perm``'s do, because the row of a request was computed from
+       the request count with two adds and the lanes pick their banks on it
+       in the same cycle. Tags and row credits are taken when a request
+       enters the slice. The port still takes a request per cycle, and a
+       response comes one cycle later than before. The round trip of a lane's
+       four row credits grows by the same cycle, so a lane tree that takes a
+       row every cycle may now wait for a credit. No reduction rate is
+       specified, and this one was not measured. The association order and
+       the arithmetic are unchanged.
+     - ``make -f dv/unit/red/red.mk test-red``, ``make elab-ev_red``,
+       ``make lint``; top-level ``red_chain`` not yet run on it
+   * - R74
+     - ``ev_perm``'s mask assemblies placed each beat of a lane compare
+       (``ev_mask_if``) with a 256-bit shift by ``step`` and ``sew`` straight
+       from the port, merged it into the open row and pushed the row into the
+       mask writer's job queue in the same cycle.
+     - minor
+     - Each assembly registers the beat first and places it from the
+       register. A mask row reaches its job queue one cycle later. Its credit
+       to ``ev_seq`` comes back when the row leaves the queue, as before, so
+       the queue still cannot overflow, and a row is handed over at most
+       every eighth step, far apart from the two credits' round trip.
+     - ``make -f dv/unit/perm/perm.mk test-perm``, ``make lint``; top-level
+       ``rev_compare_rate`` not yet run on it
+   * - R75
+     - Some paths from an input port to an output port remain, each with a
+       few gates. In ``ev_seq``, ``chk.ready``, ``ans`` and
+       ``resp.ready``/``spare`` reach ``issue_ready_o``, and ``resp.ready``
+       reaches ``chk.valid``. In
+       ``ev_cmt``, ``ans`` reaches the response outputs, and
+       ``resp_in.valid``, ``lsu_wr_busy_i`` and ``seq_idle_i`` reach
+       ``mem_busy_o`` and ``drained_o``.
+     - minor
+     - none in the design. Entry reopens and the response leaves in the
+       cycle of a no-fault answer, which is what keeps the answer within
+       three cycles of acceptance, and ``mem_busy_o`` rises in the cycle
+       after a store is accepted. Registering these ports would cost a
+       cycle on both. These ports need delays of their own in the block
+       constraints. Their figures wait for the unit syntheses.
+     - ``make elab`` (port arcs); ``answer_latency``, ``mem_busy``
+   * - R76
+     - The LSU's register read request (``vrf_rd.req_valid``, ``req_id``,
+       ``req_row``) left ``ev_lsu_wr_rows`` through about twenty levels of
+       the row reader's request and the read arbiter, 1,139 ps from a flop
+       in the netlist of the unit alone and 641 ps from ``sb.src_lim``.
+       ``ev_top`` ANDs it with the lanes' readies, and each lane's read
+       arbitration, bank address and bank read follow, so the path ran into
+       ``perm_rd.resp_data`` of lane 2 with no block constraint seeing it.
+     - major
+     - The arbiter writes the chosen read into a two-entry queue whose head
+       drives the port, so the request leaves a flop and ``req_ready``
+       reaches only the queue. The queue takes one read per cycle while the
+       lanes stay ready, and the owner queue of the responses grew from four
+       to eight entries. Store data and index rows arrive one cycle later.
+     - ``make -f dv/unit/lsu/lsu.mk test-lsu``, ``lsu-perf`` (store stream,
+       segment stores at 32.0 bytes per cycle, gather 0.762 elements per
+       cycle), ``fma_loop_64``
+   * - R77
+     - The read pipe's row write (``vrf_wr.valid``) came 691 ps after a flop
+       through the check of ``sb.dst_lim``, and 475 ps from ``sb.dst_lim``
+       itself. ``vrf_wr.ready`` went through the write stage into the emit
+       queue and the segment buffer.
+     - major
+     - Every row leaves the write stage into a two-entry queue, with or
+       without a write, and the queue's head drives the port. Progress and
+       done are reported after the row's own port write. A load's rows are
+       written one cycle later, at one row per cycle.
+     - ``make -f dv/unit/lsu/lsu.mk test-lsu``, ``lsu-perf`` (segment loads at
+       32.0 bytes per cycle), ``fma_loop_64``, ``seg_rate``
+   * - R78
+     - ``sb.src_lim`` and ``sb.dst_lim`` went straight into the row reader's
+       request, the index request, the v0 readiness and the load write stage,
+       and from there into deep logic of the LSU.
+     - major
+     - ``ev_lsu`` registers the limits at its port. A limit of a live ID
+       only grows, and an ID's limits read zero from the cycle after it is
+       freed to the cycle after it is allocated again, which is never the
+       cycle it is freed in. So the copy, one cycle old, never allows a row
+       that the current limit forbids. The bound checker of the write stage
+       still compares every row write with the current ``dst_lim``.
+     - ``make -f dv/unit/lsu/lsu.mk test-lsu``, ``hazards``, ``fma_loop_64``,
+       ``random_review_memwait``
+   * - R79
+     - ``axi_wr.w_ready`` reached the W register, the rotate stage and the
+       beat stage (575 ps into a flop). ``axi_rd.r_valid`` freed a read slot
+       in the same cycle, and the slot let the address generator advance, so
+       the input reached the generator's registers after 837 ps.
+     - major
+     - The W register became a two-entry W queue, with the same latency.
+       Read slots are counted from the AR handshake, ``ar_valid`` waits for
+       a free slot, and the AR queue fills from the generator whenever it
+       has space. The last R beat is registered and frees its slot for the
+       next AR in the following cycle, as the AR queue did before.
+     - ``make -f dv/unit/lsu/lsu.mk test-lsu``, ``lsu-perf`` (gather 0.762
+       elements per cycle, unchanged), ``gather``
+   * - R80
+     - The MMU response went into the resolve stage and the micro-TLB fill
+       (``mmu.resp_access_fault`` 522 ps into a flop).
+     - minor
+     - The page checker registers the response. The MMU may answer any
+       number of cycles after the request, so nothing else changes, and a
+       miss takes one cycle more.
+     - ``make -f dv/unit/lsu_chk/lsu_chk.mk test-lsu-chk``,
+       ``make -f dv/unit/lsu/lsu.mk test-lsu``, ``tlb_bound_indexed``
+   * - R81
+     - ``ld.ready`` and ``st.ready`` of the pipes' instruction tables
+       depended on ``ld.valid`` and ``st.valid`` (a path from input to output
+       through ``ev_lsu``), and came 643 ps after a flop through the
+       arithmetic of the table's fill level.
+     - minor
+     - The table keeps its fill level in a register, and ``ready`` no longer
+       depends on ``valid``. A new assertion of ``ev_lsu_itab_chk`` checks
+       the register against the pointers in every cycle.
+     - ``make -f dv/unit/lsu/lsu.mk test-lsu``
+   * - R82
+     - A bus error of an R beat was kept only when the beat stage took the
+       beat, a cycle or more after its handshake. A B error in between was
+       kept first, against the rule that ``bus_error_addr_o`` holds the first
+       erroring transfer. The W queue of R79 moved the B responses of seed 3
+       of the LSU unit testbench into that window, and its bus error check
+       failed.
+     - minor
+     - From the handshake of an erroring R beat until it is reported, a B
+       error is not kept. Both in one cycle keep the R error, as before.
+     - ``make -f dv/unit/lsu/lsu.mk test-lsu`` (seed 3, ``buserr``)
+   * - R83
+     - Two port paths of ``ev_lsu`` stay over the budget. ``chk.instr``
+       reaches the checker's step register through the range multiply of a
+       segment access (1,240 ps), and ``mmu_flush_req_i`` closes
+       ``chk.ready`` through two gates.
+     - minor
+     - none in the design. A register on ``chk.instr`` would make the
+       answer of a unit-stride hit four cycles late, and ``chk.ready`` must
+       close in the cycle of the request because no instruction may be
+       checked after it. ``ev_seq`` drives ``chk.instr`` from its entry
+       register, so both paths need a split of the period between the two
+       units in the block constraints, which they do not have yet. ``axi_wr.b_ready`` (540 ps after a flop) is also
+       left for now.
+     - ``answer_latency``, ``make -f dv/unit/lsu_chk/lsu_chk.mk test-lsu-chk``
+   * - R84
+     - The close under ``if (open_q)`` in ``ev_lsu_segbuf``, which shuts an
+       open bank when a row of a new group arrives, cannot be reached. The
+       row assembly emits the rows of a unit-stride segment load without a
+       gap, and a bank closes on the last row of its group or on the final
+       entry. The whole coverage run never took the arm, and it was listed
+       as an unreachable branch.
+     - minor
+     - The dead arm is removed. The assertion ``a_open_closed`` of
+       ``ev_lsu_segbuf_chk`` stays and fails any test in which a row of a
+       new group finds a bank open, and the arm's branch exclusion is gone.
+     - ``make -f dv/unit/lsu/lsu.mk test-lsu``, the ``seg_*`` top-level
+       tests, ``make lint``, ``make coverage``
+   * - R85
+     - The worst path of ``make synth`` leaves ``ev_lsu`` as ``vrf_rd.req_valid``
+       at 1,055 ps, passes the AND of the four lanes' read readies in ``ev_top``
+       and then, inside lane 2, picks the bank ports of the shared reads and the
+       micro-op, forms the bank read address and reads the bank into the
+       response register of ``perm_rd`` at 2,369 ps. The lane's share runs from
+       an input port to a flop and is far beyond the 500 ps that the block
+       budget leaves the receiver, so both unit layouts pass while the chip
+       would not.
+     - major
+     - Each lane registers a shared read as it is taken (valid and row) and
+       reads the bank from those registers in the next cycle, so the response
+       comes two cycles after the take. When a micro-op was turned away in the
+       cycle of the take, it reads first in the next cycle, and a registered
+       read that finds no port in its bank waits one cycle in its register and
+       is answered three cycles after the take. ``ev_lsu``, ``ev_perm`` and
+       ``ev_red`` take responses by ``resp_valid`` against their own tag queues
+       and need no change. In a synthesis of ``ev_vrf`` alone (syn/synth.tcl
+       and OpenSTA, ports at 0 ps outside, not a make target) a request input
+       reaches its register in 109 ps at most. The lane testbench's shared read
+       rounds beside ``vfmacc.vv`` take 31 to 33 cycles, against 36 to 40
+       before.
+     - ``lane_unit`` (``make -f dv/unit/lane/lane.mk test-lane``, four seeds),
+       ``a_shared_wait``, ``a_shared_open``, ``a_rd_resp``, ``make ready-cone``
+   * - R86
+     - ``fdiv_issue_ok_i``, the AND in ``ev_top`` of the four lanes' free
+       divide input registers, fed the collector's pick, and through it every
+       bank read address, as R45 records. It is a path from one lane's flops
+       through ``ev_top`` into another lane's pick.
+     - minor
+     - The lane registers the permission before the pick and holds back the
+       divide queue on its own while a divide it picked in the two cycles
+       before is still on its way to the input register. A free input register
+       takes the next divide one cycle later than before. The input reaches its
+       register in 28 ps (same synthesis as R85). This closes R45.
+     - ``lane_unit``, top-level divide tests
+   * - R87
+     - Each lane picked its micro-op ready from its queue readies by the unit
+       field of the offered micro-op, and ``ev_top`` ANDed the four picks into
+       the lanes' valid and ``ev_seq``'s fire. The offered micro-op thus ran
+       through every lane (160 ps in ``ev_vrf`` alone) back into ``ev_seq``, a
+       path from an input to an output that no block budget holds.
+     - minor
+     - ``ev_top`` ANDs the four lanes' registered ``unit_ready`` and picks the
+       offered unit's bit from that AND. The lanes still drive ``uop.ready``,
+       which no logic uses, and ``a_uop_ready_lanes`` checks it against the
+       pick.
+     - ``a_uop_ready_lanes`` (``ev_top_chk``), the lockstep checker, the
+       top-level tests
+   * - R88
+     - The operand exchange left a flop in the sending lane but reached the
+       unit input flops of the receiving lane only through the widening,
+       extension and narrowing select, about 730 ps and another 140 ps in
+       ``ev_lane_issue`` (same synthesis as R85).
+     - major
+     - Every lane registers the four lanes' words as they arrive (768 flops per
+       lane) and selects from those registers one cycle later, so a micro-op
+       enters its unit three cycles after its read and writes its row one
+       cycle later than before (write slot ``LATENCY + 3``). The units stay
+       fully pipelined, so no rate changes. The input reaches its register in
+       61 ps.
+     - ``lane_unit``, ``fma_loop_64`` and the other top-level rate tests
+   * - R89
+     - The shared write ports' row, byte enables and valid passed the owner
+       select and the unit-write select as a priority chain of about seven
+       gates before the bank's address decode, 556 to 626 ps from the row to a
+       bank flop (same synthesis as R85).
+     - major
+     - The owner's row, data and byte enables are a flat AND-OR over the
+       one-hot owner flops, each port's row is decoded to one-hot as it
+       arrives, the banks take a one-hot write row, and the reserved unit
+       write is ORed in, because a reserved bank has no owner
+       (``a_owner_one``). The row now reaches a bank flop in 440 to 480 ps,
+       the valid in 400 to 448 ps, the byte enables in 296 to 327 ps and the
+       data in 262 to 328 ps (same synthesis as R85). This is inside the
+       budget but above the 400 ps aimed at. Writing a taken row one cycle
+       later from registers would cut it further.
+     - ``lane_unit`` (shared write test, ``a_fire_written``)
+   * - R90
+     - The gates of ``ev_top`` between the units (the ANDs of the lanes'
+       readies, the divide issue and write agreement, the lane joins) sit in
+       no layout block and are timed by nothing after placement.
+     - minor
+     - They stay in ``ev_top`` and are counted on the side of the unit that
+       drives them. Each takes lane outputs that leave from flops or a few
+       gates after them (at most 313 ps in ``ev_vrf`` alone, for a shared
+       write ready) and adds at most three levels. The shared write
+       ports' row-to-ready path (R44) stays: the sender's row passes 170 to
+       240 ps of the lane into its own ready.
+     - ``make synth`` budget check (not run on this design)

@@ -53,12 +53,24 @@ the four-deep queue of its unit. IDs are freed in the same circular order by
 Each lane unit (``ev_fma``, ``ev_ialu``, ``ev_cvt``, ``ev_fdiv``) has its own
 unit queue and micro-op sequencer in ``ev_seq``. A sequencer takes one
 instruction at a time and offers one ``lane_uop_t`` per step, in step order,
-and only when ``ev_sb`` allows every row the micro-op reads and writes. The four
-sequencers share the lanes' micro-op channel (``ev_uop_if``). An arbiter picks
-one offer per cycle in rotating order, among the sequencers whose unit has room
-in the operand queues of all four lanes (``unit_ready``, registered in the
-lanes), so a divide that waits for its unit never holds up the FMA. An offer
-that is not taken stays on the channel until it is. Loads and stores go as
+and only when ``ev_sb`` allows every row the micro-op reads and writes. Each
+sequencer puts its micro-ops into a two-entry offer buffer of its own, and the
+step goes on as long as the buffer has room. The scoreboard check and the step
+logic therefore end in flops, and a micro-op reaches the lanes one cycle after
+its sequencer let it go. The four offer buffers share the lanes' micro-op
+channel (``ev_uop_if``). An arbiter picks one buffer head per cycle in rotating
+order, among the units that had room in the operand queues of all four lanes in
+the cycle before (``unit_ready``, registered in the lanes and once more in the
+arbiter), so a divide that waits for its unit never holds up the FMA. The
+channel therefore leaves ``ev_seq`` from flops and a four-way select, and
+``ready`` only pops a buffer. An offer that is not taken stays on the channel
+as long as its unit has room. When a queue filled in the cycle before, its
+unit's offer is turned away once and then gives way to another unit, and it is
+offered again when the queue has room. A buffer is popped only when its head
+is taken, so nothing is lost. ``ev_top`` ANDs the four lanes' ``unit_ready`` and selects the ready of the
+offered micro-op's unit from that AND, so the lanes' own ``ready`` (the same
+selection made in each lane) is not on the path, and no path runs through a
+lane from its micro-op input to a ready. Loads and stores go as
 whole instructions (``mem_instr_t`` with their ID) to the read and write pipes
 of ``ev_lsu``, which step through the rows themselves and check ``ev_sb`` row by
 row.
@@ -167,6 +179,10 @@ a younger writer of v0 waits until the masked instruction has been freed.
 
 The limits are registered, so a consumer's first row is read at least two
 cycles after its producer wrote it. That is the one-row chaining distance.
+``ev_perm`` and ``ev_red`` register the limits once more at their ports and
+gate their requests on the copies, so their distance is three cycles. A copy
+is never above the current limit, because an ID's limits only grow while it is
+live and read zero from its release until after its next registration.
 The limits of an ID that is not live read zero, and they stay zero in the
 cycle after its ``alloc_valid``, so a unit can never run ahead of its own
 registration.
@@ -208,32 +224,49 @@ may go:
 * a divide micro-op needs the divide input register free in every lane. Each
   lane shows ``fdiv_in_free_o``, and ``ev_top`` feeds the AND of the four back
   as ``fdiv_issue_ok_i``, because the divides of the four lanes finish at
-  different times.
+  different times. The lane registers ``fdiv_issue_ok_i`` before the pick, so
+  the pick in cycle ``t`` sees the input registers as they were in ``t - 1``.
+  The divides picked in ``t - 1`` and ``t - 2`` are still on their way to the
+  input register and not in that view, and each lane holds back its divide
+  queue for them on its own. A divide input register that is free in ``t``
+  therefore takes the next divide from the pick in ``t + 1`` rather than the
+  pick in ``t``, which is far shorter than any divide.
 
 The picked micro-op competes for the bank read ports with the shared read ports
 of ``ev_lsu``, ``ev_perm`` and ``ev_red`` (``ev_vrf_rd_if``, one row each). The
 shared ports hold a registered grant in each lane. While it is set, all three
-are ready, their reads take bank ports first (in the order LSU, ``ev_perm``,
-``ev_red``), and the micro-op is granted when all its reads fit into the ports
-left over. Three one-row reads never need more than the three ports of one bank,
-so a shared read offered under the grant is always taken. A micro-op that was
-turned away clears the grant for the next cycle, in which the shared ports are
-not ready and the micro-op reads alone, which it always can. Until it is
-granted it is the only queue head the collector picks, so no other head can
-take that cycle from it. Its write slot can still have been reserved by a
-micro-op of a longer pipeline granted two cycles before it (an FMA step ahead
-of a CVT step), and then nobody reads in that cycle. From the second cycle on
-its slot is free, so it is turned away at most once more and is granted within
+are ready, and a read taken in cycle ``t`` is registered in the lane. It reads
+its bank in ``t + 1``, and its response leaves from the lane's response register
+in ``t + 2``. The request thus reaches only a register in the cycle it is
+taken, and the bank ports see it one cycle later from a flop.
+
+In ``t + 1`` the registered shared reads take bank ports first (in the order
+LSU, ``ev_perm``, ``ev_red``), and the micro-op is granted when all its reads
+fit into the ports left over. Three one-row reads never need more than the
+three ports of one bank, so a registered shared read always finds its port
+while the grant is set. A micro-op that was turned away clears the grant for
+the next cycle. In that cycle the shared ports are not ready, and the micro-op
+takes its ports first, which it always can, because one micro-op reads at most
+three rows. A shared read registered in the cycle of the turn-away takes the
+ports left over, and if its bank has none it stays in its register and reads
+first in the cycle after. Its response then comes three cycles after the take
+instead of two. Until the micro-op is granted it is the only queue head the
+collector picks, so no other head can take that cycle from it. Its write slot
+can still have been reserved by a micro-op of a longer pipeline granted two
+cycles before it (an FMA step ahead of a CVT step), and then nobody reads in
+that cycle. From the second cycle on its slot is free, so it is granted within
 three cycles. Usually a conflict costs the micro-op one cycle and the shared
 ports the next. The grant is never closed for two cycles in a row, and a
 shared port reads one row per cycle as long as no micro-op is turned away.
-A shared read is answered in the next cycle.
 
 For example, a ``vfmacc.vv`` step whose three reads all fall in bank 0 meets a
-store-data read of bank 0 in cycle ``t``. The store-data read is taken and the
-micro-op is turned away. In ``t + 1`` the micro-op reads alone and the LSU's
-next row waits. In ``t + 2`` the grant is back, the LSU's row is taken, and the
-next micro-op goes beside it if its reads fit into the ports left over.
+store-data read of bank 0 that the LSU offered in cycle ``t - 1``. In ``t`` the
+store-data read takes a port of bank 0 and the micro-op is turned away, and the
+LSU's next row (bank 1) is taken. In ``t + 1`` the grant is closed, the
+micro-op reads first with the three ports of bank 0, and the bank 1 row reads
+beside it. In ``t + 2`` the grant is back and the LSU's next row is taken. Had
+the row taken in ``t`` been in bank 0 as well, it would have read in ``t + 2``
+and been answered in ``t + 3``.
 
 Because the grant is a flop, a shared port's ready depends on no valid in the
 same cycle, and ``ev_top``'s AND of the four lanes' readies is an AND of flops.
@@ -246,10 +279,20 @@ of its own, and the four words of a row would have to be buffered and joined
 again before the response, which costs a buffer per lane and port and a longer
 response.
 
+The shared readers keep a tag for every read in flight and take responses by
+``resp_valid`` in request order (``ev_lsu``'s owner queue of four, ``ev_perm``'s
+tag queue of eight, ``ev_red``'s of four), so the response two or three cycles
+after the take needs no change in them. Their read progress is reported from
+responses, after the bank read, so a later writer of the row can never overtake
+the read.
+
 The words the micro-op reads (vs1, vs2, vd) go to the operand exchange
 (``xchg_word_o``), which registers them and shows every lane's words to every
-lane (``xchg_words_i``). In the next cycle each lane selects its unit operands
-from them:
+lane (``xchg_words_i``). In the next cycle every lane registers all four lanes'
+words as they arrive (the exchange registers, 768 flip-flops per lane), so the
+exchange runs from a flop in one lane to a flop in another with no logic on
+either side. In the cycle after that each lane selects its unit operands from
+its exchange registers:
 
 * Widening: lane ``l`` of destination row ``r`` takes its narrow elements from
   lane ``2*(r mod 2) + l/2``, half ``l mod 2`` of that word, and places narrow
@@ -264,7 +307,9 @@ from them:
   every unit gets the 128 bits of vs2 its destination word covers.
 
 Each unit has input flops that take its operands, its active elements and their
-v0 bits two cycles after the read. They sit in ``ev_lane_issue``, together with
+v0 bits three cycles after the read. The selection takes most of a lane's
+input budget and more, which is why it runs from the exchange registers and
+not from the ``xchg_words_i`` ports. They sit in ``ev_lane_issue``, together with
 the divide input register and the slot choice for the adds of the reduction
 engine (see Lane tree), and ``ev_lane`` holds the units behind them.
 
@@ -272,8 +317,8 @@ Write slots and the divide result buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ev_fma``, ``ev_ialu`` and ``ev_cvt`` never stall, with latencies of 5, 4 and 3
-cycles, so a micro-op granted in cycle ``t`` writes its row in cycle ``t + 7``,
-``t + 6`` or ``t + 5``. The write arbiter keeps a reservation calendar per bank
+cycles, so a micro-op granted in cycle ``t`` writes its row in cycle ``t + 8``,
+``t + 7`` or ``t + 6``. The write arbiter keeps a reservation calendar per bank
 (and one for v0 rows, because ``v0_wr`` carries one row per cycle) and a micro-op
 is picked only when its slot is free. Its grant reserves the slot. Only one
 micro-op is granted per cycle, so two reservations never meet. Mask-producing
@@ -358,6 +403,86 @@ row in step order and the last with ``last`` high. Bit ``l*(8 >> sew) + k`` of
 ``bits`` is slot ``k`` of lane ``l``, the element order of the source row, and
 ``active`` marks the active elements. ``ev_perm`` writes the mask register,
 reports its write progress and then the done with ``last`` high.
+
+Lane ports and the block budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit is laid out alone with the block constraints, which leave 500 ps of
+every cycle outside each port. A signal between two units therefore closes only
+when the sender's logic from its flop to its port, together with any gate of
+``ev_top`` after it, and the receiver's logic from its port to a flop each stay
+within that budget. ``ev_top`` times nothing after placement, so its own gates
+are kept to a few levels on flops and are counted on the side of the unit that
+drives them.
+
+The lane keeps its ports to the budget as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - port
+     - inside the lane
+   * - ``uop.valid``, ``uop.uop``
+     - decode and the operand queue write
+   * - ``uop.unit_ready``
+     - operand queue flops
+   * - shared read ``req_valid``, ``req_row``
+     - request registers, read one cycle later
+   * - shared read ``req_ready``
+     - grant flop
+   * - shared read ``resp_valid``, ``resp_data``
+     - response registers
+   * - shared write ``valid``, ``row``, ``data``, ``be``
+     - one-hot row decode, owner AND-OR, the bank's row and byte enables
+   * - shared write ``ready``
+     - owner flop selected by the port's own row
+   * - ``xchg_word_o``
+     - operand exchange flops
+   * - ``xchg_words_i``
+     - exchange registers, selected one cycle later
+   * - ``fdiv_issue_ok_i``
+     - permission register, used by the pick one cycle later
+   * - ``fdiv_in_free_o``, ``fdiv_wr_valid_o``, ``fdiv_wr_soon_o``, ``fdiv_wr_ready_o``
+     - decodes of the divide's state flops and of the owner flops
+   * - ``fdiv_wr_go_i``, ``fdiv_wr_next_i``, ``shared_wr_pend_i``
+     - bank write enables and the owner choice
+   * - ``v0_bcast``
+     - v0 copy
+   * - progress, done, mask, ``v0_wr`` and ``red_lane`` outputs
+     - flops
+
+The gates of ``ev_top`` between the units are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - gate
+     - driven by
+   * - micro-op ready: the AND of four ``unit_ready`` selected by the offered unit, and the valid to the lanes
+     - lane flops, then the unit field of ``ev_seq``
+   * - AND of four shared readies, and the valid ANDed with it (three write and three read ports)
+     - lane flops, then the sender's valid
+   * - ``fdiv_issue_ok``: AND of four
+     - lane outputs
+   * - ``fdiv_wr_go``: AND of eight; ``fdiv_wr_next``: three levels
+     - lane outputs
+   * - lane joins: OR of four (flags, mask bits)
+     - lane flops
+
+The row of a shared write port comes closest to its share. It is decoded to
+one-hot as it arrives, passes the AND-OR of the owner flops and is ORed with
+the reserved unit write, which is safe because a bank the calendar reserves has
+no owner. It then drives the bank's row and byte enables. Writing a taken row
+one cycle later from registers would cut the path further, with the owners
+chosen one cycle earlier from calendar slot 2.
+
+One path still runs from a lane input to a lane output. A shared write port's
+ready is the owner flop of the bank its row falls in (and the v0 owner for a v0
+row), so the port's row passes a multiplexer into its own ready. The sender
+drives the row from its flop and reads the ready into its own fire, so the path
+starts and ends in the sender and holds a few gates of the lane.
 
 FMA
 ---
@@ -586,10 +711,11 @@ strided access, and an indexed segment access walks its fields like a strided
 segment access. Ordered and unordered indexed stores therefore both reach
 memory in element order on the one write ID.
 
-A read slot is used again in the cycle the last R beat of its burst arrives.
-A slot is still held for about 42 cycles (a cycle in the AR queue, the 40-cycle
-memory and the R handshake), so 32 slots allow about 0.76 single-beat reads per
-cycle. The LSU unit testbench streams sixteen ``vluxei64`` of 64 elements with
+A read slot is taken at the AR handshake and given back by the last R beat
+of its burst, and the next AR takes it in the following cycle (see LSU port
+timing). A slot is therefore held for about 42 cycles from one AR handshake to
+the next (the 40-cycle memory, the R handshake and a cycle for the count), so
+32 slots allow about 0.76 single-beat reads per cycle. The LSU unit testbench streams sixteen ``vluxei64`` of 64 elements with
 random indices over sixteen 4 KiB pages and measures 0.762 elements per cycle
 from the fourth to the last (``make -f dv/unit/lsu/lsu.mk lsu-perf``).
 
@@ -731,6 +857,77 @@ the row goes into the write register. So a beat is held in the R queue, the
 beat register, the assembly register, the emit queue and the write register,
 and no stage keeps a plain copy of the one before.
 
+LSU port timing
+~~~~~~~~~~~~~~~
+
+Every unit is laid out alone, with 500 ps of the 2.5 ns period given to the
+logic outside each of its ports, and nothing times ``ev_top`` after placement.
+So a signal between two units closes only if the sender drives it from a flop
+through little logic and the receiver takes it into a flop through little
+logic. ``ev_lsu`` aims at 400 ps on both ends of its ports, which leaves
+room for the AND gates and wires of ``ev_top``, and the paths that do not
+meet it are listed at the end of this section. The registers at its ports
+are these:
+
+=============================== =============================================== ==========================================
+port                            register at the port                            cost
+=============================== =============================================== ==========================================
+``vrf_rd`` (register read)      two-entry queue in ``ev_lsu_rdarb`` behind the  a read leaves one cycle after it is
+                                choice between index and store data reads.      chosen, at one row per cycle
+                                ``req_ready`` reaches only this queue
+``vrf_wr`` (load row write)     two-entry queue behind the write stage, which   a row is written one cycle later, at one
+                                every row passes with or without a write.       row per cycle
+                                Progress and done follow the port write
+``sb`` (``src_lim``,            a copy registered in ``ev_lsu``                 a row waits one cycle longer for a limit
+``dst_lim``)                                                                    that has just risen
+``mmu`` response                registered in the page checker                  one cycle more per MMU request
+AXI W                           two-entry W queue in place of the W register    none
+AXI R                           R queue, and the last beat of a burst reaches   none
+                                only the read slot count
+``ld``, ``st`` (dispatch)       ready from a registered count of table entries  none
+                                and independent of ``valid``
+=============================== =============================================== ==========================================
+
+A queue of two entries is needed for the handshakes, because its space
+signal must come from its own count. It takes a row in every cycle while the
+lanes stay ready, so no register at a port costs a cycle per row.
+
+The copy of the scoreboard limits is one cycle old. That is safe for the same
+reason the limits of ``ev_sb`` may lag its fronts: a limit of a live ID only
+grows. An ID's limits read zero from the cycle after it is freed to the cycle
+after it is allocated again, and ``ev_seq`` allocates an ID at the earliest in
+the cycle after it was freed, so the copy never shows the limit of an earlier
+use of the ID. The LSU's rows of an instruction therefore start one cycle
+later behind their producer, and the consumers of a load see its rows one
+cycle later, but every rate is kept.
+
+The read slots are counted from the AR handshake to the last R beat of the
+burst. The AR queue fills from the address generator whenever it has space,
+and ``ar_valid`` is held low while all 32 slots are taken. The last R beat
+of a burst is registered, and in the following cycle it frees its slot for
+the next AR and decrements the count. That is the cycle in which the read
+would have left the AR queue before, when the queue was filled only for a
+free slot, so the slot turnaround and the gather rate are unchanged.
+
+A bus error of an R beat is reported when the beat stage takes the beat from
+the R queue, which can be a cycle or two after its handshake. From the
+handshake on, a B error of the write pipe is not kept, so ``bus_error_addr_o``
+holds the address of the first erroring transfer in the order of the port
+handshakes, an R error first when both arrive in one cycle.
+
+Three port paths are still longer than the budget. The checker takes an
+instruction from ``chk`` in the cycle it is accepted and computes its range
+and first page in that cycle (up to a multiply by the field count of a
+segment access), because the answer of a unit-stride hit must reach the core
+three cycles after acceptance. ``ev_seq`` drives ``chk`` from its entry
+register, so this path needs a pair of delays in the block constraints
+instead of a register, which the constraints do not have yet. ``mmu_flush_req_i`` closes ``chk.ready`` in the cycle
+it rises, because no instruction may be checked after the request (see the
+interface specification), which leaves a path of two gates from that input to
+an output. ``axi_wr.b_ready`` is formed from the head of the B plan and the
+written flag of its entry, about 540 ps after a flop in the netlist of
+``make synth-lsu``, and has not been shortened yet.
+
 Completion
 ----------
 
@@ -738,7 +935,11 @@ Completion
 done from ``ev_done_if`` (the lanes, the read pipe, the write pipe), ORs the
 flags into a per-ID accumulator and retires done IDs in order, freeing them in
 ``ev_sb``. At retirement it emits the instruction's fflags and vxsat as a
-sticky update.
+sticky update. The oldest ID retires in the cycle its last done arrives, and
+its release (``free_valid``, ``free_id``) leaves ``ev_cmt`` from a register in
+the next cycle, together with the flag update. ``ev_sb`` and the dispatcher
+see the ID free one cycle after the retirement, and ``drained_o`` waits for
+the release.
 
 ``ev_top_war_chk`` keeps, for every register row, the allocation number of the
 last instruction that wrote it (every lane unit, the divider, the read pipe,
@@ -926,8 +1127,8 @@ vfrsqrt7 never step.
 
 The estimates follow the rule of the RVV specification. The two 128-entry
 tables are in ``ev_fdiv_est_pkg``, which ``rtl/fdiv/gen_est_tables.py``
-generates by running every table input through QEMU user mode at FP16, FP32
-and FP64. The generator stops when the three formats disagree.
+generates by running every table input through the Spike RISC-V ISA
+Simulator at FP16, FP32 and FP64. The generator stops when the three formats disagree.
 
 Division by zero gives all ones and a remainder of the dividend. The most
 negative number divided by -1 gives itself and a remainder of 0 without special
@@ -968,8 +1169,9 @@ The unit testbench (``make -f dv/unit/fdiv/fdiv.mk test-fdiv``) feeds words
 with SoftFloat results for the FP operations, Python integers for the integer
 ones and an estimate model that computes each table entry from the midpoint of
 its input interval, with random active masks, input gaps, output backpressure
-and a reset in mid-traffic. It also runs every FP16 input of vfrec7 and
-vfrsqrt7 and every pair of 8-bit operands of vdivu, vdiv, vremu and vrem.
+and a reset in mid-traffic. It also runs Spike's answers for every FP16 input
+of vfrec7 and vfrsqrt7 and for the FP32 and FP64 special cases
+(``dv/unit/fdiv/est_spike.vec``) and every pair of 8-bit operands of vdivu, vdiv, vremu and vrem.
 ``make accuracy`` runs one million inputs per format of vfdiv, vfrdiv and
 vfsqrt and 200,000 FP32 and FP64 estimates on the fast build.
 
@@ -1077,7 +1279,9 @@ fill and sends the lower row out when it is full. After the last source row the
 partly filled row goes out with enables for its packed elements only.
 
 The write register sends a row only when ``dst_lim`` allows it and reports write
-progress row by row, in order. A row without active elements is not written but
+progress row by row, in order. The engine and the mask writer read the limits
+from the unit's own copies, one cycle late (see the scoreboard), so the valid of
+the write port depends on flops only. A row without active elements is not written but
 counts as progress. When the last row is through, the engine reports every
 destination row written and sends done with ``last`` set.
 
@@ -1085,9 +1289,9 @@ Mask results are merged bit by bit, which byte enables cannot do, so they go
 through the mask writer (``ev_perm_mwr``). It takes destination mask rows, each
 with its bits and a bit enable, from three queues: the engine's mask
 instructions (mask logic and ``vmsbf``, ``vmsif``, ``vmsof``) and the two mask
-assemblies (``ev_perm_masm``) of ``ev_ialu`` and ``ev_cvt``. An assembly places
-each beat of mask bits (one source row at the source SEW, bits at element
-``step * 32/SEW``) into the open destination row and hands the row over when
+assemblies (``ev_perm_masm``) of ``ev_ialu`` and ``ev_cvt``. An assembly registers
+each beat of mask bits (one source row at the source SEW) as it arrives and
+then places it, bits at element ``step * 32/SEW``, into the open destination row and hands the row over when
 the beats move on to the next row and at the last beat. The mask writer picks,
 in rotating order, a queue head whose row ``dst_lim`` allows, reads the old row,
 replaces the enabled bits and writes it back. Up to four rows are in flight
@@ -1148,7 +1352,7 @@ element-by-element model written from RVV 1.0, with random VRF stalls and read
 latency, then 300 random lane compares through both mask assemblies, then 40
 runs of 16 compares streamed from both units at once, and then
 measures eight back-to-back ``vrgather.vv`` at SEW 64 and LMUL 8 with indices
-inside their own row (1.10 elements per cycle at a read latency of one cycle
+inside their own row (1.08 elements per cycle at a read latency of one cycle
 and no stalls). The scoreboard limits are held open there, so chaining is left
 to the top-level tests.
 
@@ -1192,8 +1396,9 @@ rows into the same FMA.
 
 The unit takes one instruction at a time. It reads v0 (both rows, only when the
 instruction is masked), row 0 of vs1 and then every row of the vs2 group, 2·LMUL
-rows or one row for a fractional LMUL, each once ``src_lim`` allows it. A tag
-queue of four entries routes the responses. For each vs2 row the unit works out
+rows or one row for a fractional LMUL, each once ``src_lim`` allows it. The
+requests leave through a two-entry slice, so the port's row comes from flops,
+and a tag queue of four entries routes the responses. For each vs2 row the unit works out
 which elements are active (below vl, and mask bit set or vm). A row of an
 ordered sum goes into the row buffer with one active bit per element. Any other
 row is registered and each lane gets its own word with the active bits of its
@@ -1201,7 +1406,9 @@ elements. When every response is in, the unit reports the one step of the
 instruction read, which releases vs2, vs1 and v0 together, as the scoreboard
 registration (``steps`` of 1, plain rate) arranges. The result goes into
 element 0 of row ``2·vd`` with byte enables for that element only, as soon as
-``dst_lim`` allows it. The write progress then reports both rows of vd, and
+``dst_lim`` allows it. Both limits are read from the unit's own copies, one
+cycle late (see the scoreboard), so the valids of the read and write ports
+depend on flops only. The write progress then reports both rows of vd, and
 done carries the flags. With vl of 0 nothing is written, and vd is released
 with the done.
 

@@ -309,6 +309,11 @@ seed 1 that also raised a wrong NV flag). The rebuild of ``ev_red`` then
 removed both lines from ``ev_red_fsum.sv``, so M039 and M040 left the table and
 39 rows remain. ev_red has no row until a later draw adds some.
 
+The registered shared read requests of the operand collector removed the line
+of M019 (``assign lsu_fire = ...`` in ``ev_opc.sv``), because a shared read is
+now taken into a register and reads its bank in the next cycle. M019 left the
+table with its line. It had been killed by an ``ev_lane_chk`` assertion.
+
 Before the rebuild of ``ev_red``, all 41 rows found their old text, 24 of
 them on another line than the one drawn. M010, M022 and M029 now find their
 text on two lines, none of them the drawn one. ``run.py`` used to take the

@@ -40,7 +40,8 @@ file                             contents
 ``dv/tb/ev_seg_check_tests.svh`` unit-stride segment cases with a check after every
                                  access (design review rows R46 to R52)
 ``dv/tb/ev_tlb_tests.svh``       MMU requests at the micro-TLB's 16-entry bound
-``dv/tb/ev_trace_replay.svh``    the trace reader
+``dv/tb/ev_trace_replay.svh``    the trace replay, checked against Spike and the
+                                 model
 ``dv/tb/ev_tb_cov.sv``           the covergroups
 ``dv/tb/ev_tb_dpi.cpp``          writes the coverage data file before the testbench
                                  exits with its own code
@@ -192,12 +193,11 @@ element order) gives mismatches, so the comparison does see the order. The
 test ``red_usum_cancel`` keeps a few of those SoftFloat results typed in and
 checks the model against them.
 
-The model is checked against QEMU on its own: ``make -f dv/tests/traces.mk
+The model is checked against Spike on its own: ``make -f dv/tests/traces.mk
 model-traces`` replays every committed trace on the model alone
-(``dv/tb/ev_model_trace.sv``) and compares every listed register, response value
-and the fflags of the trace comments. The traces ``fp_cvt_div`` and
-``reductions`` clear fflags before each FP instruction, so their flags are
-compared exactly.
+(``dv/tb/ev_model_trace.sv``) and compares every listed register, stored byte
+and response value, and the fflags and vxsat of the trace comments, by the
+rules given under "Traces from Spike".
 
 The model's legality answers are checked on their own as well. ``make -f
 dv/tests/traces.mk model-legality`` (``dv/tb/ev_model_legality.sv``) runs the
@@ -267,9 +267,14 @@ unknown selector bit of ``vcompress`` makes every later destination element up
 to vl unknown. Whether such an access faults, and the scalar answer of
 ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` or ``vfirst.m`` read from unknown bytes,
 cannot be predicted at all. ``unknown_operand`` in the model names those
-instructions. ``decode_sweep`` draws none of them, and the ``random_review_*``
-and ``random_segidx_*`` streams drop them in the issue model (its
-``skip_unknown`` switch). Each counts the skipped draws in its log. ``wild_overwrite`` checks the model's
+instructions. Every random stream (``random_step`` to ``random_long``,
+``random_units_*``, ``random_red_*``, ``random_review_*``,
+``random_segidx_*`` and ``random_wrport_*``) and ``decode_sweep`` drop them in
+the issue model (its ``skip_unknown`` switch) and print how many they dropped
+when the stream ends. A test whose name begins with ``random_``, or
+``decode_sweep``, fails when no such count was printed. Only the streams with
+unordered indexed stores can draw such an instruction, so the others should print 0.
+``wild_overwrite`` checks the model's
 bookkeeping for a unit-stride and a segment store of known bytes over part of
 two such spans. For example, in the second round of ``seg_reset`` the reads of
 ``vlseg2e64.v v8`` are cut off by the reset, so v8 keeps whatever it held, the
@@ -283,6 +288,39 @@ state. Registers are read through the ports only. The testbench saves vstart,
 stores all 32 registers with four ``vs8r.v`` into a dump area, restores
 vstart and compares the dump against the model, after every instruction in step
 mode and at the end of every test.
+
+Estimate tables
+~~~~~~~~~~~~~~~
+
+The 128-entry tables of vfrec7 and vfrsqrt7 in ``ev_fdiv_est_pkg`` and the
+estimate vectors of the ev_fdiv unit testbench are taken from the Spike RISC-V
+ISA Simulator, as the PyPI package ``spike`` 0.0.5.dev20 ships it.
+``rtl/fdiv/gen_est_tables.py`` writes a bare-metal program, builds it with
+``riscv64-unknown-elf-gcc`` and runs it on Spike with the ISA string
+``rv64gcv_zfh_zvfh_zvl512b`` (VLEN 512, ELEN 64, Zvfh). The program runs every
+table input of both instructions at FP16, FP32 and FP64, every FP16 input, and
+196 FP32 and 312 FP64 special cases (zeros, infinities, NaNs, subnormals with
+every count of leading zeros, the largest normals, whose reciprocals are
+subnormal, and 32 random values, each with both signs). The special cases and
+the FP16 inputs run under all five rounding modes. Each element is run alone,
+and its result and fflags are stored to memory, which Spike writes out at exit
+(``+signature``). The generator stops
+when Spike or the compiler is missing, when the program traps, when Spike
+reports another VLEN, or when the three formats give different tables.
+
+The generator writes the package and ``dv/unit/fdiv/est_spike.vec``, whose
+first line names the generator and Spike's version. Each line of the vector
+file is one word of four FP16, two FP32 or one FP64 inputs with Spike's results
+and the OR of their flags. A word whose answer depends on frm, such as the
+reciprocal of a small subnormal that overflows, is given under all five modes,
+and any other word under one mode that steps from word to word. The file has
+35,056 words, which hold all 65,536 FP16 inputs of each instruction. ``make -f
+dv/unit/fdiv/fdiv.mk test-fdiv`` (``fdiv_unit``) runs every word through the
+testbench and fails unless every line passes. It also compares the estimate
+model of ``dv/unit/fdiv/gen_vectors.py`` with every word, because the random
+FP32 and FP64 estimates of ``make accuracy`` come from that model. ``make -f
+dv/unit/fdiv/fdiv.mk check-est-tables`` runs the generator again and compares
+both files with the committed ones. It needs Spike, so CI does not run it.
 
 Tests
 -----
@@ -758,8 +796,8 @@ owner_bubble            a ``vslidedown``, a ``vmand.mm`` into v0 and a ``vredsum
                         SEW 32 and LMUL 1/2 and at SEW 64 and LMUL 1, with a store
                         of the destination behind it; then one and eight chained
                         ``vredsum``, ``vfredusum`` and ``vfredosum`` (each taking
-                        the one before as vs1). It prints the cycles (README, known
-                        issues), compares the results with the model and checks no
+                        the one before as vs1). It prints the cycles (figures
+                        below), compares the results with the model and checks no
                         rate, because the specification gives none
 trace                   replay of ``+TRACE=<file>``
 trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
@@ -819,6 +857,42 @@ now treats them as unknown (see the reference model above).
 while segment stores used single-beat transfers, because no round could cut a
 write burst between its beats. With the store bursts, two of its four rounds
 cut a burst after its first beat, and it passes (seed 95).
+
+``owner_bubble`` measures the cycle that the registered write owners cost
+where a shared port writes a bank that another port owned last, on a quiet bus
+with a store of the result behind each write. A ``vslidedown.vi``, a
+``vmand.mm`` into v0 and a ``vredsum.vs`` behind a load that has drained take
+one cycle more from acceptance to the store's first W beat than behind a
+drained write of their own port, at SEW 32 and LMUL 1/2 and at SEW 64 and
+LMUL 1 (slide 22 and 21 cycles, 23 and 22, ``vmand.mm`` 27 and 26 at both,
+``vredsum.vs`` 30 and 29, 31 and 30). Directly behind the load the slide takes
+22 and 24 cycles and ``vmand.mm`` 32, because it also waits for the load's v0
+rows. For a chain of eight reductions, each taking the one before as vs1, the
+figures include any owner cycle of each result and do not separate it from
+the rest of a reduction. From the first acceptance to drained, one
+``vredsum.vs`` at SEW 64 and LMUL 1 takes 26 cycles and a chain of eight 180
+(22.0 for each further one), ``vfredusum.vs`` at SEW 32 and LMUL 8 95 and 725
+(90.0), and ``vfredosum.vs`` at SEW 64 and LMUL 1 56 and 413 (51.0). The
+specification gives no figure for these, so the test checks the results
+against the model and no rate. The reduction latencies of the
+microarchitecture are derived from pipeline depths and are not measured,
+except the ordered sums' 5 cycles per active element (``red_unit``).
+
+``outside_row`` passes. In none of its 30 cases (narrowing, widening,
+extension, compare, mask and index forms at fractional LMUL, and one widening
+at LMUL 1, with their sources in v31, and one narrowing with vs2 in v30) does
+the store of the result wait for the ``vfdiv`` at LMUL 8 that writes the
+register past the group, directly or through a move. The store sends its
+first W beat 18 to 27 cycles after the instruction is accepted (95 and 44 for
+the two indexed loads), 480 to 560 cycles before the divide retires. A read of
+a row past the group, if a step makes one, therefore holds nothing up at the
+ports, and only an assertion inside the design can see it. The test's 25
+further cases, with an older writer or a younger writer of the top source
+register itself, match the model as well.
+
+The gather figure (0.780 elements per cycle against 0.75) is close to its
+ceiling. A read slot is held about 42 cycles, and 32 slots give about 0.76 to
+0.78 elements per cycle.
 
 The ``wrport_*``, ``random_wrport_*`` and ``wild_overwrite`` tests passed on
 the design with the registered write owners, in a ``.ci/run`` of that design.
@@ -1028,7 +1102,7 @@ so a figure is per line of source, not per instance. The report fails when a
 counted file with an ``always`` block has no point in any run, which means no
 testbench compiled it. Code points can be excluded by file and line in
 ``dv/coverage_exclusions.txt``, each with its reason, and a single branch arm
-by file, line and arm (``branch rtl/lsu/ev_lsu_segbuf.sv:139:if``), which
+by file, line and arm (``branch rtl/lsu/ev_lsu_seg_pick.sv:50:else``), which
 leaves the line and the other arm counted. An exclusion that matches no point,
 or whose point was hit, fails the report. Verilator 5.052 never counts an arm
 whose body is a ``return`` inside a function, so the functions of the RTL
@@ -1117,8 +1191,9 @@ Misses of the whole run
 
 The whole run missed two lines and five branch arms. Three of them got a
 directed case in their unit's testbench, which runs in every form of that
-test, and the other two cannot be reached and are listed in
-``dv/coverage_exclusions.txt``. Line numbers are those of the current RTL,
+test, and the other two cannot be reached. One is listed in
+``dv/coverage_exclusions.txt``, and the arm of the other has since been
+removed from ``ev_lsu_segbuf``. Line numbers are those of the current RTL,
 which did not change in these files since the run.
 
 ``rtl/cmt/ev_cmt.sv`` lines 89 and 90, the ``?:`` arm that applies a page
@@ -1153,15 +1228,17 @@ source byte over every output byte, nf, EEW and field is 8 times
 that highest byte at elaboration and stops with ``$fatal`` if it lies outside
 the bank, which fails ``make lint``.
 
-``rtl/lsu/ev_lsu_segbuf.sv`` line 139, the ``if`` arm that closes an open
-bank when a row of a new group arrives. The row assembly emits the rows of a
-unit-stride segment load one after the other without a gap (``ev_lsu_ag``
-walks every 64-byte block of the range, and a block without access still
-passes as a plan-only step with its rows), and a bank closes on the last row
-of its group or on the final entry. So no row of a new group can find a bank
-open. The assertion ``a_open_closed`` of ``ev_lsu_segbuf_chk`` fails any test
-in which it would happen. This rests on that reading of the row assembly and
-the assertion, not on a formal proof.
+A row of a new group in ``ev_lsu_segbuf`` always finds the previous bank
+closed. The row assembly emits the rows of a unit-stride segment load one
+after the other without a gap (``ev_lsu_ag`` walks every 64-byte block of the
+range, and a block without access still passes as a plan-only step with its
+rows), and a bank closes on the last row of its group or on the final entry.
+The segment buffer therefore has no logic that closes an open bank for a new
+group. It had such an arm once, which no test reached and which was listed
+here as an exclusion. The assertion ``a_open_closed`` of
+``ev_lsu_segbuf_chk`` fails any test in which a new group finds a bank open.
+This rests on that reading of the row assembly and the assertion, not on a
+formal proof.
 
 The new cases were measured in their unit's testbench built with coverage,
 and each unit's data were read by ``dv/tb/cov_report.py`` with ``--rtl`` set
@@ -1184,7 +1261,8 @@ COVERAGE=1``, 16 runs) passed with ``a_open_closed`` and
 ``ev_lsu_seg_pick_chk`` in place. The report, given the file list
 ``rtl/lsu/ev_lsu_pipe.f``, found both branch exclusions matched and neither
 arm hit, and counted 928 of 929 lines and 391 of 396 branches of the LSU pipe
-in these runs.
+in these runs. That was before the arm of ``ev_lsu_segbuf`` was removed, and
+these runs have not been repeated with coverage since.
 
 The data of the whole run, read again by the report with the two branch
 exclusions, count 2,730 of 2,733 branches (99.9%). That report also fails
@@ -1199,13 +1277,18 @@ frm and the CSR and vset forms, each answer checked against the reference
 model. The top-level ``decode_sweep`` sends legal and illegal encodings
 through the issue port and checks every answer against the reference model.
 It skips a drawn instruction whose address, mask or scalar answer rests on
-register bytes the model does not know (see the reference model above). Such
+register bytes the model does not know, as every random stream does (see the
+reference model above). Such
 bytes come from loads of bytes that an unordered indexed store wrote with
 different values, and before the skip the long runs of seeds 101 and 102 failed
 on them. ``idx_unknown`` is the short form of that failure: an index written
 under an unknown mask bit to the same value either way, where the design loads
 from that index and the old model loaded from its placeholder and compared the
-result as known.
+result as known. With the fixed model, which passed
+``make -f dv/tests/traces.mk model-traces`` and ``model-legality``,
+``idx_unknown``, ``decode_sweep`` seed 91 and the three long runs pass on a
+build of the top-level testbench (``dv/run_tests.py``). The runs of 10,000
+instructions skipped 507 draws at seed 101 and 275 at seed 102.
 It then sends a list of reserved encodings and their legal neighbours, one
 rule of RVV 1.0 each (segment stores with sumop 10000, ``vcompress`` with a
 misaligned or masked form, whole-register and mask accesses of a reserved
@@ -1414,6 +1497,127 @@ the other six units             9         12
 ``ev_lsu`` is now the longest part, and at two jobs it ends the run. Half of
 its time is spent in ``check`` and a sixth in ``opt_clean``, and that part was
 not changed.
+
+Port budgets
+~~~~~~~~~~~~
+
+Every unit of ``ev_top`` is laid out on its own with ``syn/pnr/constraint.sdc``,
+which gives each port 500 ps outside the block at 2.5 ns, and nothing times
+``ev_top`` after placement. The chip therefore closes only if every signal
+between two units keeps to those figures, and ``syn/budget.tcl`` checks them
+on the synthesized netlist. Take a signal from an output of unit U through the
+top's own gates to an input of unit V. The top's gates are the AND of the
+lanes' readies, the divide issue and write agreement, ``ev_v0_bcast`` and the
+lane joins, and they count on the side of the unit that they follow. The
+sending side is U's logic from its flip-flop to the port plus those gates, and
+the signal must arrive at V's input within V's input delay. The receiving side
+is V's logic from the port to its flip-flop, and the required time where the
+top's gates end must be at least the period less U's output delay. Inputs fed
+from the ports of ``ev_top`` and outputs to them are checked in the same way,
+against the 500 ps that ``syn/sta.tcl`` gives the top's own ports.
+
+``make synth`` runs the check after the timing report and the summary and
+writes ``budget.rpt`` beside them, and ``make synth-budget`` runs it again on
+an existing netlist. The report has one row per unit instance and port name
+(a bus without its bit index) with the worst arrival at its input bits or the
+worst required time at its output bits, the limit, the slack, the failing
+bits and the bits that carry no timing (a constant, or an output that nothing
+reads). The violations follow, and the last line is ``budget: PASS`` or
+``budget: FAIL, N ports``. The target fails on a violation and also when an
+instance, its pins or a port of a delay pair can't be found. OpenSTA has no
+timing vertex on a hierarchical pin, so the arrival is taken at the leaf
+driver of the pin's net and the required time at its leaf loads, which with
+ideal wires are the figures at the pin. The clock and reset ports are not
+checked, because reset is buffered only in layout, as in ``syn/sta.tcl``.
+
+The unit targets (``make synth-seq``, ``synth-sb``, ``synth-cmt``,
+``synth-lane``, ``synth-perm``, ``synth-red`` and ``synth-lsu``) run the same
+check on the unit alone under the block constraints, which takes minutes
+where the whole design takes about two hours. An output must arrive within the
+default input delay of its receiver, and an input's required time must be at
+least the period less the default output delay of its sender. A combinational
+path from an input to an output spends both budgets, so it always fails here.
+These runs only report and print the last line, so the unit's synthesis
+figures are kept either way.
+
+A path that cannot be cut without losing a specified rate gets a delay pair in
+``syn/pnr/port_budget.tcl``. The pair gives the sender's output delay, the
+receiver's input delay, an allowance for the wire between the two blocks and
+the reason, and the two delays and the allowance must add up to at most the
+period. ``constraint.sdc`` gives the pair's delays to the ports of the block
+being laid out (the flow names its unit in ``PORT_BUDGET_MODULE``), and the
+check holds those ports to them. The file has no pair yet.
+
+The unit-alone check was run on the netlists that ``make synth-lsu`` and
+``make synth-lane`` wrote from the RTL before any budget fix, on the shared
+machine.
+
+The whole-design check was first run on the netlist of ``make synth`` of the
+tree before any budget fix (commit 7eeb2ad, where ``ev_red`` is kept as its own
+netlist so that its ports can be timed). The run gave +256.3 ps of worst slack
+with no failing endpoint, so the whole design met 2.5 ns, and the check failed
+on 235 ports. The check itself took 2 min 22 s and 5.3 GB.
+
+================== ======= ======= ======= ========== ==================================
+instance           failing inputs  outputs worst      worst port
+                   ports                   slack (ps)
+================== ======= ======= ======= ========== ==================================
+``u_seq``          15      5       10      −848.0     ``chk.instr`` (required)
+``u_sb``           5       3       2       −1,337.9   ``sb.src_lim`` (required)
+``u_cmt``          4       1       3       −342.9     ``resp_in.ready`` (required)
+``g_lane[0]``      66      17      49      −827.4     ``uop.valid`` (arrival)
+``g_lane[1..3]``   24 each 17      7       −827.4     ``uop.valid`` (arrival)
+``u_perm``         17      3       14      −742.3     ``prog.rd_id`` (required)
+``u_red``          32      0       32      −740.8     ``done.id`` (required)
+``u_lsu``          24      0       24      −749.4     ``st_prog.rd_id`` (required)
+================== ======= ======= ======= ========== ==================================
+
+A failing output is one whose receiver has more than its 500 ps between the
+port and a flip-flop. The progress outputs of every unit (``prog.*``,
+``done.*``) fail because ``ev_sb`` and ``ev_cmt`` take them through deep logic,
+and ``sb.src_lim`` fails because ``ev_seq``, ``ev_lsu``, ``ev_perm`` and
+``ev_red`` compared the limits straight from the port. Lane 0 has more rows
+than the other lanes because it alone drives the progress and done ports.
+
+The second run was made on the tree with the registered ports of this
+version (commit d1d991b) and took 1 h 42 min and 5.9 GB for ``make synth`` as
+a whole. It gave 1,565,840 cells, 155,421 flip-flops and +663.6 ps of worst
+slack with no failing endpoint, and the check failed on 158 ports.
+
+================== ======= ======= ======= ========== ==================================
+instance           failing inputs  outputs worst      worst port
+                   ports                   slack (ps)
+================== ======= ======= ======= ========== ==================================
+``u_seq``          9       2       7       −741.0     ``chk.instr`` (required)
+``u_sb``           4       2       2       −265.5     ``sb.alloc_entry`` (arrival)
+``u_cmt``          4       1       3       −284.6     ``resp_in.ready`` (required)
+``g_lane[0]``      43      11      32      −739.5     ``fdiv_prog.rd_id`` (required)
+``g_lane[1]``      13      12      1       −658.5     ``perm_wr.valid`` (arrival)
+``g_lane[2]``      12      11      1       −658.5     ``perm_wr.valid`` (arrival)
+``g_lane[3]``      13      12      1       −658.5     ``perm_wr.valid`` (arrival)
+``u_perm``         12      3       9       −914.2     ``prog.rd_id`` (required)
+``u_red``          30      0       30      −843.3     ``done.id`` (required)
+``u_lsu``          18      1       17      −857.5     ``st_prog.rd_id`` (required)
+================== ======= ======= ======= ========== ==================================
+
+Most of what is left is the progress and done ports, whose receivers
+``ev_sb`` and ``ev_cmt`` were not changed. ``make synth-sb`` on the same RTL
+(89,622 cells, +615.7 ps, 4 min) fails 12 input ports of ``ev_sb_core`` in the
+unit-alone check, the worst ``rd_id_i`` at −884.3 ps and the progress counts at
+−479.7 to −662.4 ps, so the limits of all 16 IDs follow the progress inputs
+through about 1.4 ns of logic. Registering the progress inputs costs one cycle
+of chaining distance, and this has not been tried. The other groups are
+``chk.instr``, which ``ev_lsu`` keeps unregistered for the three-cycle answer
+and which needs a delay pair, the write valid of ``ev_perm``'s mask writer
+(1,158 ps at the lanes) and ``uop.valid`` into the lanes (811 ps).
+
+=============== ========= ======= ========== ======================== =============== ===================
+run             port bits failing worst      worst port               time, memory    make target
+                          ports   slack (ps)
+=============== ========= ======= ========== ======================== =============== ===================
+ev_lsu alone    2,968     19      −740.4     ``chk.instr`` (input)    24 s, 0.99 GB   ``make synth-lsu``
+ev_lane alone   3,851     25      −852.0     ``fdiv_issue_ok_i``      47 s, 0.90 GB   ``make synth-lane``
+=============== ========= ======= ========== ======================== =============== ===================
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -1923,9 +2127,11 @@ The instrumented ev_red unit build (57 minutes before it was stopped, in
 not been shown to end within 60 minutes.
 
 The top-level tests are slow because the whole design simulates at about 250
-cycles per second. ``trace_int_fixed`` runs 105,506 cycles for 1,137
-instructions, since every instruction with a vector result is followed by a
-dump and a compare of all 32 registers. A profile of that test also spends
+cycles per second. ``trace_int_fixed_full`` runs 130,283 cycles for 1,137
+instructions (105,506 with the earlier QEMU trace), since every instruction
+that writes a vector register is followed by a dump and a compare of all 32
+registers, and the replay waits for ``drained_o`` after every arithmetic
+instruction to compare its flags. A profile of that test also spends
 about a quarter of its time in the AXI slave's check of written bytes. That
 check scans a list of every value ever stored to the byte, so it grows with
 every dump to the same area. ``red_widen_limits`` issues 800 reductions in step
@@ -1982,9 +2188,10 @@ checks was found for either.
 
 ``make test-top`` builds the testbench in ``build/dvtop`` and runs
 ``dv/tests/top.list`` alone. ``make test-top-long`` runs
-``dv/tests/top_long.list``, which is not part of CI. Four of its tests run only
-there: the 5,000-instruction streams ``random_long``, ``random_units_long``,
-``random_segidx_long`` and ``random_review_long``. The rest of that list are
+``dv/tests/top_long.list``, which is not part of CI. Six of its tests run only
+there: the long streams ``random_long``, ``random_units_long``,
+``random_segidx_long``, ``random_review_long`` and ``random_wrport_long``, and
+the whole ``int_fixed`` trace (``trace_int_fixed_full``). The rest of that list are
 further seeds of tests that CI runs with one seed (``random_b2b``,
 ``random_memwait``, ``random_quiet``, ``random_step``, ``hazards``,
 ``fma_fp16/32/64``, ``fma_widen``, ``fixed_point``, ``perm``,
@@ -2005,7 +2212,7 @@ well and the cause was not confirmed step by step.
 
 The traces ``int_fixed``, ``fp_cvt_div``, ``perm_mask`` and ``reductions`` hold
 the integer and fixed-point, the conversion and divide, the permutation and
-mask, and the reduction programs of ``dv/tests/cases``. QEMU adds the elements
+mask, and the reduction programs of ``dv/tests/cases``. Spike adds the elements
 of an unordered sum in its own order, so the reduction program gives
 ``vfredusum`` and ``vfwredusum`` only values whose sum is exact in any order.
 Their association order is checked by the directed tests against the model.
@@ -2145,11 +2352,978 @@ With these assertions ``make formal`` (``JOBS=2``) passed all three proofs
 not been run with ``a_lop_top_zero``, ``a_raw_row``, ``a_waw_row`` and
 ``a_war_row`` in them.
 
+Synthesis and layout
+--------------------
+
+Synthesis, the netlist checks and the layout run outside CI. The README
+gives their latest figures, and this section gives how they were run and the
+history of each run. Synthesis figures are at the ASAP7 slow corner at 2.5 ns,
+before placement, with ideal clocks and wires.
+
+Whole-design synthesis
+~~~~~~~~~~~~~~~~~~~~~~
+
+The last ``make synth`` of the whole design gave 1,508,338 cells
+(192,000 µm², 142,119 flip-flops, 21 fakeregfile macros) and a worst slack of
+−221.9 ps with 16,384 failing endpoints. It ran on the tree before the store
+interleave, the pick change of design review R38 and the registered write
+owners of R44, in 2 h 04 min with at most 7.97 GB, and was not run again on
+that tree.
+
+The first run gave −969.5 ps and 18,779 failing endpoints, on the shared
+register read ports. Their ready in each lane depended on that lane's
+arbitration between the ports and was ANDed over the four lanes. Each lane now
+makes those ports ready from a flop, and none of the failing paths of the
+second run passes through them. Every failing endpoint of the second run is a
+bank flip-flop of a lane's register file at the end of the shared write ports'
+chain (R44). The worst path starts at ev_perm's mask writer and runs through
+the four-lane AND of the ``perm_wr`` readies, each lane's write arbitration,
+the AND of the ``red_wr`` readies, the divide buffer's ready and
+``fdiv_wr_go`` into a bank's write address. Each lane now holds a registered
+owner for each bank and for v0, chosen a cycle ahead, so a write port's ready
+is an owner flop selected by its own row and a fire reaches only the bank
+write enables. The lane unit test, ``make ready-cone`` and ``make synth-lane``
+were run on it and pass, and so did every top-level test of ``make test`` in a
+``.ci/run``. Outside the lanes' banks the worst slack of the second run is
++280.1 ps.
+
+The units of that run are given below. Cells and area include a unit's
+submodules, and a lane holds ev_fma, ev_ialu, ev_cvt, ev_fdiv and the
+register file with its two banks. ev_red is flattened into the top level, so
+its cells are counted with the top's own logic. The worst slack is that of
+the unit's endpoints, with the start of that path. Units whose endpoints all
+have more than 1 ns of slack show ">1,000".
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (µm²)
+     - flip-flops
+     - macros
+     - worst slack (ps)
+     - worst path starts at
+     - make target
+   * - four lanes
+     - 889,202
+     - 110,620
+     - 82,800
+     - 0
+     - −221.9 (bank write)
+     - ev_perm's mask writer
+     - ``make synth``
+   * - ev_lsu
+     - 205,884
+     - 31,733
+     - 23,751
+     - 21
+     - +840.5
+     - the write pipe's address generator
+     - ``make synth``
+   * - ev_perm
+     - 190,001
+     - 22,800
+     - 18,317
+     - 0
+     - +514.3
+     - its mask writer
+     - ``make synth``
+   * - ev_sb
+     - 89,907
+     - 10,100
+     - 4,188
+     - 0
+     - +918.1
+     - its write fronts
+     - ``make synth``
+   * - ev_seq
+     - 56,478
+     - 7,500
+     - 9,356
+     - 0
+     - +896.1
+     - an issue stage's current instruction
+     - ``make synth``
+   * - ev_cmt
+     - 6,598
+     - 901
+     - 1,003
+     - 0
+     - >1,000
+     - 
+     - ``make synth``
+   * - ev_red and the top's own logic
+     - 70,268
+     - 8,346
+     - 2,704
+     - 0
+     - +837.7 (ev_red's FMA), +865.7 (top)
+     - ev_red's sum engine, ev_perm's mask writer
+     - ``make synth``
+   * - whole design
+     - 1,508,338
+     - 192,000
+     - 142,119
+     - 21
+     - −221.9
+     - ev_perm's mask writer
+     - ``make synth``
+
+Inside the lanes, the endpoints of ev_fdiv have +378.5 ps and the lane's own
+logic +280.1 ps at worst, both on paths from the same start. ev_fma, ev_ialu
+and ev_cvt have more than 1 ns at every endpoint.
+
+
+Unit syntheses
+~~~~~~~~~~~~~~
+
+Each unit's synth target synthesizes it alone under the same conditions. The
+lane units take their tag through a wrapper in ``syn/<unit>/`` that gives them
+the lane's tag type and a fifth of the period outside each port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flip-flops
+     - worst slack (ps)
+     - worst path
+     - make target
+   * - ev_fma
+     - 42,406 (5,120 µm²)
+     - 2,582
+     - +765.8
+     - from an operand input into the first stage's slice register
+     - ``make synth-fma``
+   * - ev_sb (ev_sb_core)
+     - 89,622
+     - 4,188
+     - +616
+     - from a progress input to a read front
+     - ``make synth-sb``
+   * - ev_perm, with the row pipeline split into its plan and pass stages
+     - 187,113
+     - 18,317
+     - +680.6
+     - from the engine's body flag to the value register
+     - ``make synth-perm``
+   * - ev_lsu, with the store interleave
+     - 257,794 (21 fakeregfile macros)
+     - 28,200
+     - +759.6
+     - not recorded
+     - ``make synth-lsu``
+   * - ev_lsu, before the store interleave
+     - 206,216 (21 fakeregfile macros)
+     - 23,751
+     - +687.9
+     - from the checker's instruction input through the range multiply of a
+       segment access into its step register
+     - ``make synth-lsu``
+   * - ev_fdiv, one carry-save recurrence shared by the SIMD slices
+     - 35,424 (4,020 µm²)
+     - 1,749
+     - +885.0
+     - from the element width register of slice 0 into that slice's integer
+       result register
+     - ``make synth-fdiv``
+   * - one lane (lane 0) with its units and its reduction engine
+     - 223,837
+     - 20,652
+     - +755.4
+     - from ``fdiv_issue_ok_i`` through the micro-op pick and the bank port
+       addresses into the shared read response registers of ev_perm and
+       ev_red (R45)
+     - ``make synth-lane``
+   * - ev_red
+     - 69,647 (its FMA 41,894)
+     - 4,866
+     - +876.7
+     - from the sum engine's step counter into the first FMA stage
+     - ``make synth-red``
+
+The lane run has the registered grant of the shared read ports and the
+registered owners of the shared write ports, and every bank flip-flop has
+more than 1 ns of slack. The run before the write owners, also before the
+pick change of R38, gave 222,132 cells and +626.4 ps on the same path, and
+223,512 cells and +502.1 ps before the registered read grant. The per-slot
+divide unit that the shared ev_fdiv replaced counted 27,032 cells inside the
+lane, so sharing the recurrence has not made the unit smaller.
+
+ev_lsu grew by 55,082 cells with the segment buffer, most of them in the
+buffer's read-out network as it was then (31,609 cells in the synthesis step
+of ``make pnr-lsu_rd_pick``). The network now takes each output byte straight
+from its source bytes, which that step counts at 12,717 cells, and
+``make synth-lsu`` has not been run on it. Reading out 16 bytes per cycle
+would save little, because 16 output bytes would still need 1,676 byte paths,
+against 1,858 for 32. The store row buffer (8 rows, 2,472 bits), the segment
+buffer and the store interleave (2 banks of 8 rows, 4,096 bits each) are at
+or under the 4,096-bit limit and stay in flip-flops.
+
+Netlist checks
+~~~~~~~~~~~~~~
+
+``make netlist-sim`` and ``make netlist-xreset`` have no result on the whole
+netlist (1,508,338 cells, 853 MB of Verilog written by ``make synth``). The
+first step of ``make netlist-sim``, in which Yosys flattens the netlist and
+replaces every cell by its Liberty function for Verilator, reached 17.4 GB in
+7 minutes and was stopped before the 23 GB machine ran out. Icarus Verilog,
+compiling the netlist with the platform's cell models for
+``make netlist-xreset``, was stopped twice, once when memory ran out beside
+that Yosys run and once alone at 14.6 GB after 5 minutes, still growing. Both
+checks therefore run on the netlist of one unit at a time (``UNIT=<unit>``).
+That checks each unit's gates, but the wiring between units stays RTL in every
+build, and a unit netlist is synthesized on its own, with ideal port timing.
+Without ``UNIT``, ``make netlist-xreset`` runs no proofs and fails on any X
+bit.
+
+``make netlist-sim UNIT=<unit>`` turns the netlist of the unit's synth
+target into plain Verilog with every cell replaced by its Liberty function,
+wraps it in a module with the unit's RTL ports, and builds the top-level
+testbench with that module in place of the unit. Every other unit stays RTL
+with its bound checkers, and only the replaced unit's checkers are left out.
+It then runs ``smoke`` and one or two tests that work the unit, from
+``dv/netlist/<unit>.list``.
+
+The lane units (ev_fma, ev_ialu, ev_cvt and ev_fdiv) take their tag as a
+type parameter, which is one bit by default. Their synth targets therefore
+synthesize each of them through a wrapper in ``syn/<unit>/`` that gives it the
+tag the lane gives it (``fma_tag_t`` or ``unit_tag_t``) under the unit's own port
+names, so the netlist maps straight onto the RTL ports. The four lanes share
+one module of each unit, so in ``make netlist-sim`` the netlist takes the
+unit's place in every lane. The FMA netlist also takes the place of the
+ev_fma inside ev_red's sum engine, whose tag is narrower than ``fma_tag_t``.
+Verilator connects that tag zero-extended and takes the low bits of the
+result back, which is right only while the FMA carries its tag through
+unchanged. The width warnings of that connection are hidden by ``-Wno-lint``
+of the testbench build, and the FMA build has not run.
+
+Verilator inlines the unit netlist into each of the four lanes, so a lane
+unit's netlist weighs four times in the build. With the ev_cvt netlist
+(``make netlist-sim UNIT=cvt DVTOP_JOBS=4``) the Verilator process peaked at
+4.52 GB, against 2.6 GB with the small ev_cmt netlist, and with its four compile
+jobs beside it the build's processes held 7.56 GB together (sampled every
+5 s). A larger lane unit can therefore need fewer compile jobs to stay
+within a given memory.
+
+``make netlist-xreset UNIT=<unit>`` compiles the
+unit netlist in Icarus with the platform's cell models, so every flip-flop
+starts at X. It holds ``rst_ni`` low for one rising edge, the shortest reset
+the specification allows, with every other input at 0, then releases it.
+Every bit of the unit's control outputs listed in
+``dv/netlist/xreset_outputs.list`` is checked after that edge (cycle 0) and in
+each of the 16 cycles after release (cycles 1 to 16), and the log names every
+bit that is X and its cycle.
+
+The cell models give X wherever logic reconverges on an unknown value, so a
+bit can be X in simulation although the gates give it one value from every
+starting state. ``dv/netlist/xreset_tb.py`` therefore runs a proof in Yosys for
+every bit and cycle that is X, and the check passes only when each of them
+is proved 0 or 1. A bit that is X in cycle 0 and is driven by a flip-flop on
+``clk_i``, directly or through buffers and inverters, is decided by
+``make netlist-reset-d UNIT=<unit> D_NET=<net> VALUE=<v>``. It cuts the
+flip-flops open and proves that the D input is v whenever ``rst_ni`` is low,
+with every input and flip-flop free, so the flip-flop takes v at the reset
+edge from any state. Every other X bit, one driven through logic from several
+flip-flops or one that is X in a later cycle, is proved as the output bit
+itself by ``make netlist-reset-out UNIT=<unit> OUT_BIT=<bit> CYCLE=<n>
+VALUE=<v>``. That proof unrolls the netlist over the reset edge and the n
+cycles after release, starts every flip-flop from a free value and holds the
+inputs at 0 as the simulation does. Before unrolling, the netlist is cut
+down to the part that can reach the bit by then. A flip-flop n stages back
+from the port (n = 1 when only gates lie between) can reach the bit in
+cycle n - 2 at the earliest, and then only through the value it powered up
+with. The proof keeps the gates to the port, and the logic of the D inputs
+of the flip-flops up to n = CYCLE + 1, and deletes every other cell. The D
+inputs of the flip-flops at the cut are then free in every step, which can
+only add behaviours, so the cut never makes a false proof and leaves the
+bit's function in that cycle unchanged. The cut is made with the cells as
+black boxes, and only the remaining cells are given their Liberty
+functions, because flattening those functions over the whole lane netlist
+took 6 GB before the proof began. ``make netlist-reset-d`` is cut the same
+way, to the gates between the flip-flops and the D net. A value the output
+proof finds is therefore the bit's value in that cycle from every state the
+netlist can power up in, which is what the simulation would show without
+the pessimism of X. We
+prove the output bit rather than every flip-flop in its input cone, because
+a cone often holds data flip-flops that are not reset and are masked by a
+control bit, and those would fail a proof that the output does not depend
+on. Yosys steps every flip-flop once per time step, which matches the
+netlist only when every flip-flop is clocked by ``clk_i``, so the output proof
+first asserts that every sequential cell is a rising-edge flip-flop on
+``clk_i`` and fails otherwise. Each value is tried as 0 and then as 1. A
+proof that ends without a result (a Yosys error, its 30-minute time-out or
+more memory than ``PROOF_MEM_GB``, 8 GB by default), a bit that is proved
+neither 0 nor 1, more than 64 proofs, a simulation log without its end line
+and any line of it that the script does not read fail the check, as does a
+listed output that the netlist lacks. Once one cycle of a bit has failed,
+its later cycles are not tried, because their proofs are longer and the
+check has already failed. ``make netlist-units`` runs both checks
+on every unit.
+
+The unrolled proof grows with every cycle, because each step brings in the
+D logic of one more stage of flip-flops. On the lane netlist it took 15,211
+variables in cycle 0 and 5.35 million in cycle 4, with 5.2 GB, so cycle 16
+is out of reach. For a bit listed in ``dv/netlist/xreset_hold.list``, the
+cycles from 2 on are therefore proved by induction. The list names nets of
+the netlist and the value each holds after release. Each of those nets is
+first proved to have its value in cycle 1 by ``make netlist-reset-out``. Then
+``make netlist-reset-hold UNIT=<unit> OUT_BIT=<bit> HOLD='<net>=<v> ...'
+VALUE=<v>`` proves one step from any state in which the held nets have their
+values, with ``rst_ni`` high and the inputs at 0: in the next cycle they have
+them again and the bit is v. Together these give the bit's value in every
+cycle from 2 on, not only up to cycle 16. We choose the nets by reading the
+RTL, which decides only whether the proof can succeed. A net that does not
+keep its value, or a set that leaves the bit open, fails the check. For
+``fdiv_wr_ready_o`` of the lane they are the divide buffer's owner bits of
+both banks and of v0 and its wait bit, because the buffer can take a bank
+only after it has waited on it (``fdiv_wr_next_i``). Synthesis removed its
+hold bits as constant.
+
+The output proof was also run by hand on the
+ev_cmt netlist with a made-up simulation log that named four bits. A bit
+driven by a flip-flop was proved through its D input, ``resp_in.ready`` in
+cycle 0 and ``drained_o`` in cycle 2 were proved 0 as output bits, which
+agrees with the simulation, and bit 3 of ``resp_value_o``, a data bit that is
+not reset, was proved neither 0 nor 1 and failed the check.
+
+The ev_fma and ev_fdiv rows are of the RTL of commit f7e007c, synthesized
+and checked with the flow of this tree. ev_fma has since been split into its
+two layout halves, so its row is of the older RTL. The ev_ialu and ev_cvt rows
+are of the RTL of commit df1c675. The other netlists were
+synthesized from the RTL of commit d990599, one synthesis at a time on a
+machine shared with other builds, and the reset check was run on them. The
+netlist-sim results are of the netlists of commit 06b6e67. The sb netlist is
+ev_sb_core with the eight progress ports of ``make synth-sb``, which replaces
+ev_sb_core inside ev_sb. The perm and red netlists are those of the
+flat-port synthesis wrappers, and ``syn/netlist/ev_perm_net.sv`` and
+``ev_red_net.sv`` map them back onto the units' interfaces. The lane netlist
+is lane 0, and lanes 1 to 3 stay RTL. The lane was synthesized again from
+the RTL of commit f1bb71f, beside a layout and a testbench build, and its
+row gives that run. The reset checks of the other units were not run again
+after the proofs were cut down, and of them only the sb check needed a
+proof. Since commit d990599 only the bound checkers of ev_cmt, ev_sb and
+ev_perm have changed, so their netlists stand for the current RTL. ev_seq
+and ev_lsu have changed since, and so has the ev_fma inside ev_red's sum
+engine, so their rows are of the older RTL. Since commit f1bb71f the lane
+has changed only in its ev_fma, which was split into two halves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - netlist (cells, flip-flops, worst slack)
+     - synthesis time, peak memory
+     - netlist-sim tests
+     - netlist-sim result
+     - xreset outputs checked
+     - bits X in simulation
+     - bits proved
+     - xreset result
+     - make targets
+   * - ev_fma (ev_fma_syn)
+     - 42,406 cells, 2,582 flip-flops, +765.8 ps
+     - 6 min 4 s, 0.89 GB
+     - ``smoke``, ``fma_fp16``, ``fma_fp64``
+     - not run
+     - 1 (1 bit): ``out_valid_o``
+     - none
+     - none needed
+     - pass, 21 s and 0.48 GB
+     - ``make synth-fma``, ``make netlist-sim UNIT=fma``, ``make netlist-xreset UNIT=fma``
+   * - ev_ialu (ev_ialu_syn)
+     - 35,648 cells, 2,234 flip-flops, +698.7 ps
+     - 4 min 19 s, 0.25 GB
+     - ``smoke``, ``int_extremes``, ``fixed_point``
+     - not run
+     - 1 (1 bit): ``out_valid_o``
+     - none
+     - none needed
+     - pass, 15 s and 0.41 GB
+     - ``make synth-ialu``, ``make netlist-sim UNIT=ialu``, ``make netlist-xreset UNIT=ialu``
+   * - ev_cvt (ev_cvt_syn)
+     - 23,742 cells, 1,887 flip-flops, +1,115.8 ps
+     - 1 min 49 s, 0.21 GB
+     - ``smoke``, ``fp_convert``
+     - pass (both), build 18 min 40 s and 4.52 GB
+     - 1 (1 bit): ``out_valid_o``
+     - none
+     - none needed
+     - pass, 15 s and 0.27 GB
+     - ``make synth-cvt``, ``make netlist-sim UNIT=cvt``, ``make netlist-xreset UNIT=cvt``
+   * - ev_fdiv (ev_fdiv_syn)
+     - 35,424 cells, 1,749 flip-flops, +885.0 ps
+     - 7 min 32 s, 0.27 GB
+     - ``smoke``, ``trace_fp_cvt_div``, ``wrport_div``
+     - not run
+     - 3 (3 bits): ``in_ready_o``, ``out_valid_o``, ``out_soon_o``
+     - none
+     - none needed
+     - pass, 24 s and 0.40 GB
+     - ``make synth-fdiv``, ``make netlist-sim UNIT=fdiv``, ``make netlist-xreset UNIT=fdiv``
+   * - ev_cmt
+     - 6,762 cells, 1,003 flip-flops, +1,113.9 ps
+     - 7 s, 0.16 GB
+     - ``smoke``, ``flags``
+     - pass (both)
+     - 8 (8 bits): ``resp_in.ready``, ``resp_in.spare``, ``sb.free_valid``, ``resp_valid_o``, ``fflags_valid_o``, ``vxsat_valid_o``, ``drained_o``, ``mem_busy_o``
+     - none
+     - none needed
+     - pass
+     - ``make synth-cmt``, ``make netlist-sim UNIT=cmt``, ``make netlist-xreset UNIT=cmt``
+   * - ev_seq
+     - 56,632 cells, 9,356 flip-flops, +668.4 ps
+     - 3 min 24 s, not measured
+     - ``smoke``, ``hazards``
+     - not run
+     - 13 (13 bits): ``issue_ready_o``, ``idle_o``, the valids of ``resp``, ``chk``, ``ld``, ``st``, ``perm``, ``red``, ``sb.alloc`` and ``uop``, and the ``v0_busy`` of ``chk``, ``ld`` and ``st``
+     - none
+     - none needed
+     - pass
+     - ``make synth-seq``, ``make netlist-sim UNIT=seq``, ``make netlist-xreset UNIT=seq``
+   * - ev_sb (ev_sb_core)
+     - 89,622 cells, 4,188 flip-flops, +615.7 ps
+     - 2 min 44 s, 0.84 GB
+     - ``smoke``, ``chaining``
+     - not run
+     - 2 (560 bits): every bit of ``src_lim_o`` and ``dst_lim_o``
+     - 1: ``src_lim_o[147]`` (ID 5, source slot 1, bit 0) in cycle 0
+     - 1, proved 0 through its flip-flop (``make netlist-reset-d UNIT=sb D_NET=src_lim_o_DFFHQx4_ASAP7_75t_R_Q_134_D VALUE=0``)
+     - pass
+     - ``make synth-sb``, ``make netlist-sim UNIT=sb``, ``make netlist-xreset UNIT=sb``
+   * - ev_red
+     - 69,647 cells, 4,866 flip-flops, +876.7 ps
+     - 2 min 52 s, 0.88 GB
+     - ``smoke``, ``trace_reductions``
+     - not run
+     - 8 (11 bits): ``instr_ready_o``, ``busy_o``, the valids of the read request, write, both progress ports and done, and the four ``lane_row_valid_o`` bits
+     - none
+     - none needed
+     - pass
+     - ``make synth-red``, ``make netlist-sim UNIT=red``, ``make netlist-xreset UNIT=red``
+   * - ev_perm
+     - 188,925 cells, 18,317 flip-flops, +645.7 ps
+     - 8 min 4 s, 1.60 GB
+     - ``smoke``, ``perm``
+     - not run
+     - 10 (10 bits): ``instr_ready_o``, ``busy_o``, both credits, and the valids of the read request, write, both progress ports, done and value
+     - none
+     - none needed
+     - pass
+     - ``make synth-perm``, ``make netlist-sim UNIT=perm``, ``make netlist-xreset UNIT=perm``
+   * - ev_lane (lane 0)
+     - 223,303 cells, 20,652 flip-flops, +782.5 ps
+     - 22 min 38 s, 3.49 GB
+     - ``smoke``, ``fma_loop_64``
+     - not run
+     - 31 (34 bits), listed
+     - 1: ``fdiv_wr_ready_o`` in all 17 checks (cycles 0 to 16)
+     - cycles 0 and 1 proved 0 as an output bit (``make netlist-reset-out UNIT=lane OUT_BIT=fdiv_wr_ready_o CYCLE=<n> VALUE=0``), cycles 2 to 16 proved 0 by the induction over the four held owner and wait bits of ``dv/netlist/xreset_hold.list`` (``make netlist-reset-hold UNIT=lane``), 7 proofs, 8 min 43 s and 2.5 GB for the whole check
+     - pass
+     - ``make synth-lane``, ``make netlist-sim UNIT=lane``, ``make netlist-xreset UNIT=lane``
+   * - ev_lsu
+     - 257,794 cells, 28,200 flip-flops, 21 register file macros, +759.6 ps
+     - 18 min 8 s, 4.95 GB
+     - ``smoke``, ``seg_access``
+     - not run
+     - 21 (21 bits), listed
+     - none
+     - none needed
+     - pass
+     - ``make synth-lsu``, ``make netlist-sim UNIT=lsu``, ``make netlist-xreset UNIT=lsu``
+
+The ev_fma netlist has also been run in the unit testbench in place of the
+RTL, without the unit's bound checker. Its simulation netlist and wrapper
+were written by the Yosys and ``unit_wrap.py`` steps of ``make netlist-sim
+UNIT=fma``, run by hand, and ``make -f dv/unit/fma/fma.mk test-fma
+FMA_DIR=build/netlist/fma/unit FMA_RTL='rtl/fma/ev_fma_pkg.sv
+build/netlist/fma/netlist_sim.v build/netlist/fma/wrap.sv'`` passed the 4,177
+directed and 117,000 random elements of the unit test (10 elements in flight
+at the test's mid-run reset are left unchecked by the testbench). The build took
+5 min 47 s and 1.56 GB. The ev_fdiv testbench reads a state register inside
+the unit, so it does not build on the netlist.
+
+The times are those of ``/usr/bin/time`` around each make target (for
+netlist-sim, around its testbench build, which ``build.time`` in the unit's
+folder records), except for the synthesis of seq, whose time is from the
+build slot's log and whose memory was not measured. The peak memory is that of the largest process.
+The synthesis times of the units from commit d990599 are about a fifth of
+those of earlier runs of the same targets, and the cause was not looked into.
+
+
+
+``make netlist-sim`` has run on two units. With the ev_cmt netlist in place of
+its RTL, ``smoke`` and ``flags`` pass, and that testbench build took 56 minutes
+and 2.6 GB at a low priority on a loaded machine. With the ev_cvt netlist in
+every lane, ``smoke`` and ``fp_convert`` pass, and the build took 18 min 40 s
+and 4.52 GB. The builds of ev_fma, ev_ialu, ev_fdiv, ev_seq, ev_sb, ev_red,
+ev_perm, the lane and ev_lsu have not run. Each needs a testbench build of
+about 20 minutes on the shared machine, and every unit but ev_ialu a unit
+synthesis of the current RTL first. The generated wrappers of ev_ialu and
+ev_cvt were elaborated in ev_top with slang without an error. The generated
+wrappers of ev_cmt and ev_seq were read, and the order in which the unpacked
+row limits are streamed into a netlist port was checked against Yosys in a
+small Verilator run. The generated wrappers of ev_fma and ev_fdiv were read,
+and the fdiv build's file list was elaborated with slang, which reported
+errors only in testbench files (declaration order in two bus models and a
+time scale), none in the netlist or its wrapper. The hand-written wrappers of
+ev_perm and ev_red have not been compiled. The lane's wrapper, which keeps
+lanes 1 to 3 as RTL through a renamed copy of ev_lane, has not been run at
+all.
+
+The reset checks of ev_cmt, ev_seq, ev_sb, ev_red, ev_perm and ev_lsu ran on
+netlists of commit d990599, before the proofs were cut to the bit's cone, and
+were not run again. The synthesized RTL of ev_seq, ev_lsu, ev_red and the lane
+(through ev_fma) has changed since, and so has that of ev_fma since its own
+netlist (commit f7e007c).
+
+In the ev_sb_core netlist, bit 147 of ``src_lim_o`` (ID 5, source slot 1,
+bit 0) is X in Icarus after the one reset edge and known from the next edge
+on, although the RTL resets that register synchronously. The platform's cell
+models give X where the logic reconverges on an unknown value.
+``make netlist-xreset UNIT=sb`` proves the flip-flop's D input 0 under reset
+through ``make netlist-reset-d`` and passes. The proof covers the gates'
+functions from the Liberty files, and the X of the cell models in the
+simulation is not a fault of the netlist (design review R62).
+
+Layout
+~~~~~~
+
+
+``make pnr`` lays the design out with the stock OpenROAD flow on ASAP7, block by
+block, outside CI, and ``make pnr-<block>`` lays out one block. The whole design
+(about 1.5 million cells) is far too large for one layout, so every block
+holds at most 40,000 cells after synthesis. All blocks share one flow
+configuration, ``syn/pnr/config.mk``, which picks the block with ``BLOCK=<name>``,
+and one constraint file, ``syn/pnr/constraint.sdc``. The flow runs in the
+layout folder, ``$(BUILD)/pnr``. The clock is 2.5 ns. Inputs have a maximum
+delay of 500 ps and a minimum of 60 ps, and outputs a maximum of 500 ps and a
+minimum of 30 ps. There is no timing exception. The lane joins
+(``ev_lane_join``, ``ev_lane_mask_join``) have no clock port, so their ports are
+timed against a virtual clock of the same period. Synthesis and repair use
+the slow corner (WC), and the routed block is timed at WC and BC.
+``make -j2 pnr`` runs two blocks at once.
+
+The minimum input delay stands for the neighbouring block that drives the
+input. Its flip-flop is clocked through at least the root and one leaf buffer
+of its own clock tree, and its output leaves through the port buffer that the
+flow places on every block output. ``syn/pnr/neighbour.v`` holds that path with
+the smallest cells (BUFx2 and DFFHQNx1) and no wire, and ``make hold-budget``
+times it. The input changes 64.7 ps after the clock edge at the neighbour's
+clock port at BC and 132.8 ps at WC. One figure serves both corners, so it has
+to hold at BC, and 60 ps is the BC figure rounded down. ``make hold-budget``
+fails if the constraint file ever sets more. The WC hold check is therefore
+about 70 ps stricter than the model needs, and the hold repair pays for that
+with buffers. The model assumes that the clock reaches the clock ports of
+neighbouring blocks at the same time. The top level is not laid out, so the
+skew between blocks is not counted yet and will come off the blocks' hold
+slack.
+
+The flow repairs hold after clock tree synthesis and again after global
+routing, and it stops the step with an error (RSZ-0060) once the new buffers
+reach a fifth of the instance count. ``syn/pnr/hold_repair.tcl`` raises that
+cap to one buffer per instance in both steps. A block whose repair stays under
+the flow's own cap is laid out exactly as before.
+
+A block passes when it has at most 40,000 cells, every signal net is routed,
+the detailed router reports no DRC violation, and the worst setup and hold
+slack are not negative at WC or BC. ``syn/pnr/report.py`` prints these figures
+per block with its area, utilization and run time, and fails on a missing
+report or an unparsed line.
+
+A unit over 40,000 cells is laid out as its submodules, and its own logic in a
+parent block that holds the children as macros, placed from the abstracts that
+the children's layouts write. Macros are one level deep. The lane block, for
+example, holds ``ev_lane`` with the register file's own logic and operand
+collector, and places the arithmetic units, ``ev_lane_red`` and the two
+register banks as macros. The arithmetic units go through wrappers in
+``syn/pnr/`` that give them the lane's tag type, so their pins match the lane.
+The FMA (42,614 cells as one block) is placed as its two halves,
+``ev_fma_front`` (stages 1 and 2, block ``fma_front``) and ``ev_fma_back`` (stages
+3 to 5, block ``fma_back``), which meet at the stage-3 flip-flops, so the
+outputs of both halves come straight from flip-flops. The valid pipeline of
+``ev_fma`` is part of the lane block.
+ev_sb is laid out as its core at 8 IDs (29,121 cells), because the core at 16
+IDs is 89,622 cells. The row pipeline of ev_perm (67,136 cells) is laid out as
+its two stages, ``ev_perm_rows_plan`` (39,335 cells) and ``ev_perm_rows_pass``
+(36,311 cells), which ``ev_perm_rows`` only connects. The sum engine of the
+reduction unit, ``ev_red_fsum``, is 35,178 cells since its rebuild (94,019
+before), so it stays one block. These three counts come from the synthesis
+step of ``make pnr-perm_plan``, ``make pnr-perm_pass`` and ``make pnr-red_fsum``.
+ev_seq is laid out as its instruction queue (``seq_iq``, ev_seq_iq with the
+sequencer's instruction record through ``syn/pnr/ev_seq_iq_instr.sv``) and the
+rest of the sequencer (``seq``), which places the queue as a macro. The entry
+stage and the dispatcher would not do as blocks. Their queues hold whole
+instruction records, and synthesis drops the fields that no unit reads only
+when a queue and its readers are in the same block, so ev_seq_disp on its own
+came out larger than all of ev_seq in a trial synthesis. ev_lsu_rd is laid out
+as its request side (``lsu_rd_req``), row assembly (``lsu_rd_asm``), row write
+stage (``lsu_rd_row``) and segment read-out network (``lsu_rd_pick``), which ``lsu``
+places as macros beside the page checker and the write pipe, with the wiring
+of ev_lsu_rd and ev_lsu's own logic, as ``lane`` does with the register banks.
+The core utilization is 40% unless a block sets its own (``UTIL_<block>`` in
+``syn/pnr/config.mk``). The v0 broadcast and the two lane joins have far more
+pins than cells, so theirs is set low (12%, 5% and 8%) to give the pins room
+around the die. The segment read-out network (``lsu_rd_pick``) is set to 30%,
+because at 40% its global routing ended with two overflowing M4 edges
+(GRT-0116). The pin placer puts a pin on every second M4 and M5 track, about
+40.6 positions per micron of die side, so a die at 40% holds fewer positions
+than some blocks have port bits. The request side of the read pipe
+(``lsu_rd_req``, 5,525 port bits) stopped in pin placement (PPL-0024) at 40%,
+where its die has about 4,520 positions, and went through at 24%. Every block
+is therefore laid out at the lower of its set utilization and the highest one
+at which its port bits, with 5% to spare, fit around the die.
+``syn/pnr/pin_util.py`` works that figure out from the port bit count and area
+in the block's synthesis report when the floorplan starts. ``lsu_rd_row``
+(6,110 port bits), ``perm_plan`` (5,462), ``perm_pass`` (5,202), ``perm_cmp``
+(4,924) and ``lsu_wr`` (4,539) are the blocks it can lower.
+
+Blocks laid out to the end, each with ``make pnr-<block>`` (figures from
+``syn/pnr/report.py``), on a machine shared with other builds. ``cmt`` and the
+lane joins were laid out in an earlier run, before ``syn/pnr/hold_repair.tcl``
+and the model behind the minimum input delay, with the same 60 ps figure, and
+were not laid out again. Their repair stayed under the flow's cap, so the
+larger cap would not change them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - top
+     - cells after synthesis
+     - cells after layout
+     - area (µm²)
+     - utilization
+     - WC setup / hold slack (ps)
+     - BC setup / hold slack (ps)
+     - DRC violations
+     - run time
+     - result
+   * - ``cmt``
+     - ``ev_cmt``
+     - 7,113
+     - 8,096
+     - 1,023.6
+     - 43.7%
+     - +916.9 / +16.7
+     - +1,238.4 / +26.0
+     - 0
+     - 122.1 min
+     - pass
+   * - ``red_int``
+     - ``ev_red_int``
+     - 5,634
+     - 6,017
+     - 637.0
+     - 41.2%
+     - +671.1 / +10.7
+     - +1,121.8 / +30.3
+     - 0
+     - 52.6 min
+     - pass
+   * - ``v0_bcast``
+     - ``ev_v0_bcast``
+     - 692
+     - 2,399
+     - 258.8
+     - 22.2%
+     - +1,517.0 / +8.6
+     - +1,771.2 / +28.6
+     - 0
+     - 17.1 min
+     - pass
+   * - ``lane_join``
+     - ``ev_lane_join``
+     - 12
+     - 68
+     - 3.7
+     - 19.3%
+     - +1,369.4 / +102.2
+     - +1,441.5 / +95.9
+     - 0
+     - 3.5 min
+     - pass
+   * - ``mask_join``
+     - ``ev_lane_mask_join``
+     - 77
+     - 454
+     - 31.9
+     - 35.1%
+     - +1,365.1 / +102.2
+     - +1,439.0 / +95.9
+     - 0
+     - 4.2 min
+     - pass
+   * - ``cvt``
+     - ``ev_cvt_lane``
+     - 24,123
+     - 24,878
+     - 2,929.9
+     - 41.2%
+     - +945.7 / +42.6
+     - +1,539.2 / +33.5
+     - 0
+     - 28.6 min
+     - pass
+   * - ``ialu``
+     - ``ev_ialu_lane``
+     - 36,941
+     - 39,771
+     - 4,975.5
+     - 42.1%
+     - +327.0 / +54.0
+     - +1,248.0 / +24.7
+     - 0
+     - 26.2 min
+     - pass
+   * - ``fdiv``
+     - ``ev_fdiv_lane``
+     - 35,884
+     - 36,983
+     - 4,162.3
+     - 41.0%
+     - +59.7 / +91.6
+     - +1,353.4 / +48.9
+     - 0
+     - 35.7 min
+     - pass
+   * - ``lsu_rd_asm``
+     - ``ev_lsu_rd_asm``
+     - 15,334
+     - 17,425
+     - 2,210.3
+     - 44.0%
+     - +820.1 / +38.9
+     - +1,191.7 / +30.2
+     - 0
+     - 96.4 min
+     - pass
+   * - ``fma_front``
+     - ``ev_fma_front_lane``
+     - 20,259
+     - 21,872
+     - 2,626.6
+     - 41.9%
+     - +624.9 / +42.7
+     - +1,386.6 / +32.0
+     - 0
+     - 91.6 min
+     - pass
+   * - ``fma_back``
+     - ``ev_fma_back_lane``
+     - 22,939
+     - 25,611
+     - 2,883.5
+     - 43.2%
+     - +440.6 / +38.7
+     - +1,527.5 / +28.8
+     - 0
+     - 50.2 min
+     - pass
+   * - ``lane_red``
+     - ``ev_lane_red``
+     - 20,302
+     - 20,991
+     - 2,776.0
+     - 41.6%
+     - +492.7 / +47.2
+     - +1,039.7 / +34.1
+     - 0
+     - 43.2 min
+     - pass
+
+Every signal net of these blocks is routed. The router needed five passes on
+``red_int`` (2,206, 320, 301, 3 and 0 violations) and on ``lsu_rd_asm`` (3,993,
+432, 205, 1 and 0), and seven on ``fma_front`` (4,013, 463, 273, 5, 3, 3 and 0) and ``fma_back``
+(6,607, 1,055, 810, 13, 1, 1 and 0), and on ``lane_red`` (4,485, 541, 254, 3,
+2, 2 and 0). These three ran with four threads (``NUM_CORES=4``). The detailed routing of ``lsu_rd_asm`` took 70 minutes on
+the flow's two threads and at most 5.4 GB, and its clock tree step placed
+1,470 hold buffers. Its detailed routing was
+stopped once when the memory that the machine had free fell under 3 GB, and
+restarted from the global routing result. The run time counts the restarted
+routing only.
+
+``v0_bcast`` is a pin-limited block (1,180 input and 295 output bits) whose 294
+data, byte-enable and row flip-flops each take an input port through its
+input buffer and one gate. Its clock tree is three buffers deep and clocks
+them 123 to 141 ps after the clock port at WC (63 to 75 ps at BC). The 60 ps
+figure, which has to hold at BC, is far below that at WC, so the repair placed
+806 hold buffers after clock tree synthesis and 2 more after global routing.
+The worst hold path now passes two hold buffers around the input buffer. Most
+of these buffers pay for the single figure, because at WC the neighbour model
+changes an input no earlier than 132.8 ps. The earlier run, with the flow's
+cap, stopped in clock tree synthesis (RSZ-0060) after 321 buffers. An RTL
+change would not remove these paths. The broadcast's inputs already come
+straight from the lanes' v0 flip-flops (the registered ``v0_wr`` of each lane's
+v0 copy), and taking the register out of the broadcast would only move the
+same port, gate and flip-flop paths into the lanes and the LSU.
+
+The other blocks have not passed:
+
+- ``lsu_rd_req`` (29,093 cells after synthesis) was started twice with
+  ``make pnr-lsu_rd_req``. The first run stopped in pin placement (PPL-0024),
+  because its 5,525 port bits did not fit around a die of 40% utilization.
+  The second, at 24%, was ended by the out-of-memory killer at 14.3 GB in
+  the second pass of detailed routing (7,826 violations after the first),
+  while a CI run shared the machine. After global routing (the flow's
+  metrics, WC) it had 38,588 cells, a worst setup slack of +10.2 ps and hold
+  slack of +9.6 ps, with 2,798 hold buffers from clock tree synthesis. The
+  worst setup path runs from a flip-flop of the address generator's output
+  (``u_ag.out_o``) through about 30 gates of the ready logic to the output
+  ``addr_ready_o``, and reaches the port at 1,989.8 ps against 2,000 ps. It has
+  not been run a third time.
+- ``lsu_rd_pick`` (12,717 cells after synthesis) was laid out once at 40%. Its
+  global routing ended with congestion (GRT-0116), two overflowing M4 edges
+  after 30 extra iterations at 77% of the routing resources in use, 24
+  minutes into the run. After clock tree synthesis (the flow's metrics, WC)
+  it had 14,658 cells, a worst setup slack of +344.0 ps and hold slack of
+  +153.5 ps. A second run at 30% has not been started, because the layout
+  runs were stopped after ``lsu_rd_asm`` to give the machine to ``make coverage``.
+- ``perm_cmp`` was started once in an earlier run and stopped 10 minutes later,
+  still in the technology mapping of its synthesis, when the memory that the
+  machine had free fell under 3 GB. It has no cell count yet.
+- ``seq_iq`` (25,505 cells) was synthesized only. ``lsu_rd_row`` has not been
+  through the flow's synthesis, so whether it is under the limit is not
+  known. The synthesis of ``lsu_wr`` was stopped after 27 minutes in an earlier
+  run, still in its coarse optimization, so it has no count with the store
+  interleave yet. ``perm_plan``, ``perm_pass`` and ``red_fsum`` were synthesized
+  only, in an earlier run. These counts come from the synthesis step of
+  ``make pnr-<block>``. Before the read pipe was split into its stages, the
+  flow's synthesis of trial blocks counted 10,155 cells for its address
+  generator (``ev_lsu_ag``), 14,167 for its instruction table (``ev_lsu_itab``)
+  and 56,909 for the segment buffer with its read-out network
+  (``ev_lsu_segbuf``). The read-out network that shifted the bank and then
+  chose each output byte among 32 positions came to 31,609 cells in
+  ``lsu_rd_pick``, and the present one, which takes each output byte straight
+  from its source bytes, to 12,717.
+- ``perm_mwr``, ``vrf_bank``, ``lsu_chk``, ``seq_iq``, ``sb``, ``red_fsum``,
+  ``perm_pass``, ``perm_plan``, ``perm_cmp``, ``lsu_rd_row`` and ``lsu_wr`` have not
+  been started, for the same reason. ``make synth`` (before placement, about
+  7% below the flow's own count on ``ev_cmt``) counts 17,615 cells for
+  ``ev_vrf_bank`` and 20,122 for ``ev_lsu_chk``, and 30,537 for ``ev_lsu_wr``
+  before the store interleave.
+- The flow's synthesis of the whole of ``ev_seq`` was ended by the
+  out-of-memory killer at 11.7 GB in an earlier run. The ``seq`` block leaves
+  out the instruction queue but still holds the decoder, and its synthesis
+  was not tried again. The parents ``seq``, ``vrf``, ``lane``, ``perm``, ``red`` and
+  ``lsu`` have not been laid out, because they need their children's
+  abstracts first.
+
+The top level's own logic (the AND of the lanes' ready signals and the divide
+issue and write agreement) is in no block.
+
+Traces from Spike
+-----------------
+
+The RVV test programs of ``dv/tests/cases`` are replayed from traces of Spike,
+the RISC-V ISA simulator, version 0.0.5.dev20 of the Python package ``spike``,
+whose wheel carries the Spike executable and ``libriscv.so``. ``make traces``
+installs that package, ``gcc-riscv64-unknown-elf`` and
+``device-tree-compiler`` (Spike calls ``dtc`` when it starts), builds every
+program bare-metal and runs it on Spike. The traces are committed with their
+generator, ``dv/tests/gen_traces.py``, so CI neither installs nor runs Spike.
+
+Each program is linked by ``dv/tests/cases/ev_test.ld`` at 0x10000 behind the
+start-up file ``ev_start.S``. The start-up runs in machine mode. It clears every
+integer and FP register, sets mstatus.FS and mstatus.VS, installs a trap
+handler and jumps to the program, which ends by writing 1 to ``tohost``. Spike
+is run as::
+
+    spike --isa=rv64gcv_zvl512b_zve64d_zvfh_zicclsm -m0x10000:0x100000 \
+      --log-commits <program>
+
+``zvl512b`` gives VLEN 512, ``zve64d`` ELEN 64 and ``zvfh`` the FP16 vector
+instructions. ``zicclsm`` makes Spike access a misaligned element, as the
+interface specification requires of the design, where it would otherwise raise
+an address-misaligned exception. The start-up reads vlenb, and the generator
+stops unless the log shows 64 there. It also stops on any vector register in
+the log that is not 64 bytes wide.
+
+The generator follows every commit of the log, so it knows the integer, FP and
+vector registers and the CSRs fflags, frm, vxsat, vxrm, vl, vtype and vstart
+before each instruction. For each vector instruction of the program it writes
+the operands from that state, the response value, every vector register that
+Spike wrote (whole, also when its value did not change) and every stored byte.
+The comment gives fflags and vxsat before and after the instruction. An
+unparsed log field, a store outside the program's output buffer, an
+unexpected trap or a log that ends before the program's exit stops it.
+
+Spike raises an illegal-instruction exception on every vector arithmetic
+instruction issued with a nonzero vstart. RVV 1.0 permits this (section "Vector
+Start Index CSR vstart"), and the interface specification has the design run
+them. The trap handler skips such an instruction and clears vstart, and the
+generator writes its line without expectations and with "not run on Spike" in
+the comment, so the design is checked there by the reference model alone. The
+destination registers of a skipped instruction hold a different value on
+Spike from then on, so the generator stops if a later instruction writes part
+of one before the whole register is written again. The divide of
+``fp_cvt_div`` was moved to the end of its program for that reason. These six
+instructions are skipped, and every program runs on Spike:
+
+============== =========================================== ======
+trace          instruction                                 vstart
+============== =========================================== ======
+``fp_cvt_div`` ``vfdiv.vv v24, v16, v8`` (SEW 64)          3
+``int_fixed``  ``vadd.vv v24, v16, v8`` (SEW 64, LMUL 8)   5
+``int_fixed``  ``vmsltu.vv v2, v16, v8, v0.t``             3
+``int_fixed``  ``vsmul.vv v3, v16, v8`` (SEW 8)            2
+``perm_mask``  ``vslidedown.vi v24, v16, 2``               4
+``perm_mask``  ``vmand.mm v2, v1, v0``                     7
+============== =========================================== ======
+
+The trace replay (``dv/tb/ev_trace_replay.svh``) issues every line in step
+mode. For each register of a line it compares the model's register with Spike's
+and then the design's, read back by a register dump. A stored byte is compared
+in the model's memory and on the bus, and the response value of the design and
+of the model with Spike's. After each arithmetic instruction the replay waits
+for ``drained_o`` and compares the fflags and vxsat that the design raised for
+that instruction, and those that the model raised, with Spike's before and
+after it. A raised flag must be set after, a flag that rises on Spike must have
+been raised, and where the flags were clear before, the two must be equal.
+``fp_cvt_div`` and ``reductions`` clear fflags before every FP instruction, and
+``int_fixed`` clears vxsat around every saturating instruction, so their flags
+are compared exactly. A difference between Spike and the model fails the test
+with both values, as does a difference between Spike and the design.
+
+On the Spike traces ``make -f dv/tests/traces.mk model-traces`` passes every
+trace, and the 13 trace tests of ``dv/tests/top.list`` and
+``dv/tests/top_long.list`` pass on the testbench of this version. Copies of a
+trace with one fflags value, one vxsat value, one register byte or one stored
+byte changed fail, in the model replay and in the top-level
+replay, with the values of both sides.
+
+Spike against QEMU
+~~~~~~~~~~~~~~~~~~
+
+The traces were taken from QEMU user mode (``qemu-user`` 10.0) before. When the
+flow moved to Spike, every new trace was compared once, outside CI, with the
+QEMU trace of the same program by ``dv/tests/trace_diff.py``. It pairs the
+instructions by their words, moves data addresses by the distance between the
+two data sections, and compares operands, response values, the whole register
+state after each instruction, stored bytes and fflags (the QEMU traces held no
+vxsat). Over the 2,512 instructions of the ten programs, no value, fflags or vl
+differed. The differences were traps, and RVV 1.0 allows either answer in each:
+
+* The six instructions above. QEMU ran them from vstart, and Spike refused
+  them. The design and the model run them, as the interface specification
+  requires, so nothing was changed. In ``fp_cvt_div`` the moved divide also
+  shows as a reordering, and the instruction behind its old place differs in
+  the fflags that QEMU's divide had raised.
+* ``mem_segidx``: ``vluxei8.v v4, (s1), v30`` at SEW 64 with byte offsets such
+  as 3 and 17. QEMU accessed the misaligned elements, and Spike without
+  ``zicclsm`` raised an address-misaligned exception (RVV 1.0 section "Vector
+  Memory Alignment Constraints"). The design and the model access them, as the
+  interface specification requires, so the flow runs Spike with ``zicclsm``.
+
+QEMU is no longer part of the trace flow.
+
 Trace format
 ------------
 
 A trace is a text file with one line per vector instruction, produced from an
-RVV program run on QEMU user mode. Fields are separated by spaces or tabs, numbers
+RVV program run on Spike. Fields are separated by spaces or tabs, numbers
 are hexadecimal with or without ``0x``, and ``#`` starts a comment. Blank lines
 and comments are skipped. Two kinds of set-up line may appear before the
 instructions:
@@ -2172,6 +3346,11 @@ For example::
     # vsetvli x5, x10, e64, m1 with a0 = 4
     0x0185f2d7 0x4 0x0 0 0 x=4
     0x0205f407 0x80001000 0x0 0 0 v8=0000...3ff0000000000000
+
+The comment of a generated line ends with ``vxsat <before> to <after>, fflags
+<before> to <after>`` (fflags in hex), and the replay compares the flags where
+it finds them. A line whose comment says ``not run on Spike`` has no
+expectations and no flags.
 
 An unknown field is an error, so a trace is never read in part. The replay runs
 in step mode. The reference model checks every response as well, so a trace
