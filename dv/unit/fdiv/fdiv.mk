@@ -86,8 +86,10 @@ accuracy-fdiv: $(FDIV_FAST_SIM)
 	@! grep -q -E '[1-9][0-9]* failed|no summary' $(FDIV_DIR)/accuracy/summary.txt
 
 # Runs the table generator on Spike again and compares its package and
-# vector file with the committed ones (needs Spike, see the generator)
+# vector file with the committed ones. Spike and the cross compiler are
+# installed as for make traces.
 check-est-tables:
+	$(MAKE) -f dv/tests/traces.mk trace-tools PYTHON="$(PYTHON)"
 	mkdir -p $(FDIV_DIR)/est
 	$(PYTHON) $(FDIV_EST_GEN) --out $(FDIV_DIR)/est/ev_fdiv_est_pkg.sv \
 	  --vectors $(FDIV_DIR)/est/est_spike.vec
