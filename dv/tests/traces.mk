@@ -55,8 +55,9 @@ $(MODEL_TRACE_BIN): $(MODEL_TRACE_SRC)
 	  { tail -40 $(BUILD)/model_trace/build.log; exit 1; }
 
 model-traces: $(MODEL_TRACE_BIN)
+	@test -n "$(wildcard dv/tests/traces/*.trace)" || { echo "model-traces: no traces"; exit 1; }
 	@status=0; for t in $(wildcard dv/tests/traces/*.trace); do \
-	  out=$$($(MODEL_TRACE_BIN) +TRACE=$$t); \
+	  out=$$($(MODEL_TRACE_BIN) +TRACE=$$t) || { echo "FAIL $$t: model exited with $$?"; status=1; }; \
 	  echo "$$out" | grep -E '^(PASS|FAIL|\[)'; \
 	  echo "$$out" | grep -q '^PASS' || status=1; \
 	done; exit $$status
