@@ -320,7 +320,8 @@ testbench and fails unless every line passes. It also compares the estimate
 model of ``dv/unit/fdiv/gen_vectors.py`` with every word, because the random
 FP32 and FP64 estimates of ``make accuracy`` come from that model. ``make -f
 dv/unit/fdiv/fdiv.mk check-est-tables`` runs the generator again and compares
-both files with the committed ones. It needs Spike, so CI does not run it.
+both files with the committed ones. It installs Spike and the compiler as
+``make traces`` does, and CI does not run it.
 
 Tests
 -----
@@ -3224,6 +3225,12 @@ installs that package, ``gcc-riscv64-unknown-elf`` and
 ``device-tree-compiler`` (Spike calls ``dtc`` when it starts), builds every
 program bare-metal and runs it on Spike. The traces are committed with their
 generator, ``dv/tests/gen_traces.py``, so CI neither installs nor runs Spike.
+``make traces`` writes every committed trace again byte for byte with
+``gcc-riscv64-unknown-elf`` 14.2.0 (Debian 14.2.0+19) and its binutils 2.44,
+whose objdump gives the disassembly in each line's comment. On a machine with
+none of these tools it installs them and takes about 15 s. Debian's version is
+not pinned. A later compiler or binutils can change the traces, which ``git
+diff`` shows after ``make traces``.
 
 Each program is linked by ``dv/tests/cases/ev_test.ld`` at 0x10000 behind the
 start-up file ``ev_start.S``. The start-up runs in machine mode. It clears every
