@@ -1579,10 +1579,13 @@ and ``sb.src_lim`` fails because ``ev_seq``, ``ev_lsu``, ``ev_perm`` and
 ``ev_red`` compared the limits straight from the port. Lane 0 has more rows
 than the other lanes because it alone drives the progress and done ports.
 
-The second run was made on the tree with the registered ports of this
-version (commit d1d991b) and took 1 h 42 min and 5.9 GB for ``make synth`` as
-a whole. It gave 1,565,840 cells, 155,421 flip-flops and +663.6 ps of worst
-slack with no failing endpoint, and the check failed on 158 ports.
+The second run was made on the tree with the registered ports of this version
+(commit d1d991b) and took 1 h 42 min and 5.9 GB for ``make synth`` as a whole.
+That tree registers the lanes' shared reads, the divide permission, the
+exchange words, the sequencer's micro-op offers, the LSU's register requests,
+load writes, AXI and MMU paths and several limits and releases. It gave
+1,565,840 cells, 155,421 flip-flops and +663.6 ps of worst slack with no
+failing endpoint, and the check failed on 158 ports.
 
 ================== ======= ======= ======= ========== ==================================
 instance           failing inputs  outputs worst      worst port
@@ -2199,16 +2202,17 @@ further seeds of tests that CI runs with one seed (``random_b2b``,
 ``random_review_*``), among them seeds 401 to 420 of every random stream of
 the CI list.
 
-All 327 runs of ``make test-top-long`` passed on the testbench of this
-version's ``.ci/run`` (the RTL of this version, with the reference model's
-``vmadc`` and ``vmsbc`` fixed). Before that, 38 of the 280 new seeds had been
-run on the previous design and model, and ``random_units_memwait_401`` with
+All 329 lines of ``make test-top-long`` passed on this version, in 963 s on
+six jobs. When the list held 327 lines, all of them had passed on the
+testbench of a ``.ci/run``, with the reference model's ``vmadc`` and ``vmsbc``
+fixed. Before that, 38 of the 280 new seeds had been run on the previous
+design and model, and ``random_units_memwait_401`` with
 ``random_units_b2b_401`` and ``random_review_memwait_403`` with
 ``random_review_b2b_403`` failed there, each pair one program with the same
 wrong bytes. They pass now. The model's ``vmadc`` and ``vmsbc`` fault is the
-likely cause, because an unmasked ``vmadc`` writes the v0 mask of a masked load
-whose destination held the wrong bytes in seed 401, but the design changed as
-well and the cause was not confirmed step by step.
+likely cause, because an unmasked ``vmadc`` writes the v0 mask of a masked
+load whose destination held the wrong bytes in seed 401, but the design
+changed as well and the cause was not confirmed step by step.
 
 The traces ``int_fixed``, ``fp_cvt_div``, ``perm_mask`` and ``reductions`` hold
 the integer and fixed-point, the conversion and divide, the permutation and
@@ -2363,7 +2367,15 @@ before placement, with ideal clocks and wires.
 Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The last ``make synth`` of the whole design gave 1,508,338 cells
+The latest ``make synth`` ran on the tree with the registered unit ports, and
+its cells, flip-flops and slack are given under Port budgets. Its area is
+200,159 µm² with 21 fakeregfile macros, and its worst path runs from ev_perm's
+engine into its value register. The run before it, on the tree before those
+port changes (commit 7eeb2ad), gave 1,551,615 cells (198,000 µm², 149,266
+flip-flops) and +256.3 ps of worst slack with no failing endpoint, on a path
+from the LSU write pipe's register read request through a lane's bank read.
+
+An earlier ``make synth`` of the whole design gave 1,508,338 cells
 (192,000 µm², 142,119 flip-flops, 21 fakeregfile macros) and a worst slack of
 −221.9 ps with 16,384 failing endpoints. It ran on the tree before the store
 interleave, the pick change of design review R38 and the registered write
@@ -2985,7 +2997,11 @@ Blocks laid out to the end, each with ``make pnr-<block>`` (figures from
 lane joins were laid out in an earlier run, before ``syn/pnr/hold_repair.tcl``
 and the model behind the minimum input delay, with the same 60 ps figure, and
 were not laid out again. Their repair stayed under the flow's cap, so the
-larger cap would not change them.
+larger cap would not change them. No block was laid out on the RTL of this
+release. Of the blocks that pass, ``cmt`` and ``lsu_rd_asm`` have changed RTL
+since their layout (the registered ID release of ev_cmt and the load write
+queue of ev_lsu) and must be laid out again. The RTL of the other passing
+blocks is unchanged.
 
 .. list-table::
    :header-rows: 1
