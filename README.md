@@ -43,9 +43,9 @@ it leaves out.
 ## Features
 
 Every instruction of RVV 1.0 and Zvfh is executed at every SEW and LMUL that
-the specification allows, so the list of instructions answered illegal for
-want of an implementation is empty. A consumer starts one 256-bit row behind
-its producer through a per-row scoreboard (ev_sb).
+the specification allows, so no instruction is answered illegal for want of an
+implementation. A consumer starts one 256-bit row behind its producer through
+a per-row scoreboard (ev_sb).
 
 | class | instructions | executed in |
 |---|---|---|
@@ -64,9 +64,10 @@ ECC, a second load port, wider overlap of issue) is not in this release.
 
 ## Interfaces
 
-`ev_top` has flat ports. Every signal, the CSRs and the ordering rules are
-specified in the interface specification (`doc/interface.rst`), and the CSR
-numbers and fields for software are in `include/ev_vpu_csr.h`.
+`ev_top` has flat ports, specified with the CSRs and the ordering rules in the
+interface specification (`doc/interface.rst`). The CSR header for software is
+`include/ev_vpu_csr.h`. Inside, the units meet at SystemVerilog interfaces with
+modports, described in the microarchitecture (`doc/microarchitecture.rst`).
 
 | port | signals | what it carries | section of the interface specification |
 |---|---|---|---|
@@ -77,17 +78,13 @@ numbers and fields for software are in `include/ev_vpu_csr.h`.
 | memory | `axi_*` | AXI4 master, 256-bit data, 56-bit addresses, up to 32 reads of 64 bytes outstanding | AXI4 master port |
 | status | `fflags_*`, `vxsat_valid_o`, `drained_o`, `mem_busy_o`, `bus_error_*` | sticky flag updates, drained for fences, memory busy for the core's scalar accesses, sticky bus error | Status |
 
-Internal unit boundaries are SystemVerilog interfaces with modports, described
-in the microarchitecture (`doc/microarchitecture.rst`).
-
 ## Run-time modes
 
 Everything that changes behaviour is a run-time mode, set by the instruction
 stream: SEW (8 to 64), LMUL (1/8 to 8), the tail and mask policy, vstart, and
 frm and vxrm, which the core sends with every instruction. Tail and inactive
 elements are left undisturbed under either policy. An frm of 5, 6 or 7 makes
-every vector FP instruction illegal. A nonzero vstart resumes an instruction
-at that element.
+every vector FP instruction illegal, and a nonzero vstart resumes at that element.
 
 ## Latencies and rates
 
@@ -101,15 +98,13 @@ at that element.
 | shared register-file read (ev_lsu, ev_perm, ev_red), from the cycle the lanes take it to the response | 2 cycles, 3 when a micro-op that was turned away reads its bank first | `make test`, held by the assertions `a_rd_resp` and `a_rd_resp_req` of `ev_lane_chk` in every test |
 | unit-stride segment loads and stores, nf 2 to 8, EEW 8 and 64 | 32.0 bytes per cycle in the LSU unit testbench, 32.00 at the top level | `make -f dv/unit/lsu/lsu.mk lsu-perf`, `make test` (`seg_rate`) |
 
-The throughput targets are in the next table.
-
 ## Targets and measured results
 
 Each figure was measured by the make target beside it. The rates, the
 proofs, the mutants, CI and `make synth` were measured on this version. The
 accuracy and coverage figures come from earlier trees, and none of the release
-runs of `doc/release.rst` has been made on a release commit yet. Memory figures use the memory model at 40-cycle
-latency and no backpressure.
+runs of `doc/release.rst` has been made on a release commit yet. Memory
+figures use the memory model at 40-cycle latency and no backpressure.
 
 | figure | required | measured | make target |
 |---|---|---|---|
@@ -129,113 +124,94 @@ latency and no backpressure.
 | CI on eight cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 16 min 18 s for the whole run (5,938 s of CPU), 139 checks passed, beside a whole-design `make synth` on the same machine | `.ci/run` |
 | CI on two cores, empty `HOME` | under 90 minutes | 84.9 minutes (8,202 s of CPU) on the previous version, not run on this one | `taskset -c 0,1 bash .ci/run` |
 | whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | +663.6 ps, no failing endpoint | `make synth` |
-| port budgets of the units between blocks, 500 ps outside each port | no failing port | 158 ports fail (235 before the port changes of this version), worst −914.2 ps | `make synth` (`budget.rpt`) |
+| port budgets of the units between blocks, 500 ps outside each port | no failing port | 158 ports fail, worst −914.2 ps | `make synth` (`budget.rpt`) |
 
 ## Synthesis and layout
 
 Synthesis runs at the ASAP7 slow corner at 2.5 ns, before placement, with
-ideal clocks and wires. The paths and the history of each run are in the
-verification plan (`doc/verification.rst`, Synthesis and layout).
+ideal clocks and wires. How each run was made, its paths and the earlier runs
+are in the verification plan (`doc/verification.rst`, Synthesis and layout).
 
-| run | cells | flip-flops | worst slack | make target |
-|---|---|---|---|---|
-| whole design, this version | 1,565,840 (200,159 µm², 21 fakeregfile macros) | 155,421 | +663.6 ps, from ev_perm's engine into its value register, no failing endpoint, 1 h 42 min, 5.9 GB | `make synth` |
-| whole design before the port changes (commit 7eeb2ad) | 1,551,615 (198,000 µm²) | 149,266 | +256.3 ps, from the LSU write pipe's register read request through a lane's bank read | `make synth` |
-| one lane (lane 0) with its units, before the port changes | 223,736 | 20,652 | +648.0 ps | `make synth-lane` |
-| ev_lsu, before the port changes | 236,579 (21 macros) | 28,200 | +759.6 ps | `make synth-lsu` |
-| ev_sb (ev_sb_core), this version | 89,622 | 4,188 | +615.7 ps | `make synth-sb` |
-| ev_perm, earlier RTL | 187,113 | 18,317 | +680.6 ps | `make synth-perm` |
-| ev_red, earlier RTL | 69,647 | 4,866 | +876.7 ps | `make synth-red` |
-| ev_seq, earlier RTL | 56,632 | 9,356 | +668.4 ps | `make synth-seq` |
-| ev_fma | 42,406 | 2,582 | +765.8 ps | `make synth-fma` |
-| ev_ialu | 35,648 | 2,234 | +698.7 ps | `make synth-ialu` |
-| ev_fdiv | 35,424 | 1,749 | +885.0 ps | `make synth-fdiv` |
-| ev_cvt | 23,742 | 1,887 | +1,115.8 ps | `make synth-cvt` |
-| ev_cmt, earlier RTL | 6,762 | 1,003 | +1,113.9 ps | `make synth-cmt` |
+| unit | RTL of the run | cells | flip-flops | worst slack | make target |
+|---|---|---|---|---|---|
+| whole design | this version | 1,565,840 (200,159 µm², 21 fakeregfile macros) | 155,421 | +663.6 ps, from ev_perm's engine into its value register, no failing endpoint, 1 h 42 min, 5.9 GB | `make synth` |
+| one lane (lane 0) with its units | before the port changes | 223,736 | 20,652 | +648.0 ps | `make synth-lane` |
+| ev_lsu | before the port changes | 236,579 (21 macros) | 28,200 | +759.6 ps | `make synth-lsu` |
+| ev_sb (ev_sb_core) | this version | 89,622 | 4,188 | +615.7 ps | `make synth-sb` |
+| ev_perm | earlier | 187,113 | 18,317 | +680.6 ps | `make synth-perm` |
+| ev_red | earlier | 69,647 | 4,866 | +876.7 ps | `make synth-red` |
+| ev_seq | earlier | 56,632 | 9,356 | +668.4 ps | `make synth-seq` |
+| ev_fma | the same logic, since split into two halves | 42,406 | 2,582 | +765.8 ps | `make synth-fma` |
+| ev_ialu | the same as now | 35,648 | 2,234 | +698.7 ps | `make synth-ialu` |
+| ev_fdiv | the same as now | 35,424 | 1,749 | +885.0 ps | `make synth-fdiv` |
+| ev_cvt | the same as now | 23,742 | 1,887 | +1,115.8 ps | `make synth-cvt` |
+| ev_cmt | earlier | 6,762 | 1,003 | +1,113.9 ps | `make synth-cmt` |
 
-The RTL of ev_fma, ev_ialu, ev_fdiv and ev_cvt is unchanged since their runs.
 Every unit is laid out on its own with 500 ps outside each port, so `make
-synth` also checks that every signal between the units of `ev_top` keeps to
-that split (`syn/budget.tcl`, `budget.rpt`, and `make synth-budget` on an
-existing netlist). This version registers the lanes' shared reads, the divide
-permission, the exchange words, the sequencer's micro-op offers, the LSU's
-register requests, load writes, AXI and MMU paths and several limits and
-releases, which cut the failing ports from 235 to 158.
+synth` also checks every signal between the units of `ev_top` against that
+split (`syn/budget.tcl`, `budget.rpt`). These units fail the check.
 
-| instance | failing ports before | failing ports now | worst now | worst port now |
-|---|---|---|---|---|
-| `u_seq` | 15 | 9 | −741.0 ps | `chk.instr` (into ev_lsu's checker) |
-| `u_sb` | 5 | 4 | −265.5 ps | `sb.alloc_entry` |
-| `u_cmt` | 4 | 4 | −284.6 ps | `resp_in.ready` |
-| `g_lane[0]` | 66 | 43 | −739.5 ps | `fdiv_prog.rd_id` (into ev_sb) |
-| `g_lane[1..3]` | 24 each | 12 to 13 each | −658.5 ps | `perm_wr.valid` (from ev_perm) |
-| `u_perm` | 17 | 12 | −914.2 ps | `prog.rd_id` (into ev_sb) |
-| `u_red` | 32 | 30 | −843.3 ps | `done.id` (into ev_cmt) |
-| `u_lsu` | 24 | 18 | −857.5 ps | `st_prog.rd_id` (into ev_sb) |
+| instance | failing ports | worst slack | worst port |
+|---|---|---|---|
+| `u_seq` | 9 | −741.0 ps | `chk.instr` (into ev_lsu's checker) |
+| `u_sb` | 4 | −265.5 ps | `sb.alloc_entry` |
+| `u_cmt` | 4 | −284.6 ps | `resp_in.ready` |
+| `g_lane[0]` | 43 | −739.5 ps | `fdiv_prog.rd_id` (into ev_sb) |
+| `g_lane[1..3]` | 12 to 13 each | −658.5 ps | `perm_wr.valid` (from ev_perm) |
+| `u_perm` | 12 | −914.2 ps | `prog.rd_id` (into ev_sb) |
+| `u_red` | 30 | −843.3 ps | `done.id` (into ev_cmt) |
+| `u_lsu` | 18 | −857.5 ps | `st_prog.rd_id` (into ev_sb) |
 
 `make pnr` lays the design out block by block with the stock OpenROAD flow,
 from one configuration (`syn/pnr/config.mk`) and one constraint file
 (`syn/pnr/constraint.sdc`). The requirements limit a block to 40,000 cells, so
-a unit above that is laid out as its children, with its own logic in a
-parent block that places them as macros (ev_fma as `fma_front` and
-`fma_back`, ev_seq as `seq_iq` and `seq`, ev_lsu_rd as four stages, ev_sb as
-its core at 8 IDs, ev_perm's row pipeline as its two stages). Inputs have a
-maximum delay of 500 ps and a minimum of 60 ps, outputs 500 ps and 30 ps.
-A port that needs another split of the period between two units gets a delay
-pair with its reason and wire allowance in `syn/pnr/port_budget.tcl`, which
-`constraint.sdc` reads and which has no pair yet. A block passes with at most 40,000 cells,
-every net routed, no router DRC violation and no negative setup or hold slack
-at WC and BC. The figures are those of `syn/pnr/report.py` after
-`make pnr-<block>`.
+a unit above that is laid out as its children, with its own logic in a parent
+block that places them as macros (ev_fma as `fma_front` and `fma_back`, ev_seq
+as `seq_iq` and `seq`, ev_lsu_rd as four stages, ev_perm's row pipeline as its
+two stages), and ev_sb at a reduced size, as its core at 8 IDs. A block passes
+with at most 40,000 cells, every net routed, no router DRC violation and no
+negative setup or hold slack at WC and BC (`syn/pnr/report.py` after
+`make pnr-<block>`). Inputs have a maximum delay of 500 ps and a minimum of
+60 ps, outputs 500 ps and 30 ps, and `syn/pnr/port_budget.tcl` holds no delay
+pair yet.
 
-| block | cells after synthesis | cells after layout | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | result |
-|---|---|---|---|---|---|---|---|
-| `cmt` | 7,113 | 8,096 | 43.7% | +916.9 / +16.7 | +1,238.4 / +26.0 | 0 | pass |
-| `red_int` | 5,634 | 6,017 | 41.2% | +671.1 / +10.7 | +1,121.8 / +30.3 | 0 | pass |
-| `v0_bcast` | 692 | 2,399 | 22.2% | +1,517.0 / +8.6 | +1,771.2 / +28.6 | 0 | pass |
-| `lane_join` | 12 | 68 | 19.3% | +1,369.4 / +102.2 | +1,441.5 / +95.9 | 0 | pass |
-| `mask_join` | 77 | 454 | 35.1% | +1,365.1 / +102.2 | +1,439.0 / +95.9 | 0 | pass |
-| `cvt` | 24,123 | 24,878 | 41.2% | +945.7 / +42.6 | +1,539.2 / +33.5 | 0 | pass |
-| `ialu` | 36,941 | 39,771 | 42.1% | +327.0 / +54.0 | +1,248.0 / +24.7 | 0 | pass |
-| `fdiv` | 35,884 | 36,983 | 41.0% | +59.7 / +91.6 | +1,353.4 / +48.9 | 0 | pass |
-| `lsu_rd_asm` | 15,334 | 17,425 | 44.0% | +820.1 / +38.9 | +1,191.7 / +30.2 | 0 | pass |
-| `fma_front` | 20,259 | 21,872 | 41.9% | +624.9 / +42.7 | +1,386.6 / +32.0 | 0 | pass |
-| `fma_back` | 22,939 | 25,611 | 43.2% | +440.6 / +38.7 | +1,527.5 / +28.8 | 0 | pass |
-| `lane_red` | 20,302 | 20,991 | 41.6% | +492.7 / +47.2 | +1,039.7 / +34.1 | 0 | pass |
-| `lsu_rd_req` | 29,093 | not finished | 24% | | | | ended by the out-of-memory killer in detailed routing |
-| `lsu_rd_pick` | 12,717 | not finished | 40% | | | | global routing congested, a run at 30% not started |
-| `perm_mwr`, `vrf_bank`, `lsu_chk`, `seq_iq`, `seq`, `sb`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp`, `lsu_rd_row`, `lsu_wr` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out |
+| block | cells after synthesis (limit 40,000) | cells after layout | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | result | RTL since the run |
+|---|---|---|---|---|---|---|---|---|
+| `cmt` | 7,113 | 8,096 | 43.7% | +916.9 / +16.7 | +1,238.4 / +26.0 | 0 | pass | changed (the registered ID release), to be laid out again |
+| `red_int` | 5,634 | 6,017 | 41.2% | +671.1 / +10.7 | +1,121.8 / +30.3 | 0 | pass | unchanged |
+| `v0_bcast` | 692 | 2,399 | 22.2% | +1,517.0 / +8.6 | +1,771.2 / +28.6 | 0 | pass | unchanged |
+| `lane_join` | 12 | 68 | 19.3% | +1,369.4 / +102.2 | +1,441.5 / +95.9 | 0 | pass | unchanged |
+| `mask_join` | 77 | 454 | 35.1% | +1,365.1 / +102.2 | +1,439.0 / +95.9 | 0 | pass | unchanged |
+| `cvt` | 24,123 | 24,878 | 41.2% | +945.7 / +42.6 | +1,539.2 / +33.5 | 0 | pass | unchanged |
+| `ialu` | 36,941 | 39,771 | 42.1% | +327.0 / +54.0 | +1,248.0 / +24.7 | 0 | pass | unchanged |
+| `fdiv` | 35,884 | 36,983 | 41.0% | +59.7 / +91.6 | +1,353.4 / +48.9 | 0 | pass | unchanged |
+| `lsu_rd_asm` | 15,334 | 17,425 | 44.0% | +820.1 / +38.9 | +1,191.7 / +30.2 | 0 | pass | changed (the load write queue), to be laid out again |
+| `fma_front` | 20,259 | 21,872 | 41.9% | +624.9 / +42.7 | +1,386.6 / +32.0 | 0 | pass | unchanged |
+| `fma_back` | 22,939 | 25,611 | 43.2% | +440.6 / +38.7 | +1,527.5 / +28.8 | 0 | pass | unchanged |
+| `lane_red` | 20,302 | 20,991 | 41.6% | +492.7 / +47.2 | +1,039.7 / +34.1 | 0 | pass | unchanged |
+| `lsu_rd_req` | 29,093 | not finished | 24% | | | | ended by the out-of-memory killer in detailed routing | |
+| `lsu_rd_pick` | 12,717 | not finished | 40% | | | | global routing congested, a run at 30% not started | |
+| `perm_mwr`, `vrf_bank`, `lsu_chk`, `seq_iq`, `seq`, `sb`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp`, `lsu_rd_row`, `lsu_wr` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out | |
 
-The layouts ran on earlier commits, and none ran on this release's RTL. Of
-the blocks that pass, `cmt` and `lsu_rd_asm` have changed RTL since their
-layout (the registered ID release of ev_cmt and the load write queue of
-ev_lsu) and must be laid out again. The RTL of the other passing blocks is
-unchanged. No port has a delay pair of its own yet (`syn/pnr/port_budget.tcl`
-is empty), so every block keeps the default port delays. The method, the hold
-budget behind the 60 ps minimum input delay, the pin-limited utilizations and
-the accounts of the failed runs are in the verification plan
-(`doc/verification.rst`, Synthesis and layout).
+The layouts ran on earlier commits, and none ran on this release's RTL.
 
 ## Building and testing
 
 The tools are Verilator 5.052, slang 11, Verible (`verible-verilog-format`
 built from its sources of 2026-06-09, which carry no release number), Yosys
-0.69 with SymbiYosys, eqy and OpenSTA, Icarus Verilog 13 for the netlist
-reset check, the OpenROAD flow with the ASAP7 platform for `make pnr`, and
-Python 3 with softfloatpy 1.2.3.post1 and docutils 0.19. The RVV test
-programs are built with gcc-riscv64-unknown-elf 14.2 and run bare-metal on
-Spike 0.0.5.dev20 (the PyPI package `spike`, which carries the Spike RISC-V
-ISA Simulator and `libriscv.so` and needs `dtc` from Debian's
-`device-tree-compiler`). `make traces` runs them with `--log-commits` and
-writes the committed traces in `dv/tests/traces`, and the issue BFM checks
-every register write, store, fflags and vxsat of a trace against Spike and
-against the reference model. The vfrec7 and vfrsqrt7 tables and the estimate
-vectors of the ev_fdiv unit test come from Spike too
-(`make -f dv/unit/fdiv/fdiv.mk check-est-tables`).
+0.69 with SymbiYosys 0.68, eqy and OpenSTA 3.1.0, Icarus Verilog 13 for the
+netlist reset check, OpenROAD 26Q2 with the OpenROAD flow and its ASAP7
+platform (in `FLOW_HOME`) for `make pnr`, and Python 3.11 with softfloatpy
+1.2.3.post1 and docutils 0.19. The RVV test programs are built with
+gcc-riscv64-unknown-elf 14.2 and run bare-metal on Spike 0.0.5.dev20 (the PyPI
+package `spike`, which carries the Spike RISC-V ISA Simulator and
+`libriscv.so` and needs `dtc` from Debian's `device-tree-compiler`).
+`make traces` writes their committed traces in `dv/tests/traces`, so CI
+neither installs nor runs Spike.
 
-`.ci/run` installs what CI needs and runs `make ci` with one job per core it
-may use (`nproc`). `make ci` runs these in one run that ends with one
-`N passed, N failed` line:
+CI calls `.ci/run`, which installs what the run needs and runs `make ci` with
+one job per core it may use (`nproc`). `make ci` runs these in one run that
+ends with one `N passed, N failed` line:
 
 | target | what it checks |
 |---|---|
@@ -247,109 +223,72 @@ may use (`nproc`). `make ci` runs these in one run that ends with one
 | `make mutants-ci` | every row of `dv/mutants/mutants.tsv` on a copy of the tree, against its test (see `doc/mutants.rst`) |
 
 With `make ci CI_COVERAGE=1` every test runs once on a testbench built with
-line coverage and the run ends with the coverage report. Outside CI run
-`make coverage`, `make accuracy`, `make test-top-long`, `make traces`,
-`make synth` and `make synth-<unit>`, `make pnr` and `make pnr-<block>`,
-`make ready-cone`, and `make netlist-sim` and `make netlist-xreset` on the
-whole netlist or with `UNIT=<unit>` (`make netlist-units` runs both on every
-unit).
+line coverage and the run ends with the coverage report. The default is
+`CI_COVERAGE=0`. Outside CI run `make coverage`, `make accuracy`,
+`make test-top-long`, `make traces`, `make synth` and `make synth-<unit>`,
+`make pnr` and `make pnr-<block>`, `make ready-cone`, and `make netlist-sim`
+and `make netlist-xreset` on the whole netlist or with `UNIT=<unit>`
+(`make netlist-units` runs both on every unit).
 
 `dv/tests/top_long.list` (`make test-top-long`) holds the tests that run only
 outside CI: the long streams `random_long`, `random_units_long`,
 `random_segidx_long`, `random_review_long` and `random_wrport_long`, the whole
 `int_fixed` trace (`trace_int_fixed_full`, of which CI replays the first 543
-instructions), and further seeds of tests that CI runs with fewer (the
-random streams, `hazards`, `fixed_point`, `perm` and the FMA tests), among
-them 20 seeds of every random stream of the CI list. On this version all 329
-of its lines passed (963 s on six jobs). The unit tests run whole in CI and
-have no long form.
-`dv/known_failures.list` names the tests that fail and do not fail CI, and
-holds none.
-
-| folder | content |
-|---|---|
-| `rtl/` | RTL, one folder per unit, file lists `rtl/ev_top.f` and `rtl/ev_top_chk.f` (bound checkers) |
-| `dv/` | top-level and unit testbenches, bus-functional models, reference model, test lists, programs and traces |
-| `doc/` | interface specification, microarchitecture, verification plan, mutants, design review, release |
-| `formal/` | SymbiYosys proofs |
-| `syn/` | elaboration, synthesis, netlist and layout scripts |
-| `include/` | CSR header |
+instructions), and further seeds of tests that CI runs with fewer (the random
+streams, `hazards`, `fixed_point`, `perm` and the FMA tests), among them 20
+seeds of every random stream of the CI list. On this version all 329 of its
+lines passed (963 s on six jobs). The unit tests run whole in CI and have no
+long form. `dv/known_failures.list` names the tests that fail and do not fail
+CI, and holds none.
 
 ## Known issues
 
-**Port budgets between units.** The whole design meets 2.5 ns before
-placement (+663.6 ps), but 158 ports of the units of `ev_top` still spend
-more than the 500 ps that the block constraints leave outside each port
-(`make synth`, `budget.rpt`), so the layouts of the blocks do not yet show
-that the chip closes. The largest group is the progress and done ports, which
-`ev_sb` and `ev_cmt` take through up to about 1.4 ns of logic (`make
-synth-sb` alone fails 12 input ports, worst `rd_id_i` at −884.3 ps). Others
-are `chk.instr` into the LSU checker (kept for the 3-cycle answer), the write
-valid of ev_perm's mask writer into the lanes, and the micro-op valid into the
-lanes. Some of these need registers, and the ones held by a specified latency
-need delay pairs in `syn/pnr/port_budget.tcl`, which has none yet. This is a
-miss after one run with fixes.
-
-**Layout.** Twelve blocks pass `make pnr`. `lsu_rd_req` and `lsu_rd_pick` have
-not passed, the other blocks and the parents have not been laid out, and the
-top level is not laid out, so the clock skew between blocks is not counted.
-`v0_bcast` meets hold only with 806 hold buffers, because one minimum input
-delay serves both corners. This is a miss.
-
-**Netlist checks.** `make netlist-sim` and `make netlist-xreset` have no result
-on the whole netlist, which needs more memory than the 23 GB machine has.
-Both run per unit. `make netlist-xreset` passes on every unit, some on
-netlists older than their RTL, and `make netlist-sim` has passed on ev_cmt and
-ev_cvt only. The wiring between units stays RTL in every netlist build.
-
-**Code coverage.** The one whole `make coverage` run (99.97% of lines, 99.8% of
-branches) was made before ev_fma was split into two halves, and a whole run
-has not been made since.
-
-**CI time.** CI on two cores took 84.9 minutes on the previous version, 5.1
-minutes inside its budget, so a slower two-core machine may not finish in 90
-minutes. This version used 5,938 s of CPU on eight cores, against 8,202 s for
-the previous version on two, and has not been run on two cores.
-
-**Gather margin.** The gather figure is about 4% over its target. A read slot
-is held about 42 cycles and 32 slots give a ceiling of about 0.76 to 0.78
-elements per cycle.
-
-**Reductions.** The reduction unit reads its source rows through one register
-file port, one row per cycle, so a lane steps through R rows in about R cycles
-rather than R/2. The ordered sums hold their sources for the length of their
-adds. `vfredmax` and `vfredmin` run on the lane's CVT unit.
-
-**Permutation unit.** It runs one instruction at a time and writes its first
-row after its last source row is read, so a chain through a slide or gather
-waits for the whole source group. Short compares issue at two per round trip
-through the lane pipeline (0.046 per cycle into one mask register).
-
-**Pending scalar answers.** A pending `vmv.x.s`, `vfmv.f.s`, `vcpop.m` or
-`vfirst.m` holds the responses of younger instructions, and the fourth
-younger instruction waits for the value (`rev_pending_value`).
-
-**Indexed accesses close entry.** An indexed access keeps entry closed until
-its answer, which waits for the older writers of its index rows. A gather
-behind a `vdivu` of its index at LMUL 4 was answered 335 cycles after
-acceptance (`rev_idx_window`, design review R26).
-
-**Segment accesses that are not unit-stride.** Strided and indexed segment
-accesses move one field per transfer, by design.
-
-**Area.** ev_sb computes the limits of all 16 IDs every cycle (89,622 cells),
-and cannot shrink until its interface changes. The shared ev_fdiv recurrence
-(35,424 cells) is not smaller than the per-slot unit it replaced (27,032).
-
-**Integer lane unit.** The ev_ialu multiplier is an AND array without Booth
-recoding, which costs area. `vzext` and `vsext` by 4 and 8 register their
-source at whole-group rate, so a younger writer of that source waits until
-they retire.
-
-**Reference model.** The model cannot predict an access or a scalar answer
-that rests on bytes an unordered indexed store wrote with different values.
-Every random stream skips such draws and prints their count.
-
-**Mutant M042.** It survives and is waived as equivalent. eqy cannot match its
-registers, so the equivalence is proved by a miter in ABC and a bounded run
-(`doc/mutants.rst`).
+- **Port budgets between units.** 158 ports of the units of `ev_top` spend more
+  than the 500 ps left outside each port, worst −914.2 ps (`make synth`,
+  `budget.rpt`), so the block layouts do not yet show that the chip closes. Most
+  are the progress and done ports into ev_sb and ev_cmt. Some need registers,
+  and those held by a specified latency (`chk.instr`) need delay pairs.
+- **Layout.** Twelve blocks pass `make pnr`. `lsu_rd_req` and `lsu_rd_pick` have
+  not passed, and the other blocks, the parents and the top level have not been
+  laid out, so the clock skew between blocks is not counted. At WC the flow's
+  metrics gave `lsu_rd_req` +10.2 ps setup and +9.6 ps hold after global
+  routing, and `lsu_rd_pick` +344.0 and +153.5 ps after clock tree synthesis.
+  `v0_bcast` meets hold only with 806 hold buffers, because one minimum input
+  delay serves both corners.
+- **Netlist checks.** The whole netlist needs more memory than the 23 GB machine
+  has, so `make netlist-sim` and `make netlist-xreset` run per unit, with the
+  wiring between units left as RTL. The reset check passes on every unit, some
+  on netlists older than their RTL, and `make netlist-sim` only on ev_cmt and
+  ev_cvt.
+- **Code coverage.** The one whole `make coverage` run (99.97% of lines, 99.8% of
+  branches) was made before ev_fma was split into two halves, and none since.
+- **CI time.** On two cores CI took 84.9 minutes on the previous version, 5.1
+  minutes inside its budget, and this version has not been run on two cores.
+- **Gather margin.** `gather` is only about 4% over its target. With 32 read
+  slots, each held about 42 cycles, the ceiling is about 0.76 to 0.78 per cycle.
+- **Reductions.** ev_red reads its source rows through one register-file port,
+  so a lane steps through R rows in about R cycles rather than R/2. The ordered
+  sums hold their sources for the length of their adds.
+- **Permutation unit.** It runs one instruction at a time and writes its first
+  row after its last source row is read, so a chain through a slide or gather
+  waits for the whole source group. Short compares issue at two per round trip
+  through the lane pipeline (0.046 per cycle into one mask register).
+- **Pending scalar answers.** A pending `vmv.x.s`, `vfmv.f.s`, `vcpop.m` or
+  `vfirst.m` holds the responses of younger instructions, and the fourth younger
+  instruction waits for the value (`rev_pending_value`).
+- **Indexed accesses** keep entry closed until their answer, which waits for the
+  older writers of the index rows. A gather behind a `vdivu` of its index at
+  LMUL 4 was answered 335 cycles after acceptance (`rev_idx_window`, design
+  review R26).
+- **Strided and indexed segment accesses** move one field per transfer, by design.
+- **Area.** ev_sb computes the limits of all 16 IDs every cycle (89,622 cells)
+  and cannot shrink until its interface changes. The shared ev_fdiv recurrence is
+  no smaller than the per-slot unit it replaced, and the ev_ialu multiplier is an
+  AND array without Booth recoding.
+- **Wide extensions.** `vzext` and `vsext` by 4 and 8 register their source at
+  whole-group rate, so a younger writer of that source waits until they retire.
+- **Reference model.** It cannot predict an access or a scalar answer that rests
+  on bytes an unordered indexed store wrote with different values. Every random
+  stream skips such draws and prints their count.
+- **Mutant M042** survives and is waived as equivalent, proved by a miter in ABC
+  and a bounded run because eqy cannot match its registers (`doc/mutants.rst`).
