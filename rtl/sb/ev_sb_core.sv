@@ -5,7 +5,8 @@
 // and, fixed at allocation, which older entries gate it. An entry's limits
 // are minima over the masked fronts of the entries below it only, so the trees
 // hold one leaf per older pair, and they are turned from age order back to
-// IDs in front of the output registers.
+// IDs in front of the output registers. Registration and progress are
+// registered at the ports and reach the table one cycle later.
 module ev_sb_core #(
     parameter int unsigned NUM_IDS = 16,
     parameter int unsigned NUM_SRC = 4,
@@ -106,6 +107,59 @@ module ev_sb_core #(
     return (base_a < end_a) && (base_b < end_b) && (base_a < end_b) && (base_b < end_a);
   endfunction
 
+  // Port registers. Behind the progress ports lie a compare with every entry,
+  // the front adders and the front registers, and behind registration the
+  // overlap compares with every entry, far more than a unit may spend after
+  // an input port. A registered event is one cycle late, which only holds
+  // limits back. Release is not registered, because the copies of the limits
+  // in ev_lsu, ev_perm and ev_red rely on an ID's limits reading zero from the
+  // cycle after its release.
+  logic alloc_valid_q;
+  logic [ID_W-1:0] alloc_id_q;
+  logic alloc_dst_valid_q;
+  logic [ROW_IDX_W-1:0] alloc_dst_base_q;
+  logic [ROW_LIM_W-1:0] alloc_dst_rows_q;
+  logic [NUM_SRC-1:0] alloc_src_valid_q;
+  logic [NUM_SRC-1:0][ROW_IDX_W-1:0] alloc_src_base_q;
+  logic [NUM_SRC-1:0][ROW_LIM_W-1:0] alloc_src_rows_q;
+  logic [NUM_SRC-1:0][1:0] alloc_src_rate_q;
+  logic [STEP_CNT_W-1:0] alloc_steps_q;
+  logic [NUM_PROG-1:0] rd_valid_q;
+  logic [NUM_PROG-1:0][ID_W-1:0] rd_id_q;
+  logic [NUM_PROG-1:0][STEP_CNT_W-1:0] rd_count_q;
+  logic [NUM_PROG-1:0] wr_valid_q;
+  logic [NUM_PROG-1:0][ID_W-1:0] wr_id_q;
+  logic [NUM_PROG-1:0][STEP_CNT_W-1:0] wr_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+      rd_valid_q    <= '0;
+      wr_valid_q    <= '0;
+    end else begin
+      alloc_valid_q <= alloc_valid_i;
+      rd_valid_q    <= rd_valid_i;
+      wr_valid_q    <= wr_valid_i;
+    end
+  end
+
+  // Payloads load every cycle and count only under their valids
+  always_ff @(posedge clk_i) begin
+    alloc_id_q <= alloc_id_i;
+    alloc_dst_valid_q <= alloc_dst_valid_i;
+    alloc_dst_base_q <= alloc_dst_base_i;
+    alloc_dst_rows_q <= alloc_dst_rows_i;
+    alloc_src_valid_q <= alloc_src_valid_i;
+    alloc_src_base_q <= alloc_src_base_i;
+    alloc_src_rows_q <= alloc_src_rows_i;
+    alloc_src_rate_q <= alloc_src_rate_i;
+    alloc_steps_q <= alloc_steps_i;
+    rd_id_q <= rd_id_i;
+    rd_count_q <= rd_count_i;
+    wr_id_q <= wr_id_i;
+    wr_count_q <= wr_count_i;
+  end
+
   // Registered state per entry, in age order
   logic [ID_W-1:0] head_q;
   logic [NUM_IDS-1:0] live_q;
@@ -147,20 +201,20 @@ module ev_sb_core #(
 
   // Only the oldest ID is ever freed, so a free moves every entry down by one
   assign shift = free_valid_i;
-  assign alloc_entry = alloc_id_i - head_q;
+  assign alloc_entry = alloc_id_q - head_q;
 
   always_comb begin
     for (int j = 0; j < NUM_IDS; j++) begin
       entry_id[j]  = head_q + ID_W'(j);
-      alloc_hit[j] = alloc_valid_i && (alloc_entry == ID_W'(j));
+      alloc_hit[j] = alloc_valid_q && (alloc_entry == ID_W'(j));
     end
     older = live_q;
     older[0] = live_q[0] && !shift;
-    alloc_dst_base = EXT_W'(alloc_dst_base_i);
-    alloc_dst_end = EXT_W'(alloc_dst_base_i) + EXT_W'(alloc_dst_rows_i);
+    alloc_dst_base = EXT_W'(alloc_dst_base_q);
+    alloc_dst_end = EXT_W'(alloc_dst_base_q) + EXT_W'(alloc_dst_rows_q);
     for (int s = 0; s < NUM_SRC; s++) begin
-      alloc_src_base[s] = EXT_W'(alloc_src_base_i[s]);
-      alloc_src_end[s]  = EXT_W'(alloc_src_base_i[s]) + EXT_W'(alloc_src_rows_i[s]);
+      alloc_src_base[s] = EXT_W'(alloc_src_base_q[s]);
+      alloc_src_end[s]  = EXT_W'(alloc_src_base_q[s]) + EXT_W'(alloc_src_rows_q[s]);
     end
   end
 
@@ -171,12 +225,12 @@ module ev_sb_core #(
 
   always_comb begin
     for (int j = 0; j < NUM_IDS; j++) begin
-      new_waw_mask[j] = older[j] && alloc_dst_valid_i && dst_valid_q[j] &&
+      new_waw_mask[j] = older[j] && alloc_dst_valid_q && dst_valid_q[j] &&
           overlap(alloc_dst_base, alloc_dst_end, dst_base_q[j], dst_end_q[j]);
       for (int s = 0; s < NUM_SRC; s++) begin
-        new_raw_mask[s][j] = older[j] && alloc_src_valid_i[s] && dst_valid_q[j] &&
+        new_raw_mask[s][j] = older[j] && alloc_src_valid_q[s] && dst_valid_q[j] &&
             overlap(alloc_src_base[s], alloc_src_end[s], dst_base_q[j], dst_end_q[j]);
-        new_war_mask[s][j] = older[j] && alloc_dst_valid_i && src_valid_q[j][s] &&
+        new_war_mask[s][j] = older[j] && alloc_dst_valid_q && src_valid_q[j][s] &&
             overlap(alloc_dst_base, alloc_dst_end, src_base_q[j][s], src_end_q[j][s]);
       end
     end
@@ -195,13 +249,13 @@ module ev_sb_core #(
       rd_count[j] = '0;
       wr_count[j] = '0;
       for (int p = NUM_PROG - 1; p >= 0; p--) begin
-        if (rd_valid_i[p] && (rd_id_i[p] == entry_id[j])) begin
+        if (rd_valid_q[p] && (rd_id_q[p] == entry_id[j])) begin
           rd_hit[j]   = 1'b1;
-          rd_count[j] = rd_count_i[p];
+          rd_count[j] = rd_count_q[p];
         end
-        if (wr_valid_i[p] && (wr_id_i[p] == entry_id[j])) begin
+        if (wr_valid_q[p] && (wr_id_q[p] == entry_id[j])) begin
           wr_hit[j]   = 1'b1;
-          wr_count[j] = wr_count_i[p];
+          wr_count[j] = wr_count_q[p];
         end
       end
     end
@@ -293,14 +347,14 @@ module ev_sb_core #(
 
       if (alloc_hit[j]) begin
         live_upd[j] = 1'b1;
-        dst_valid_upd[j] = alloc_dst_valid_i;
-        dst_base_upd[j] = alloc_dst_base_i;
+        dst_valid_upd[j] = alloc_dst_valid_q;
+        dst_base_upd[j] = alloc_dst_base_q;
         dst_end_upd[j] = END_W'(alloc_dst_end);
-        src_valid_upd[j] = alloc_src_valid_i;
-        src_base_upd[j] = alloc_src_base_i;
+        src_valid_upd[j] = alloc_src_valid_q;
+        src_base_upd[j] = alloc_src_base_q;
         for (int s = 0; s < NUM_SRC; s++) src_end_upd[j][s] = END_W'(alloc_src_end[s]);
-        src_rate_upd[j] = alloc_src_rate_i;
-        steps_upd[j] = alloc_steps_i;
+        src_rate_upd[j] = alloc_src_rate_q;
+        steps_upd[j] = alloc_steps_q;
         for (int q = 0; q < j; q++) begin
           waw_mask_upd[j][q] = new_waw_mask[q];
           for (int s = 0; s < NUM_SRC; s++) begin
@@ -310,11 +364,11 @@ module ev_sb_core #(
         end
 
         // An empty range or a finished count blocks nothing
-        wr_front_upd[j] = (alloc_dst_valid_i && alloc_dst_end > alloc_dst_base) ?
+        wr_front_upd[j] = (alloc_dst_valid_q && alloc_dst_end > alloc_dst_base) ?
             ROW_LIM_W'(alloc_dst_base) : NO_LIMIT;
         for (int s = 0; s < NUM_SRC; s++) begin
-          rd_front_upd[j][s] = (alloc_src_valid_i[s] && alloc_src_end[s] > alloc_src_base[s] &&
-              (alloc_steps_i != '0 || alloc_src_rate_i[s] == ev_pkg::RATE_WHOLE)) ?
+          rd_front_upd[j][s] = (alloc_src_valid_q[s] && alloc_src_end[s] > alloc_src_base[s] &&
+              (alloc_steps_q != '0 || alloc_src_rate_q[s] == ev_pkg::RATE_WHOLE)) ?
               ROW_LIM_W'(alloc_src_base[s]) : NO_LIMIT;
         end
       end else if (live_q[j]) begin

@@ -398,10 +398,10 @@ module ev_sb_tb;
   endtask
 
   // Directed chain: a load, an add reading it and a store of the sum, all at
-  // full speed. In hardware a row can be read two cycles after its write;
+  // full speed. In hardware a row can be read three cycles after its write;
   // the model units act on the limits seen at a clock edge and report in the
   // cycle after, which adds one.
-  localparam int unsigned CHAIN_CYCLES = 3;
+  localparam int unsigned CHAIN_CYCLES = 4;
 
   task automatic chain_test();
     sb_entry_t entry;
