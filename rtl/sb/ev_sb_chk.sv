@@ -1,6 +1,6 @@
 // Assertions for ev_sb_core against a shadow model of the live IDs. The bind
-// connects registration and progress behind the core's port registers, so the
-// shadow follows the table, and release straight from its port.
+// connects the inputs behind the core's port registers, so the shadow follows
+// the table.
 module ev_sb_chk #(
     parameter int unsigned NUM_IDS = 16,
     parameter int unsigned NUM_SRC = 4,
@@ -74,8 +74,6 @@ module ev_sb_chk #(
   logic [ID_W-1:0] head;
   logic [ID_W-1:0] tail;
   logic [1:0] quiet;
-  logic gone_valid;
-  logic [ID_W-1:0] gone_id;
   logic [NUM_IDS-1:0] dst_valid;
   ext_t [NUM_IDS-1:0] dst_base;
   ext_t [NUM_IDS-1:0] dst_rows;
@@ -97,8 +95,6 @@ module ev_sb_chk #(
       head <= '0;
       tail <= '0;
       quiet <= '0;
-      gone_valid <= 1'b0;
-      gone_id <= '0;
       dst_valid <= '0;
       dst_base <= '0;
       dst_rows <= '0;
@@ -111,8 +107,6 @@ module ev_sb_chk #(
       wr_cnt <= '0;
     end else begin
       fresh <= '0;
-      gone_valid <= free_valid_i;
-      gone_id <= free_id_i;
       quiet <= event_seen ? 2'd0 : (quiet == 2'd3) ? quiet : quiet + 2'd1;
       for (int p = 0; p < NUM_PROG; p++) begin
         if (rd_valid_i[p]) rd_cnt[rd_id_i[p]] <= EXT_W'(rd_count_i[p]);
@@ -401,6 +395,11 @@ module ev_sb_chk #(
     end
   end
 
+  // The table sees a release one cycle after the port, and by then the
+  // released ID's limits already read zero
+  a_release_zero :
+  assert property (@(posedge clk_i) !rst_ni || !free_valid_i || lim_zero[free_id_i]);
+
 `ifndef FORMAL
   // Row-level hazard freedom for every consumer, producer and slot at once.
   // These are the proof's f_raw_row, f_waw_row and f_war_row over every
@@ -491,9 +490,11 @@ module ev_sb_chk #(
     assert property (@(posedge clk_i) !rst_ni || (live[i] && !fresh[i]) || lim_zero[i]);
 
     // With no event for SETTLE cycles the limits reach the bounds. This is a
-    // performance property, left to simulation.
+    // performance property, left to simulation. An ID that the table releases
+    // in this cycle was cleared from the release port already.
     a_settled_exact :
-    assert property (@(posedge clk_i) !rst_ni || !live[i] || quiet < 2'(SETTLE) || lim_exact[i]);
+    assert property (@(posedge clk_i) !rst_ni || !live[i] || quiet < 2'(SETTLE) ||
+                     (free_valid_i && free_id_i == ID_W'(i)) || lim_exact[i]);
   end
 `endif
 
@@ -581,17 +582,13 @@ module ev_sb_chk #(
                                   EXT_W'(alloc_src_base_i[s]) + EXT_W'(alloc_src_rows_i[s]) <= NONE);
     end
     rule_free = !free_valid_i || (live[free_id_i] && free_id_i == head);
-    // Progress registered in the cycle of a release arrives one cycle after
-    // it and names the ID just released, which the core ignores
     rule_prog = 1'b1;
     for (int p = 0; p < NUM_PROG; p++) begin
-      rule_prog = rule_prog && (!rd_valid_i[p] || ((live[rd_id_i[p]] ||
-                                                    (gone_valid && gone_id == rd_id_i[p])) &&
+      rule_prog = rule_prog && (!rd_valid_i[p] || (live[rd_id_i[p]] &&
                                                    !(alloc_valid_i && alloc_id_i == rd_id_i[p]) &&
                                                    EXT_W'(rd_count_i[p]) >= rd_cnt[rd_id_i[p]] &&
                                                    EXT_W'(rd_count_i[p]) <= steps[rd_id_i[p]]));
-      rule_prog = rule_prog && (!wr_valid_i[p] || ((live[wr_id_i[p]] ||
-                                                    (gone_valid && gone_id == wr_id_i[p])) &&
+      rule_prog = rule_prog && (!wr_valid_i[p] || (live[wr_id_i[p]] &&
                                                    !(alloc_valid_i && alloc_id_i == wr_id_i[p]) &&
                                                    EXT_W'(wr_count_i[p]) >= wr_cnt[wr_id_i[p]] &&
                                                    (!dst_valid[wr_id_i[p]] ||
@@ -616,8 +613,7 @@ module ev_sb_chk #(
     assert property (@(posedge clk_i) !rst_ni || rule_alloc);
     a_free_oldest :
     assert property (@(posedge clk_i) !rst_ni || rule_free);
-    // progress only for live IDs (or the one just released), one unit per
-    // ID, counts only grow
+    // progress only for live IDs, one unit per ID, counts only grow
     a_prog_live_monotonic :
     assert property (@(posedge clk_i) !rst_ni || rule_prog);
   end
@@ -643,8 +639,8 @@ bind ev_sb_core ev_sb_chk #(
     .alloc_src_rows_i (alloc_src_rows_q),
     .alloc_src_rate_i (alloc_src_rate_q),
     .alloc_steps_i    (alloc_steps_q),
-    .free_valid_i     (free_valid_i),
-    .free_id_i        (free_id_i),
+    .free_valid_i     (free_valid_q),
+    .free_id_i        (free_id_q),
     .rd_valid_i       (rd_valid_q),
     .rd_id_i          (rd_id_q),
     .rd_count_i       (rd_count_q),

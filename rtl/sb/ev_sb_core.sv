@@ -5,8 +5,8 @@
 // and, fixed at allocation, which older entries gate it. An entry's limits
 // are minima over the masked fronts of the entries below it only, so the trees
 // hold one leaf per older pair, and they are turned from age order back to
-// IDs in front of the output registers. Registration and progress are
-// registered at the ports and reach the table one cycle later.
+// IDs in front of the output registers. Every input is registered at its
+// port and reaches the table one cycle later.
 module ev_sb_core #(
     parameter int unsigned NUM_IDS = 16,
     parameter int unsigned NUM_SRC = 4,
@@ -107,13 +107,12 @@ module ev_sb_core #(
     return (base_a < end_a) && (base_b < end_b) && (base_a < end_b) && (base_b < end_a);
   endfunction
 
-  // Port registers. Behind the progress ports lie a compare with every entry,
-  // the front adders and the front registers, and behind registration the
-  // overlap compares with every entry, far more than a unit may spend after
-  // an input port. A registered event is one cycle late, which only holds
-  // limits back. Release is not registered, because the copies of the limits
-  // in ev_lsu, ev_perm and ev_red rely on an ID's limits reading zero from the
-  // cycle after its release.
+  // Port registers. Behind the progress ports lie a compare with every entry
+  // and the front adders, behind registration the overlap compares with every
+  // entry, and behind release the move of every entry, all more than a unit
+  // may spend after an input port. An event that reaches the table one cycle
+  // late only holds limits back, so the table sees all of them one cycle late
+  // and in their own order.
   logic alloc_valid_q;
   logic [ID_W-1:0] alloc_id_q;
   logic alloc_dst_valid_q;
@@ -130,16 +129,20 @@ module ev_sb_core #(
   logic [NUM_PROG-1:0] wr_valid_q;
   logic [NUM_PROG-1:0][ID_W-1:0] wr_id_q;
   logic [NUM_PROG-1:0][STEP_CNT_W-1:0] wr_count_q;
+  logic free_valid_q;
+  logic [ID_W-1:0] free_id_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       alloc_valid_q <= 1'b0;
       rd_valid_q    <= '0;
       wr_valid_q    <= '0;
+      free_valid_q  <= 1'b0;
     end else begin
       alloc_valid_q <= alloc_valid_i;
       rd_valid_q    <= rd_valid_i;
       wr_valid_q    <= wr_valid_i;
+      free_valid_q  <= free_valid_i;
     end
   end
 
@@ -158,6 +161,7 @@ module ev_sb_core #(
     rd_count_q <= rd_count_i;
     wr_id_q <= wr_id_i;
     wr_count_q <= wr_count_i;
+    free_id_q <= free_id_i;
   end
 
   // Registered state per entry, in age order
@@ -200,7 +204,7 @@ module ev_sb_core #(
   ext_t [NUM_SRC-1:0] alloc_src_end;
 
   // Only the oldest ID is ever freed, so a free moves every entry down by one
-  assign shift = free_valid_i;
+  assign shift = free_valid_q;
   assign alloc_entry = alloc_id_q - head_q;
 
   always_comb begin
@@ -401,7 +405,7 @@ module ev_sb_core #(
       waw_mask_q  <= '0;
       war_mask_q  <= '0;
     end else begin
-      if (shift) head_q <= free_id_i + 1'b1;
+      if (shift) head_q <= free_id_q + 1'b1;
       for (int j = 0; j < NUM_IDS; j++) begin
         live_q[j] <= live_upd[j+shift];
         dst_valid_q[j] <= dst_valid_upd[j+shift];
@@ -442,6 +446,16 @@ module ev_sb_core #(
   always_comb begin
     keep = live_q & ~alloc_hit;
     keep[0] = keep[0] && !shift;
+  end
+
+  // The limit copies in ev_lsu, ev_perm and ev_red need a released ID to read
+  // zero from the cycle after its release, before the table has moved, so the
+  // release port also clears that ID's output registers. This is a decode and
+  // one gate in front of the flops.
+  logic [NUM_IDS-1:0] released;
+
+  always_comb begin
+    for (int i = 0; i < NUM_IDS; i++) released[i] = free_valid_i && (free_id_i == ID_W'(i));
   end
 
   for (genvar i = 0; i < NUM_IDS; i++) begin : g_consumer
@@ -487,8 +501,8 @@ module ev_sb_core #(
 
       // From age order to IDs
       for (int i = 0; i < NUM_IDS; i++) begin
-        src_lim_q[i] <= src_lim_next[ID_W'(i)-head_q];
-        dst_lim_q[i] <= dst_lim_next[ID_W'(i)-head_q];
+        src_lim_q[i] <= released[i] ? '0 : src_lim_next[ID_W'(i)-head_q];
+        dst_lim_q[i] <= released[i] ? '0 : dst_lim_next[ID_W'(i)-head_q];
       end
     end
   end
