@@ -66,6 +66,8 @@ and the synthesis of the unit have not yet been run on it. R84 records the
 removal of the segment buffer's dead close. A review of the lane's ports and
 of the gates of ``ev_top`` against the block budget, worked from a synthesis
 of the lane's register file alone, added R85 to R90, and R86 closes R45.
+A check of ``ev_sb``'s ports against the block budget, worked from the netlist
+of ``make -f syn/syn.mk synth-sb``, added R91 to R94.
 
 .. list-table::
    :header-rows: 1
@@ -1198,4 +1200,56 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
        write ready) and adds at most three levels. The shared write
        ports' row-to-ready path (R44) stays: the sender's row passes 170 to
        240 ps of the lane into its own ready.
+     - ``make synth`` budget check (not run on this design)
+   * - R91
+     - Every progress port (``rd_valid``, ``rd_id``, ``rd_count``, ``wr_valid``,
+       ``wr_id``, ``wr_count`` of the lane units, ``ld_prog``, ``st_prog``,
+       ``perm_prog`` and ``red_prog``) went through the compare with every
+       entry's ID, the front adders and the move of the table into the front
+       registers, 1,384 ps after the port for ``rd_id`` (``synth-sb``). These
+       were the largest group of failing ports in the whole design.
+     - major
+     - ``ev_sb_core`` registers the progress ports as they arrive, and the
+       table takes the reports from those registers. A front, and with it
+       every limit, rises one cycle later, so the one-row chaining distance
+       grows from two cycles to three, and to four behind the limit copies of
+       ``ev_lsu``, ``ev_perm`` and ``ev_red``.
+     - ``make -f dv/unit/sb/sb.mk test-sb`` (chaining distance four cycles in
+       the testbench's model units), ``sb_hazard_induction``,
+       ``sb_hazard_bmc``, ``make -f syn/syn.mk synth-sb`` budget check,
+       ``fma_loop_64``, ``chaining`` (not run on this design)
+   * - R92
+     - The registration (``alloc_valid``, ``alloc_id``, ``alloc_entry``) went
+       through the overlap compares with every entry into the masks, and
+       through the entry select into every field of the table, up to 843 ps
+       after the port for ``alloc_entry.dst.base`` (``synth-sb``).
+     - major
+     - ``ev_sb_core`` registers the registration as well. An ID's limits now
+       stay zero for two cycles after its ``alloc_valid`` instead of one, so
+       an instruction that waits for nothing starts one cycle later.
+     - ``make -f dv/unit/sb/sb.mk test-sb``, ``sb_hazard_induction``,
+       ``sb_hazard_bmc``, ``make -f syn/syn.mk synth-sb`` budget check
+   * - R93
+     - The release (``free_valid``) moves every entry of the table. It reached
+       the table's flops 444 ps after the port, and 537 ps in the synthesis
+       after R91 and R92, which failed the budget.
+     - major
+     - ``ev_sb_core`` registers the release too, so the table sees every event
+       one cycle late and in its own order. The limit copies of ``ev_lsu``,
+       ``ev_perm`` and ``ev_red`` need a released ID's limits to read zero from
+       the cycle after its release, so the release port also clears that ID's
+       limit registers, a decode and one gate in front of them
+       (``a_release_zero``). The release now reaches a flop 372 ps after the
+       port, registration 47 ps and progress 47 ps at most, and the budget
+       check of ``synth-sb`` passes on every port.
+     - ``make -f dv/unit/sb/sb.mk test-sb``, ``sb_hazard_induction``,
+       ``sb_hazard_bmc``, ``make -f syn/syn.mk synth-sb`` budget check
+   * - R94
+     - Two crossings of ``ev_sb`` failed in the whole design on the side of the
+       other unit. ``alloc_entry`` leaves ``ev_seq`` through the read of its
+       instruction queue (``iq_head.sb``). ``src_lim`` and ``dst_lim`` leave
+       flops in ``ev_sb`` and fail in the logic of the units that read them.
+     - minor
+     - none in ``ev_sb``. Every input of ``ev_sb`` now reaches only a register
+       (R91 to R93), so only the sender's half of ``alloc_entry`` is left.
      - ``make synth`` budget check (not run on this design)

@@ -177,15 +177,28 @@ v0 is a source like any other (``SRC_V0`` with ``RATE_WHOLE``), so a masked
 instruction starts when every older writer of v0 has finished writing it, and
 a younger writer of v0 waits until the masked instruction has been freed.
 
-The limits are registered, so a consumer's first row is read at least two
-cycles after its producer wrote it. That is the one-row chaining distance.
-``ev_perm`` and ``ev_red`` register the limits once more at their ports and
-gate their requests on the copies, so their distance is three cycles. A copy
-is never above the current limit, because an ID's limits only grow while it is
-live and read zero from its release until after its next registration.
-The limits of an ID that is not live read zero, and they stay zero in the
-cycle after its ``alloc_valid``, so a unit can never run ahead of its own
-registration.
+``ev_sb`` registers every input as it arrives (registration ``alloc_*``,
+release ``free_*`` and the progress ports), and its table takes them from
+those registers one cycle later. Behind these ports lie the compare of each
+reported ID with every entry, the front adders, the overlap compares of a
+registration with every entry and the move of every entry on a release, up to
+1.4 ns, while a unit may spend at most 500 ps between an input port and a
+flop. Because all of them are one cycle late, the table sees them in their own
+order, and a late registration or progress report can only hold a limit back.
+The limit copies of ``ev_lsu``, ``ev_perm`` and ``ev_red`` need a released ID
+to read zero from the cycle after its release, so the release port also
+clears that ID's limit registers directly, one cycle before the table moves.
+
+The limits are registered as well, so a consumer's first row is read at least
+three cycles after its producer reported it written: one cycle in the progress
+register, one in the fronts and one in the limit registers. That is the one-row
+chaining distance. ``ev_lsu``, ``ev_perm`` and ``ev_red`` register the limits
+once more at their ports and gate their requests on the copies, so their
+distance is four cycles. A copy is never above the current limit, because an
+ID's limits only grow while it is live and read zero from its release until
+after its next registration. The limits of an ID that is not live read zero,
+and they stay zero in the two cycles after its ``alloc_valid``, so a unit can
+never run ahead of its own registration.
 
 Inside ``ev_sb_core`` the live IDs are kept in age order. Entry 0 holds the
 oldest ID (``head``), and every entry moves down by one when the oldest is
