@@ -1,4 +1,6 @@
-// Assertions for ev_sb_core against a shadow model of the live IDs
+// Assertions for ev_sb_core against a shadow model of the live IDs. The bind
+// connects the inputs behind the core's port registers, so the shadow follows
+// the table.
 module ev_sb_chk #(
     parameter int unsigned NUM_IDS = 16,
     parameter int unsigned NUM_SRC = 4,
@@ -393,6 +395,11 @@ module ev_sb_chk #(
     end
   end
 
+  // The table sees a release one cycle after the port, and by then the
+  // released ID's limits already read zero
+  a_release_zero :
+  assert property (@(posedge clk_i) !rst_ni || !free_valid_i || lim_zero[free_id_i]);
+
 `ifndef FORMAL
   // Row-level hazard freedom for every consumer, producer and slot at once.
   // These are the proof's f_raw_row, f_waw_row and f_war_row over every
@@ -483,9 +490,11 @@ module ev_sb_chk #(
     assert property (@(posedge clk_i) !rst_ni || (live[i] && !fresh[i]) || lim_zero[i]);
 
     // With no event for SETTLE cycles the limits reach the bounds. This is a
-    // performance property, left to simulation.
+    // performance property, left to simulation. An ID that the table releases
+    // in this cycle was cleared from the release port already.
     a_settled_exact :
-    assert property (@(posedge clk_i) !rst_ni || !live[i] || quiet < 2'(SETTLE) || lim_exact[i]);
+    assert property (@(posedge clk_i) !rst_ni || !live[i] || quiet < 2'(SETTLE) ||
+                     (free_valid_i && free_id_i == ID_W'(i)) || lim_exact[i]);
   end
 `endif
 
@@ -620,24 +629,24 @@ bind ev_sb_core ev_sb_chk #(
 ) u_ev_sb_chk (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .alloc_valid_i    (alloc_valid_i),
-    .alloc_id_i       (alloc_id_i),
-    .alloc_dst_valid_i(alloc_dst_valid_i),
-    .alloc_dst_base_i (alloc_dst_base_i),
-    .alloc_dst_rows_i (alloc_dst_rows_i),
-    .alloc_src_valid_i(alloc_src_valid_i),
-    .alloc_src_base_i (alloc_src_base_i),
-    .alloc_src_rows_i (alloc_src_rows_i),
-    .alloc_src_rate_i (alloc_src_rate_i),
-    .alloc_steps_i    (alloc_steps_i),
-    .free_valid_i     (free_valid_i),
-    .free_id_i        (free_id_i),
-    .rd_valid_i       (rd_valid_i),
-    .rd_id_i          (rd_id_i),
-    .rd_count_i       (rd_count_i),
-    .wr_valid_i       (wr_valid_i),
-    .wr_id_i          (wr_id_i),
-    .wr_count_i       (wr_count_i),
+    .alloc_valid_i    (alloc_valid_q),
+    .alloc_id_i       (alloc_id_q),
+    .alloc_dst_valid_i(alloc_dst_valid_q),
+    .alloc_dst_base_i (alloc_dst_base_q),
+    .alloc_dst_rows_i (alloc_dst_rows_q),
+    .alloc_src_valid_i(alloc_src_valid_q),
+    .alloc_src_base_i (alloc_src_base_q),
+    .alloc_src_rows_i (alloc_src_rows_q),
+    .alloc_src_rate_i (alloc_src_rate_q),
+    .alloc_steps_i    (alloc_steps_q),
+    .free_valid_i     (free_valid_q),
+    .free_id_i        (free_id_q),
+    .rd_valid_i       (rd_valid_q),
+    .rd_id_i          (rd_id_q),
+    .rd_count_i       (rd_count_q),
+    .wr_valid_i       (wr_valid_q),
+    .wr_id_i          (wr_id_q),
+    .wr_count_i       (wr_count_q),
     .src_lim_o        (src_lim_o),
     .dst_lim_o        (dst_lim_o),
     .head_q           (head_q),
