@@ -2,7 +2,7 @@
 // order and leave on the response port as soon as they are known; a memory
 // record waits for its page check answer, which can pass straight through to
 // the port when the record is at the head, and a scalar-result record waits for
-// its value from ev_perm. In parallel, done reports mark IDs
+// its value from ev_perm. In parallel, registered done reports mark IDs
 // finished and collect their flags, and the oldest finished ID is retired,
 // freed in the scoreboard and its flags sent to the core.
 module ev_cmt
@@ -22,8 +22,6 @@ module ev_cmt
            ev_done_if.cmt                   st_done,
            ev_done_if.cmt                   perm_done,
            ev_done_if.cmt                   red_done,
-    input  logic                            seq_idle_i,
-    input  logic                            lsu_wr_busy_i,
     output logic                            resp_valid_o,
     input  logic                            resp_ready_i,
     output logic          [RESP_KIND_W-1:0] resp_kind_o,
@@ -44,6 +42,8 @@ module ev_cmt
   // queue, the unit queues and every in-flight ID
   localparam int unsigned MEM_CNT_W = $clog2(IQ_DEPTH + NUM_IDS + 1) + 1;
   localparam int unsigned NUM_DONE = NUM_UNIT_PORTS;
+  localparam int unsigned DONE_LD = 4;
+  localparam int unsigned DONE_ST = 5;
 
   // The page check answer fills in a pending memory record
   function automatic resp_entry_t with_answer(resp_entry_t entry, mem_ans_t answer);
@@ -80,8 +80,13 @@ module ev_cmt
     return (ptr == RQ_PTR_W'(RESPQ_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  assign resp_in.ready = rst_ni && (rq_count_q != RQ_CNT_W'(RESPQ_DEPTH));
-  assign resp_in.spare = rst_ni && (rq_count_q < RQ_CNT_W'(RESPQ_DEPTH - 1));
+  // Entry readies from registers, set from the count of the next cycle
+  logic [RQ_CNT_W-1:0] rq_count_next;
+  logic ready_q;
+  logic spare_q;
+
+  assign resp_in.ready = rst_ni && ready_q;
+  assign resp_in.spare = rst_ni && spare_q;
   assign push = resp_in.valid && resp_in.ready;
   assign push_mem = push && resp_in.entry.mem;
 
@@ -90,10 +95,11 @@ module ev_cmt
       resp_in.entry, ans.ans
   ) : resp_in.entry;
 
+  // The fields take the answer whenever the head is pending, and only the
+  // valid waits for ans.valid. The answer leaves ev_lsu from a register, and
+  // a delay pair of the block constraints covers this mux and the valid.
   assign head_pending = pend_q && (pend_idx_q == rq_head_q);
-  assign head_entry = (head_pending && ans.valid) ? with_answer(
-      rq_data[rq_head_q], ans.ans
-  ) : rq_data[rq_head_q];
+  assign head_entry = head_pending ? with_answer(rq_data[rq_head_q], ans.ans) : rq_data[rq_head_q];
 
   // Values arrive in program order, at most one per record in the queue, so a
   // queue as deep as the response queue never overflows
@@ -122,27 +128,33 @@ module ev_cmt
   );
 
   assign resp_valid_o = rst_ni && (rq_count_q != '0) && (!head_pending || ans.valid) &&
-      (!head_entry.val_pend || vq_valid);
+      (!rq_data[rq_head_q].val_pend || vq_valid);
   assign pop = resp_valid_o && resp_ready_i;
-  assign vq_pop = pop && head_entry.val_pend;
+  assign vq_pop = pop && rq_data[rq_head_q].val_pend;
 
   assign resp_kind_o = head_entry.kind;
-  assign resp_value_o = head_entry.val_pend ? vq_value : head_entry.value;
+  assign resp_value_o = rq_data[rq_head_q].val_pend ? vq_value : head_entry.value;
   assign resp_cause_o = head_entry.cause;
   assign resp_elem_o = head_entry.elem;
   assign resp_tval_o = head_entry.tval;
+
+  assign rq_count_next = rq_count_q + RQ_CNT_W'(push) - RQ_CNT_W'(pop);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rq_head_q  <= '0;
       rq_tail_q  <= '0;
       rq_count_q <= '0;
+      ready_q    <= 1'b1;
+      spare_q    <= 1'b1;
       pend_q     <= 1'b0;
       pend_idx_q <= '0;
     end else begin
       if (push) rq_tail_q <= rq_next(rq_tail_q);
       if (pop) rq_head_q <= rq_next(rq_head_q);
-      rq_count_q <= rq_count_q + RQ_CNT_W'(push) - RQ_CNT_W'(pop);
+      rq_count_q <= rq_count_next;
+      ready_q <= rq_count_next != RQ_CNT_W'(RESPQ_DEPTH);
+      spare_q <= rq_count_next < RQ_CNT_W'(RESPQ_DEPTH - 1);
       // entry may reopen in the cycle of the answer, so a new memory record
       // can enter while the older one takes its answer
       if (push_mem && (pend_q || !ans.valid)) begin
@@ -167,13 +179,14 @@ module ev_cmt
   logic [NUM_IDS-1:0] vxsat_acc_q;
   logic [ID_W-1:0] oldest_q;
 
-  logic [NUM_DONE-1:0] done_valid;
-  logic [NUM_DONE-1:0][ID_W-1:0] done_id;
-  logic [NUM_DONE-1:0] done_last;
-  logic [NUM_DONE-1:0][FFLAGS_W-1:0] done_fflags;
-  logic [NUM_DONE-1:0] done_vxsat;
+  // Done ports
+  logic [NUM_DONE-1:0] port_valid;
+  logic [NUM_DONE-1:0][ID_W-1:0] port_id;
+  logic [NUM_DONE-1:0] port_last;
+  logic [NUM_DONE-1:0][FFLAGS_W-1:0] port_fflags;
+  logic [NUM_DONE-1:0] port_vxsat;
 
-  assign done_valid = {
+  assign port_valid = {
     red_done.valid,
     perm_done.valid,
     st_done.valid,
@@ -183,7 +196,7 @@ module ev_cmt
     ialu_done.valid,
     fma_done.valid
   };
-  assign done_id = {
+  assign port_id = {
     red_done.id,
     perm_done.id,
     st_done.id,
@@ -193,7 +206,7 @@ module ev_cmt
     ialu_done.id,
     fma_done.id
   };
-  assign done_last = {
+  assign port_last = {
     red_done.last,
     perm_done.last,
     st_done.last,
@@ -203,7 +216,7 @@ module ev_cmt
     ialu_done.last,
     fma_done.last
   };
-  assign done_fflags = {
+  assign port_fflags = {
     red_done.fflags,
     perm_done.fflags,
     st_done.fflags,
@@ -213,7 +226,7 @@ module ev_cmt
     ialu_done.fflags,
     fma_done.fflags
   };
-  assign done_vxsat = {
+  assign port_vxsat = {
     red_done.vxsat,
     perm_done.vxsat,
     st_done.vxsat,
@@ -223,6 +236,29 @@ module ev_cmt
     ialu_done.vxsat,
     fma_done.vxsat
   };
+
+  // Done reports are registered at the ports, so a unit's done logic ends at
+  // our flops and the ID compares below start from them
+  logic [NUM_DONE-1:0] done_valid;
+  logic [NUM_DONE-1:0][ID_W-1:0] done_id;
+  logic [NUM_DONE-1:0] done_last;
+  logic [NUM_DONE-1:0][FFLAGS_W-1:0] done_fflags;
+  logic [NUM_DONE-1:0] done_vxsat;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      done_valid <= '0;
+    end else begin
+      done_valid <= port_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    done_id <= port_id;
+    done_last <= port_last;
+    done_fflags <= port_fflags;
+    done_vxsat <= port_vxsat;
+  end
 
   // Done reports per ID; units own disjoint IDs, but OR them all the same
   logic [NUM_IDS-1:0][FFLAGS_W-1:0] id_fflags;
@@ -244,8 +280,8 @@ module ev_cmt
     end
   end
 
-  // The oldest ID retires in the cycle its last done arrives and takes the
-  // flags of that cycle along
+  // The oldest ID retires in the cycle its registered last done arrives and
+  // takes the flags of that cycle along
   logic oldest_last;
   logic retire;
   logic live_after_retire;
@@ -264,8 +300,9 @@ module ev_cmt
   assign retire_vxsat = vxsat_acc_q[oldest_q] | id_vxsat[oldest_q];
   assign live_after_retire = |(live_q & ~(NUM_IDS'(retire) << oldest_q));
 
-  // The release leaves from a register, so ev_sb and the dispatcher see it one
-  // cycle after the last done. ev_sb moves its whole age table on a release and
+  // The release leaves from a register, so ev_sb and the dispatcher see it two
+  // cycles after the last done at the port. ev_sb moves its whole age table on
+  // a release and
   // has no room left for the done ports' compares in front of that.
   logic free_valid_q;
   logic [ID_W-1:0] free_id_q;
@@ -335,7 +372,8 @@ module ev_cmt
   logic [MEM_CNT_W-1:0] mem_count_q;
   logic [1:0] mem_finish;
 
-  assign mem_finish = 2'(ld_done.valid && ld_done.last) + 2'(st_done.valid && st_done.last);
+  assign mem_finish = 2'(done_valid[DONE_LD] && done_last[DONE_LD]) +
+      2'(done_valid[DONE_ST] && done_last[DONE_ST]);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -345,12 +383,14 @@ module ev_cmt
     end
   end
 
-  // a store is done once its data has left, its B responses may still be due
-  assign mem_busy_o = rst_ni && ((mem_count_q != '0) || push_mem || lsu_wr_busy_i);
+  // Both outputs come from registers only. ev_top adds the record entering
+  // now, the store B responses still due and the idle of the other units,
+  // which would otherwise run from an input port to an output port here.
+  assign mem_busy_o = rst_ni && (mem_count_q != '0);
 
   // drained waits out the flag updates of the last retirement, so a core that
   // reads fflags or vxsat in the first drained cycle already has them
-  assign drained_o = rst_ni && seq_idle_i && (live_q == '0) && (rq_count_q == '0) && !mem_busy_o &&
+  assign drained_o = rst_ni && (live_q == '0) && (rq_count_q == '0) && (mem_count_q == '0) &&
       !free_valid_q && !fflags_valid_q && !vxsat_valid_q;
 
 endmodule

@@ -13,6 +13,9 @@ module ev_cmt_chk
     input logic        [               ID_W-1:0] alloc_id_i,
     input logic                                  free_valid_i,
     input logic        [               ID_W-1:0] free_id_i,
+    input logic        [     NUM_UNIT_PORTS-1:0] port_valid_i,
+    input logic        [     NUM_UNIT_PORTS-1:0] port_last_i,
+    input logic        [NUM_UNIT_PORTS*ID_W-1:0] port_id_i,
     input logic        [     NUM_UNIT_PORTS-1:0] done_valid_i,
     input logic        [     NUM_UNIT_PORTS-1:0] done_last_i,
     input logic        [NUM_UNIT_PORTS*ID_W-1:0] done_id_i,
@@ -144,15 +147,6 @@ module ev_cmt_chk
     end
   end
 
-  // IDs whose last done arrives this cycle
-  logic [NUM_IDS-1:0] done_now;
-  always_comb begin
-    done_now = '0;
-    for (int u = 0; u < NUM_UNIT_PORTS; u++) begin
-      if (done_valid_i[u] && done_last_i[u]) done_now[done_id_i[u*ID_W+:ID_W]] = 1'b1;
-    end
-  end
-
   logic done_of_live;
   always_comb begin
     done_of_live = 1'b1;
@@ -205,6 +199,11 @@ module ev_cmt_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_ready_i |->
       sh_count < (SHADOW_W + 1)'(RESPQ_DEPTH));
 
+  // The registered ready loses no cycle of entry
+  a_ready_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sh_count < (SHADOW_W + 1)'(RESPQ_DEPTH) |->
+      push_ready_i);
+
   // A page check answer needs a pending memory record
   a_ans_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ans_valid_i |->
@@ -218,9 +217,28 @@ module ev_cmt_chk
   a_done_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_of_live);
 
+  // Done reports are taken one cycle after the port
+  a_done_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> done_valid_i == $past(
+      port_valid_i
+  ) && (done_last_i & done_valid_i) == $past(
+      port_last_i & port_valid_i
+  ));
+
+  a_done_id_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> done_id_i == $past(
+      port_id_i
+  ));
+
+  // The release leaves a register in the cycle after the retirement, so the
+  // registered last done is already in the shadow
   a_retire_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_i |->
-      live[free_id_i] && (done[free_id_i] || done_now[free_id_i]) && free_id_i == oldest);
+      live[free_id_i] && done[free_id_i] && free_id_i == oldest);
 
   a_fflags_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fflags_valid_i |-> fflags_i != '0);
@@ -248,6 +266,9 @@ bind ev_cmt ev_cmt_chk u_ev_cmt_chk (
     .alloc_id_i    (sb.alloc_id),
     .free_valid_i  (sb.free_valid),
     .free_id_i     (sb.free_id),
+    .port_valid_i  (port_valid),
+    .port_last_i   (port_last),
+    .port_id_i     (port_id),
     .done_valid_i  (done_valid),
     .done_last_i   (done_last),
     .done_id_i     (done_id),

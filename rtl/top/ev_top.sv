@@ -133,6 +133,8 @@ module ev_top
 
   logic seq_idle;
   logic lsu_wr_busy;
+  logic cmt_drained;
+  logic cmt_mem_busy;
 
   // Permutation unit
   ev_perm_if perm_instr ();
@@ -242,8 +244,6 @@ module ev_top
       .st_done       (st_done),
       .perm_done     (perm_done),
       .red_done      (red_done),
-      .seq_idle_i    (seq_idle && !perm_busy && !red_busy),
-      .lsu_wr_busy_i (lsu_wr_busy),
       .resp_valid_o  (resp_valid_o),
       .resp_ready_i  (resp_ready_i),
       .resp_kind_o   (resp_kind_o),
@@ -254,9 +254,19 @@ module ev_top
       .fflags_valid_o(fflags_valid_o),
       .fflags_o      (fflags_o),
       .vxsat_valid_o (vxsat_valid_o),
-      .drained_o     (drained_o),
-      .mem_busy_o    (mem_busy_o)
+      .drained_o     (cmt_drained),
+      .mem_busy_o    (cmt_mem_busy)
   );
+
+  // Status. ev_cmt reports only what its registers hold, so the memory record
+  // entering it now, the store B responses still due and the other units' busy
+  // are added here. Through ev_cmt they would run from an input port to an
+  // output port, which its port budget does not allow.
+  logic entry_mem;
+
+  assign entry_mem  = resp_push.valid && resp_push.ready && resp_push.entry.mem;
+  assign mem_busy_o = rst_ni && (cmt_mem_busy || entry_mem || lsu_wr_busy);
+  assign drained_o  = cmt_drained && seq_idle && !perm_busy && !red_busy && !mem_busy_o;
 
   // Lane fan-out: every lane takes the same micro-op, shared writes and shared reads.
   // The offered micro-op's ready is picked here from the AND of the lanes' registered

@@ -20,6 +20,8 @@ module ev_cmt_tb;
   logic vxsat_valid;
   logic drained;
   logic mem_busy;
+  logic cmt_drained;
+  logic cmt_mem_busy;
 
   ev_resp_if resp_in ();
   ev_ans_if ans ();
@@ -58,8 +60,6 @@ module ev_cmt_tb;
       .st_done       (st_done),
       .perm_done     (quiet_done[3]),
       .red_done      (quiet_done[4]),
-      .seq_idle_i    (seq_idle),
-      .lsu_wr_busy_i (1'b0),
       .resp_valid_o  (resp_valid),
       .resp_ready_i  (resp_ready),
       .resp_kind_o   (resp_kind),
@@ -70,9 +70,13 @@ module ev_cmt_tb;
       .fflags_valid_o(fflags_valid),
       .fflags_o      (fflags),
       .vxsat_valid_o (vxsat_valid),
-      .drained_o     (drained),
-      .mem_busy_o    (mem_busy)
+      .drained_o     (cmt_drained),
+      .mem_busy_o    (cmt_mem_busy)
   );
+
+  // The gates of ev_top behind the two status outputs, with no write pipe here
+  assign mem_busy = cmt_mem_busy || (resp_in.valid && resp_in.ready && resp_in.entry.mem);
+  assign drained  = cmt_drained && seq_idle && !mem_busy;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -201,6 +205,7 @@ module ev_cmt_tb;
     offer_valid = 1'b0;
     mem_outstanding = 0;
     mem_last_driven = 0;
+    mem_last_taken = 0;
   endtask
 
   // Checks on the outputs as they stand before this edge
@@ -285,10 +290,12 @@ module ev_cmt_tb;
   bit offer_valid;
   resp_entry_t offer_entry;
 
-  // Memory instructions the DUT should count as busy, and last dones of
-  // memory instructions driven in the cycle that just ended
+  // Memory instructions the DUT should count as busy, last dones of memory
+  // instructions driven in the cycle that just ended, and those of the cycle
+  // before, which the DUT has registered by now
   int mem_outstanding;
   int mem_last_driven;
+  int mem_last_taken;
 
   initial begin
     int seed;
@@ -498,7 +505,8 @@ module ev_cmt_tb;
                mem_outstanding);
       errors++;
     end
-    mem_outstanding += int'(resp_in.valid && resp_in.ready && resp_in.entry.mem) - mem_last_driven;
+    mem_outstanding += int'(resp_in.valid && resp_in.ready && resp_in.entry.mem) - mem_last_taken;
+    mem_last_taken  = mem_last_driven;
     mem_last_driven = 0;
 
     if (drained && (num_live != 0 || expect_q.size() != 0)) begin
