@@ -14,6 +14,11 @@
 #     "The micro-op valid feeds the lane's same-cycle pick, which the element
 #     rate needs. 200 ps of wire cover the lane's distance from ev_seq."}
 set ::port_pairs {
+  {ev_lsu ans.* 1000 ev_cmt ans.* 250 250
+    "The page check answer leaves ev_lsu from its answer register and passes
+    through ev_cmt to the response port in the same cycle, because a unit-stride
+    hit must be answered three cycles after acceptance. ev_cmt puts only the
+    head record's field mux and the response valid behind the port."}
 }
 
 # Row of a module's port, or nothing where the defaults apply
