@@ -1199,3 +1199,69 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
        ports' row-to-ready path (R44) stays: the sender's row passes 170 to
        240 ps of the lane into its own ready.
      - ``make synth`` budget check (not run on this design)
+   * - R101
+     - ``ev_cmt`` compared the eight done ports against every ID and the
+       oldest ID in the cycle they arrived, so the done outputs of the lanes,
+       the LSU, ``ev_perm`` and ``ev_red`` reached flops of ``ev_cmt`` only
+       through up to 519 ps of its logic. ``make synth`` found every done
+       output of ``ev_red`` over its budget by up to 843 ps, and in ``ev_cmt``
+       alone the ID of every done port missed its input budget.
+     - major
+     - The done ports are registered as they arrive (96 flops), and the ID
+       compares, the flag accumulators, the retirement and the memory count
+       work from those registers. An ID retires one cycle later than before
+       and is free in ``ev_sb`` two cycles after its last done at the port,
+       with its flag update in the same cycle. ``mem_busy_o`` and
+       ``drained_o`` follow one cycle later at the end of an instruction. No
+       response moves. ``a_done_registered`` and ``a_done_id_registered``
+       check the registers, and ``a_retire_done`` now asks for the last done
+       to be in before the release.
+     - ``make -f dv/unit/cmt/cmt.mk test-cmt``, ``make -f syn/syn.mk
+       synth-cmt`` budget check; top-level ``fma_loop_64`` not yet run on it
+   * - R102
+     - In ``make synth``, ``resp_in.ready`` of ``ev_cmt`` was short of its
+       required time by 284.6 ps. That time is set by the receiver.
+       ``ev_seq`` takes the ready into ``chk.valid``, which ``ev_lsu`` uses
+       at once to load its check stage, into ``issue_ready_o`` (through the
+       entry register's done and the room for the next record) and into the
+       enables of its entry register. Inside ``ev_cmt`` the ready was a
+       compare of the record count, 219 ps after a flop.
+     - minor
+     - ``ready`` and ``spare`` of the entry port leave registers loaded with
+       the record count of the next cycle, so entry loses no cycle
+       (``a_ready_room``). This does not lengthen the receiver's share. The
+       path from ``resp.ready`` through ``ev_seq`` stays open and needs a
+       change in ``ev_seq`` or a delay pair.
+     - ``make -f dv/unit/cmt/cmt.mk test-cmt``, ``make -f syn/syn.mk
+       synth-cmt`` budget check; ``make synth`` budget check not run on it
+   * - R103
+     - ``mem_busy_o`` and ``drained_o`` of ``ev_cmt`` were formed from the
+       record entering now, ``lsu_wr_busy_i`` and ``seq_idle_i``, paths from
+       an input port to an output port (R75) that arrived 300 ps past the
+       budget in ``ev_cmt`` alone. Registering them would let a scalar access
+       pass a store accepted in the cycle before, or show ``drained_o`` high
+       with an instruction in entry.
+     - major
+     - ``ev_cmt`` forms both from its own registers only. ``ev_top`` ORs in
+       the memory record entering ``ev_cmt`` and ``wr_busy_o`` of the write
+       pipe, and ANDs the idle of ``ev_seq``, ``ev_perm`` and ``ev_red``, so
+       both top-level outputs keep their cycle. The inputs ``seq_idle_i`` and
+       ``lsu_wr_busy_i`` are gone from ``ev_cmt``. The unit testbench models
+       the same gates.
+     - ``make -f dv/unit/cmt/cmt.mk test-cmt``, ``make lint``, ``make
+       elab-ev_cmt elab-top_nets``; top-level ``mem_busy`` not yet run on it
+   * - R104
+     - The page check answer for the record at the head passes through
+       ``ev_cmt`` to the response port in its own cycle, which the
+       three-cycle answer of a unit-stride hit needs (R1). With 500 ps
+       outside each port it arrived 323 ps late at the response outputs.
+     - minor
+     - The head record's fields take a pending answer without waiting for
+       ``ans.valid``, so a mux and the two gates of ``resp_valid_o`` are all
+       that ``ev_cmt`` puts behind the port. A delay pair in the block
+       constraints gives ``ans`` 250 ps from ``ev_lsu``'s answer register to
+       ``ev_cmt``, and the receivers 1,000 ps. The answer is still sent in the
+       cycle it arrives (``ans_head_same_cycle_seen`` in the unit testbench).
+     - ``make -f dv/unit/cmt/cmt.mk test-cmt``, ``make -f syn/syn.mk
+       synth-cmt`` budget check; top-level ``answer_latency`` not yet run on
+       it

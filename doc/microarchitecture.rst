@@ -728,7 +728,7 @@ R beats are in and its rows written. A store is done once all its data rows are
 read and its last beat has been formed, so its ID does not wait for the B
 responses, which take a full memory round trip. The store stays in the write
 pipe's table until its last B response, where it keeps ordering against younger
-loads and holds ``wr_busy_o``, which ``ev_cmt`` adds to ``mem_busy_o`` and so to
+loads and holds ``wr_busy_o``, which ``ev_top`` adds to ``mem_busy_o`` and so to
 ``drained_o``.
 
 LSU modules
@@ -935,11 +935,38 @@ Completion
 done from ``ev_done_if`` (the lanes, the read pipe, the write pipe), ORs the
 flags into a per-ID accumulator and retires done IDs in order, freeing them in
 ``ev_sb``. At retirement it emits the instruction's fflags and vxsat as a
-sticky update. The oldest ID retires in the cycle its last done arrives, and
-its release (``free_valid``, ``free_id``) leaves ``ev_cmt`` from a register in
-the next cycle, together with the flag update. ``ev_sb`` and the dispatcher
-see the ID free one cycle after the retirement, and ``drained_o`` waits for
-the release.
+sticky update. The eight done ports are registered as they arrive, so a unit's
+done logic ends at a flop of ``ev_cmt`` and the compares against every ID
+start from those flops. The oldest ID retires in the cycle after its last
+done report, and its release (``free_valid``, ``free_id``) leaves ``ev_cmt``
+from a register in the next cycle, together with the flag update. ``ev_sb``
+and the dispatcher therefore see the ID free two cycles after the last done
+at the port. For example, a vfmacc whose last done is at the port in cycle 10
+retires in cycle 11, and in cycle 12 its ID is free and its flags reach the
+core. The count of memory instructions behind ``mem_busy_o`` also takes the
+registered last done, so ``mem_busy_o`` and ``drained_o`` fall or rise one
+cycle later than they would on the port's done.
+
+The entry port's ``ready`` and ``spare`` leave registers that are loaded with
+the record count of the next cycle, so they lose no cycle of entry
+(``a_ready_room`` in ``ev_cmt_chk``). A page check answer for the record at
+the head still passes straight to the response port in its own cycle, which
+the three-cycle answer needs. The head record's fields take the answer
+whenever the head is pending, and only ``resp_valid_o`` waits for
+``ans.valid``, so a mux and the valid's two gates are all that ``ev_cmt`` puts
+behind the port. ``ev_lsu`` drives ``ans`` from its answer register, and a
+delay pair in the block constraints gives the answer 250 ps to reach
+``ev_cmt``.
+
+``mem_busy_o`` and ``drained_o`` of ``ev_cmt`` are formed from its own
+registers only: the memory instructions counted, the live IDs, the records
+queued and the last release and flag update. ``ev_top`` adds the terms that
+come from other units in the same cycle, so that none of them passes through
+``ev_cmt`` from an input to an output. ``mem_busy_o`` of ``ev_top`` is also
+high for a memory record entering ``ev_cmt`` and while the write pipe waits
+for B responses (``wr_busy_o``), and ``drained_o`` of ``ev_top`` needs in
+addition ``ev_seq``, ``ev_perm`` and ``ev_red`` idle and ``mem_busy_o`` low.
+Both top-level outputs thus keep the cycle they had before.
 
 ``ev_top_war_chk`` keeps, for every register row, the allocation number of the
 last instruction that wrote it (every lane unit, the divider, the read pipe,
