@@ -1258,7 +1258,9 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
      - minor
      - The head record's fields take a pending answer without waiting for
        ``ans.valid``, so a mux and the two gates of ``resp_valid_o`` are all
-       that ``ev_cmt`` puts behind the port. A delay pair in the block
+       that ``ev_cmt`` puts behind the port. An answered record's value is
+       the element index for every kind, which the core reads only for
+       RESP_TRIM, so the value no longer waits for a decode of the kind. A delay pair in the block
        constraints gives ``ans`` 250 ps from ``ev_lsu``'s answer register to
        ``ev_cmt``, and the receivers 1,000 ps. The answer is still sent in the
        cycle it arrives (``ans_head_same_cycle_seen`` in the unit testbench).

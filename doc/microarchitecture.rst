@@ -954,7 +954,9 @@ the head still passes straight to the response port in its own cycle, which
 the three-cycle answer needs. The head record's fields take the answer
 whenever the head is pending, and only ``resp_valid_o`` waits for
 ``ans.valid``, so a mux and the valid's two gates are all that ``ev_cmt`` puts
-behind the port. ``ev_lsu`` drives ``ans`` from its answer register, and a
+behind the port. An answered record's value is the answer's element index
+for every kind. The core reads it only for RESP_TRIM, as the new vl, and the
+value needs no decode of the kind. ``ev_lsu`` drives ``ans`` from its answer register, and a
 delay pair in the block constraints gives the answer 250 ps to reach
 ``ev_cmt``.
 

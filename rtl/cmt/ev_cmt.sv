@@ -45,7 +45,9 @@ module ev_cmt
   localparam int unsigned DONE_LD = 4;
   localparam int unsigned DONE_ST = 5;
 
-  // The page check answer fills in a pending memory record
+  // The page check answer fills in a pending memory record. The value takes
+  // the element index for every kind, though the core reads it only for
+  // RESP_TRIM, so the value sent does not wait for a decode of the kind.
   function automatic resp_entry_t with_answer(resp_entry_t entry, mem_ans_t answer);
     resp_entry_t result;
     result = entry;
@@ -53,7 +55,7 @@ module ev_cmt
     result.cause = answer.cause;
     result.elem = answer.elem;
     result.tval = answer.vaddr;
-    if (answer.kind == RESP_TRIM) result.value = XLEN'(answer.elem);
+    result.value = XLEN'(answer.elem);
     result.mem = 1'b0;
     return result;
   endfunction
@@ -70,7 +72,7 @@ module ev_cmt
   logic pop;
   logic push_mem;
   logic head_pending;
-  // The mem and val_pend flags of the head record are not sent to the core
+  // The head record's value, mem and val_pend fields are not sent as they are
   // verilator lint_off UNUSEDSIGNAL
   resp_entry_t head_entry;
   // verilator lint_on UNUSEDSIGNAL
@@ -132,8 +134,19 @@ module ev_cmt
   assign pop = resp_valid_o && resp_ready_i;
   assign vq_pop = pop && rq_data[rq_head_q].val_pend;
 
+  // Value select, one-hot, so the answer's element passes a single AND-OR
+  logic value_from_vq;
+  logic value_from_ans;
+  logic value_from_queue;
+
+  assign value_from_vq = rq_data[rq_head_q].val_pend;
+  assign value_from_ans = head_pending && !value_from_vq;
+  assign value_from_queue = !head_pending && !value_from_vq;
+
   assign resp_kind_o = head_entry.kind;
-  assign resp_value_o = rq_data[rq_head_q].val_pend ? vq_value : head_entry.value;
+  assign resp_value_o = ({XLEN{value_from_vq}} & vq_value) |
+      ({XLEN{value_from_ans}} & XLEN'(ans.ans.elem)) |
+      ({XLEN{value_from_queue}} & rq_data[rq_head_q].value);
   assign resp_cause_o = head_entry.cause;
   assign resp_elem_o = head_entry.elem;
   assign resp_tval_o = head_entry.tval;

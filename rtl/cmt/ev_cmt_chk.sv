@@ -60,7 +60,7 @@ module ev_cmt_chk
     result.cause = answer.cause;
     result.elem = answer.elem;
     result.tval = answer.vaddr;
-    if (answer.kind == RESP_TRIM) result.value = XLEN'(answer.elem);
+    result.value = XLEN'(answer.elem);
     result.mem = 1'b0;
     return result;
   endfunction

@@ -158,8 +158,8 @@ module ev_cmt_tb;
     entry.cause = answer.cause;
     entry.elem  = answer.elem;
     entry.tval  = answer.vaddr;
-    if (answer.kind == RESP_TRIM) entry.value = XLEN'(answer.elem);
-    entry.mem = 1'b0;
+    entry.value = XLEN'(answer.elem);
+    entry.mem   = 1'b0;
     return entry;
   endfunction
 
