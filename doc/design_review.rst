@@ -1264,6 +1264,9 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
        constraints gives ``ans`` 250 ps from ``ev_lsu``'s answer register to
        ``ev_cmt``, and the receivers 1,000 ps. The answer is still sent in the
        cycle it arrives (``ans_head_same_cycle_seen`` in the unit testbench).
+       The response outputs now arrive at 478 ps at worst, 22 ps inside the
+       budget (``make -f syn/syn.mk synth-cmt``), and every port of
+       ``ev_cmt`` alone keeps to its budget.
      - ``make -f dv/unit/cmt/cmt.mk test-cmt``, ``make -f syn/syn.mk
        synth-cmt`` budget check; top-level ``answer_latency`` not yet run on
        it
