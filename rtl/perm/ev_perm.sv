@@ -2,7 +2,8 @@
 // local row buffers, and the mask writer merges mask results, its own and
 // those of the lane compares, into their destination rows. Both share one VRF
 // read port and one write port to the four lanes; the mask writer goes first
-// on both, because the lane units cannot hold back their mask bits. Each lane
+// on both, because the lane units cannot hold back their mask bits. Both ports
+// leave from registers. Each lane
 // compare unit owns a job queue, and ev_seq issues a compare step that hands
 // over a row only with a credit, which comes back when the row leaves its queue.
 module ev_perm
@@ -172,29 +173,63 @@ module ev_perm
   logic [ROW_IDX_W-1:0] mwr_wr_row;
   logic [ROW_W-1:0] mwr_wr_data;
   logic [ROW_BYTES-1:0] mwr_wr_be;
+  logic mwr_wr_last;
   logic eng_wr_valid;
   logic [ID_W-1:0] eng_wr_id;
   logic [ROW_IDX_W-1:0] eng_wr_row;
   logic [ROW_W-1:0] eng_wr_data;
   logic [ROW_BYTES-1:0] eng_wr_be;
+  logic [STEP_CNT_W-1:0] eng_wr_count;
 
-  logic mwr_wr_sel;
-  logic eng_wr_hold_q;
+  wr_entry_t mwr_entry;
+  wr_entry_t eng_entry;
+  logic wr_space;
+  logic wr_taken;
+  logic taken_mask_wr;
+  logic taken_last;
+  logic [STEP_CNT_W-1:0] taken_count;
+  logic [ID_W-1:0] taken_id;
+  logic port_mask_rows;
+  logic port_eng_rows;
+  logic port_busy;
 
-  // The mask writer goes first, but an engine row already on the port stays there until taken,
-  // because a request must not change while it waits
-  assign mwr_wr_sel = mwr_wr_valid && !eng_wr_hold_q;
+  // A mask row counts its own row of the mask register, which only the checker looks at
+  assign mwr_entry = '{
+          mask_wr: 1'b1,
+          last: mwr_wr_last,
+          count: STEP_CNT_W'(mwr_wr_row[0]) + 1'b1,
+          id: mwr_wr_id,
+          row: mwr_wr_row,
+          data: mwr_wr_data,
+          be: mwr_wr_be
+      };
+  assign eng_entry = '{
+          mask_wr: 1'b0,
+          last: 1'b0,
+          count: eng_wr_count,
+          id: eng_wr_id,
+          row: eng_wr_row,
+          data: eng_wr_data,
+          be: eng_wr_be
+      };
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) eng_wr_hold_q <= 1'b0;
-    else eng_wr_hold_q <= eng_wr_valid && !mwr_wr_sel && !vrf_wr.ready;
-  end
-
-  assign vrf_wr.valid = rst_ni && (mwr_wr_valid || eng_wr_valid);
-  assign vrf_wr.id = mwr_wr_sel ? mwr_wr_id : eng_wr_id;
-  assign vrf_wr.row = mwr_wr_sel ? mwr_wr_row : eng_wr_row;
-  assign vrf_wr.data = mwr_wr_sel ? mwr_wr_data : eng_wr_data;
-  assign vrf_wr.be = mwr_wr_sel ? mwr_wr_be : eng_wr_be;
+  // The mask writer goes first. The port register holds a row until it is taken.
+  ev_perm_wr_port u_wr_port (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_valid_i   (mwr_wr_valid || eng_wr_valid),
+      .push_ready_o   (wr_space),
+      .push_i         (mwr_wr_valid ? mwr_entry : eng_entry),
+      .vrf_wr         (vrf_wr),
+      .taken_o        (wr_taken),
+      .taken_mask_wr_o(taken_mask_wr),
+      .taken_last_o   (taken_last),
+      .taken_count_o  (taken_count),
+      .taken_id_o     (taken_id),
+      .mask_rows_o    (port_mask_rows),
+      .eng_rows_o     (port_eng_rows),
+      .busy_o         (port_busy)
+  );
 
   // Mask writer
   logic mwr_report;
@@ -216,11 +251,15 @@ module ev_perm
       .rsp_valid_i   (vrf_rd.resp_valid && rsp_tag.mask_wr),
       .rsp_data_i    (vrf_rd.resp_data),
       .wr_valid_o    (mwr_wr_valid),
-      .wr_grant_i    (vrf_wr.ready && mwr_wr_sel),
+      .wr_grant_i    (wr_space),
       .wr_id_o       (mwr_wr_id),
       .wr_row_o      (mwr_wr_row),
       .wr_data_o     (mwr_wr_data),
       .wr_be_o       (mwr_wr_be),
+      .wr_last_o     (mwr_wr_last),
+      .port_rows_i   (port_mask_rows),
+      .taken_last_i  (wr_taken && taken_mask_wr && taken_last),
+      .taken_id_i    (taken_id),
       .report_valid_o(mwr_report),
       .report_id_o   (mwr_report_id),
       .busy_o        (mwr_busy)
@@ -254,11 +293,15 @@ module ev_perm
       .rsp_tag_i        (rsp_tag),
       .rsp_data_i       (vrf_rd.resp_data),
       .wr_valid_o       (eng_wr_valid),
-      .wr_grant_i       (vrf_wr.ready && !mwr_wr_sel),
+      .wr_grant_i       (wr_space && !mwr_wr_valid),
       .wr_id_o          (eng_wr_id),
       .wr_row_o         (eng_wr_row),
       .wr_data_o        (eng_wr_data),
       .wr_be_o          (eng_wr_be),
+      .wr_count_o       (eng_wr_count),
+      .port_rows_i      (port_eng_rows),
+      .taken_i          (wr_taken && !taken_mask_wr),
+      .taken_count_i    (taken_count),
       .job_valid_o      (job_valid[JOB_ENG]),
       .job_ready_i      (job_ready[JOB_ENG]),
       .job_o            (job[JOB_ENG]),
@@ -323,6 +366,6 @@ module ev_perm
   assign done.fflags = '0;
   assign done.vxsat = 1'b0;
 
-  assign busy_o = eng_busy || mwr_busy || rsp_tag_valid;
+  assign busy_o = eng_busy || mwr_busy || rsp_tag_valid || port_busy;
 
 endmodule

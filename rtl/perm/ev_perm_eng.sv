@@ -28,13 +28,19 @@ module ev_perm_eng
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [    ROW_W-1:0] rsp_data_i,
 
-    // destination writes
-    output logic                 wr_valid_o,
-    input  logic                 wr_grant_i,
-    output logic [     ID_W-1:0] wr_id_o,
-    output logic [ROW_IDX_W-1:0] wr_row_o,
-    output logic [    ROW_W-1:0] wr_data_o,
-    output logic [ROW_BYTES-1:0] wr_be_o,
+    // destination writes; wr_count_o rows are written once this row is.
+    // port_rows_i is high while a row of ours waits in the port register, and
+    // taken_i when one leaves it with taken_count_i.
+    output logic                  wr_valid_o,
+    input  logic                  wr_grant_i,
+    output logic [      ID_W-1:0] wr_id_o,
+    output logic [ ROW_IDX_W-1:0] wr_row_o,
+    output logic [     ROW_W-1:0] wr_data_o,
+    output logic [ ROW_BYTES-1:0] wr_be_o,
+    output logic [STEP_CNT_W-1:0] wr_count_o,
+    input  logic                  port_rows_i,
+    input  logic                  taken_i,
+    input  logic [STEP_CNT_W-1:0] taken_count_i,
 
     // mask rows for the mask writer
     output logic      job_valid_o,
@@ -279,7 +285,8 @@ module ev_perm_eng
       .done_o     (cmp_done)
   );
 
-  // Write register; a row without enabled bytes only counts as progress
+  // Write register. A row without enabled bytes only counts as progress, so it
+  // leaves once no row of ours waits in the port register.
   logic w_valid_q;
   logic [STEP_W-1:0] w_row_q;
   logic [ROW_W-1:0] w_data_q;
@@ -295,7 +302,8 @@ module ev_perm_eng
   assign wr_row_o = w_abs_row;
   assign wr_data_o = w_data_q;
   assign wr_be_o = w_be_q;
-  assign w_leave = w_valid_q && ((w_be_q == '0) || (wr_valid_o && wr_grant_i));
+  assign wr_count_o = STEP_CNT_W'(w_row_q) + 1'b1;
+  assign w_leave = w_valid_q && (((w_be_q == '0) && !port_rows_i) || (wr_valid_o && wr_grant_i));
   assign w_free = !w_valid_q || w_leave;
   assign w_load = (state_q == ST_ROWS && rows_valid && w_free) ||
       (state_q == ST_CMP && cmp_valid && w_free);
@@ -318,8 +326,10 @@ module ev_perm_eng
     end
   end
 
-  // Write progress, sent when the mask writer leaves the port free; a newer
-  // count replaces one not yet sent
+  // Write progress, sent when the mask writer leaves the report ports free; a
+  // newer count replaces one not yet sent. A written row counts when it leaves
+  // the port register and a row without enabled bytes when it leaves the write
+  // register, which never happen together.
   logic wr_pend_q;
   logic [STEP_CNT_W-1:0] wr_count_q;
   logic final_report;
@@ -333,9 +343,12 @@ module ev_perm_eng
     if (!rst_ni) begin
       wr_pend_q  <= 1'b0;
       wr_count_q <= '0;
-    end else if (w_leave) begin
+    end else if (taken_i) begin
       wr_pend_q  <= 1'b1;
-      wr_count_q <= STEP_CNT_W'(w_row_q) + 1'b1;
+      wr_count_q <= taken_count_i;
+    end else if (w_leave && (w_be_q == '0)) begin
+      wr_pend_q  <= 1'b1;
+      wr_count_q <= wr_count_o;
     end else if (wr_report_o || final_report) begin
       wr_pend_q <= 1'b0;
     end
@@ -521,7 +534,7 @@ module ev_perm_eng
         end
         ST_ROWS:  if (rows_done && !w_valid_q) state_q <= ST_DRAIN;
         ST_CMP:   if (cmp_done && !w_valid_q) state_q <= ST_DRAIN;
-        ST_DRAIN: if (!wr_pend_q) state_q <= ST_DONE;
+        ST_DRAIN: if (!wr_pend_q && !port_rows_i) state_q <= ST_DONE;
         ST_DONE:  if (report_grant_i) state_q <= ST_IDLE;
         ST_MASK: begin
           first_q <= any_hit ? first_hit : EIDX_W'(MASK_BITS);

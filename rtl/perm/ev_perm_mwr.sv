@@ -3,7 +3,8 @@
 // queue. A row whose destination the scoreboard allows reads the old row,
 // merges its enabled bits into it and writes it back. Reads are pipelined, so
 // a row per cycle goes through when the ports allow, and the last row of an
-// instruction reports its write progress and done.
+// instruction reports its write progress and done once it has left the write
+// port register.
 module ev_perm_mwr
   import ev_pkg::*;
   import ev_perm_pkg::*;
@@ -26,13 +27,19 @@ module ev_perm_mwr
     input  logic                 rsp_valid_i,
     input  logic [    ROW_W-1:0] rsp_data_i,
 
-    // write port, granted ahead of the row pipelines
+    // write port, granted ahead of the row pipelines; port_rows_i is high while
+    // a row of the mask writer waits in the port register, and taken_last_i
+    // when the last row of an instruction leaves it
     output logic                 wr_valid_o,
     input  logic                 wr_grant_i,
     output logic [     ID_W-1:0] wr_id_o,
     output logic [ROW_IDX_W-1:0] wr_row_o,
     output logic [    ROW_W-1:0] wr_data_o,
     output logic [ROW_BYTES-1:0] wr_be_o,
+    output logic                 wr_last_o,
+    input  logic                 port_rows_i,
+    input  logic                 taken_last_i,
+    input  logic [     ID_W-1:0] taken_id_i,
 
     // progress and done of a finished mask instruction
     output logic            report_valid_o,
@@ -118,9 +125,12 @@ module ev_perm_mwr
 
   assign job_pop_o = pop;
 
-  // Write of the oldest merged row; a row without enabled bits is dropped
+  // Write of the oldest merged row. A row without enabled bits is dropped once
+  // no row of ours waits in the port register, so that a last row reports only
+  // after the rows ahead of it are written.
   mask_job_t out;
   logic out_ready;
+  logic out_drop;
   logic out_pop;
 
   assign out = flight_q[fl_head_q];
@@ -130,7 +140,9 @@ module ev_perm_mwr
   assign wr_row_o = out.row;
   assign wr_data_o = out.bits;
   assign wr_be_o = bits_be(out.en);
-  assign out_pop = out_ready && ((out.en == '0) || wr_grant_i);
+  assign wr_last_o = out.last;
+  assign out_drop = out_ready && (out.en == '0) && !port_rows_i;
+  assign out_pop = out_drop || (wr_valid_o && wr_grant_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -164,14 +176,16 @@ module ev_perm_mwr
     end
   end
 
-  // Report one cycle after the last row has gone
+  // Report one cycle after the last row has left the port register or has been
+  // dropped. Both never happen together, because a row is dropped only while
+  // the port register holds none of ours.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       report_valid_o <= 1'b0;
       report_id_o <= '0;
     end else begin
-      report_valid_o <= out_pop && out.last;
-      report_id_o <= out.id;
+      report_valid_o <= taken_last_i || (out_drop && out.last);
+      report_id_o <= taken_last_i ? taken_id_i : out.id;
     end
   end
 

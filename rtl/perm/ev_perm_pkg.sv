@@ -61,6 +61,19 @@ package ev_perm_pkg;
     logic                 last;
   } mask_job_t;
 
+  // One row on its way to the write port. A mask writer row marks the last row
+  // of its instruction, and an engine row carries the rows of its instruction
+  // that are written once it is.
+  typedef struct packed {
+    logic                  mask_wr;
+    logic                  last;
+    logic [STEP_CNT_W-1:0] count;
+    logic [ID_W-1:0]       id;
+    logic [ROW_IDX_W-1:0]  row;
+    logic [ROW_W-1:0]      data;
+    logic [ROW_BYTES-1:0]  be;
+  } wr_entry_t;
+
   // Registers of a group at LMUL, one for the fractional settings
   function automatic logic [4:0] group_regs(vlmul_e lmul);
     if (lmul[2]) return 5'd1;
