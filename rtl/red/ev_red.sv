@@ -209,9 +209,24 @@ module ev_red
     row_active = row_in_vl & (cur_q.vm ? '1 : row_mask_bits);
   end
 
+  // Active bits in the order of the lane words, so that each lane's bits leave
+  // from their own flops
+  logic [NUM_LANES-1:0][LANE_BYTES-1:0] lane_active;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      unique case (cur_q.sew)
+        SEW_8:   lane_active[l] = row_active[l*8+:8];
+        SEW_16:  lane_active[l] = LANE_BYTES'(row_active[l*4+:4]);
+        SEW_32:  lane_active[l] = LANE_BYTES'(row_active[l*2+:2]);
+        default: lane_active[l] = LANE_BYTES'(row_active[l]);
+      endcase
+    end
+  end
+
   logic row_valid_q;
   logic [ROW_W-1:0] row_data_q;
-  logic [MAX_ROW_ELEMS-1:0] row_active_q;
+  logic [NUM_LANES-1:0][LANE_BYTES-1:0] row_active_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -226,7 +241,7 @@ module ev_red
       row_valid_q <= rsp_vs2 && lane_tree;
       if (rsp_vs2 && lane_tree) begin
         row_data_q   <= vrf_rd.resp_data;
-        row_active_q <= row_active;
+        row_active_q <= lane_active;
       end
     end
   end
@@ -248,15 +263,7 @@ module ev_red
     assign lanes[l].rows_log = rows_log;
     assign lanes[l].row_valid = row_valid_q;
     assign lanes[l].row_word = row_data_q[l*LANE_W+:LANE_W];
-
-    always_comb begin
-      unique case (cur_q.sew)
-        SEW_8:   lanes[l].row_active = row_active_q[l*8+:8];
-        SEW_16:  lanes[l].row_active = LANE_BYTES'(row_active_q[l*4+:4]);
-        SEW_32:  lanes[l].row_active = LANE_BYTES'(row_active_q[l*2+:2]);
-        default: lanes[l].row_active = LANE_BYTES'(row_active_q[l]);
-      endcase
-    end
+    assign lanes[l].row_active = row_active_q[l];
 
     assign row_taken[l] = lanes[l].row_taken;
     assign lane_res_fflags[l] = lanes[l].res_valid ? lanes[l].res_fflags : '0;
@@ -376,21 +383,33 @@ module ev_red
       .fflags_o      (sum_fflags)
   );
 
-  // Result and its write into element 0 of vd
+  // Result and its write into element 0 of vd. The valid and the byte enables
+  // leave from registers, so the write is offered one cycle after dst_lim
+  // allows it. The offer then holds, because the limit of a live ID only grows.
   logic [LANE_W-1:0] result_q;
   logic [FFLAGS_W-1:0] fflags_q;
   logic [LANE_BYTES-1:0] res_be;
+  logic [LANE_BYTES-1:0] wr_be_q;
   logic dst_open;
+  logic wr_valid_q;
   logic wr_fire;
 
-  assign res_be = LANE_BYTES'((9'd1 << (4'd1 << esize)) - 9'd1);
+  assign res_be   = LANE_BYTES'((9'd1 << (4'd1 << esize)) - 9'd1);
   assign dst_open = ROW_LIM_W'({cur_q.vd, 1'b0}) < dst_lim_q[cur_q.id];
 
-  assign vrf_wr.valid = rst_ni && state_q == RED_WRITE && dst_open;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= state_q == RED_WRITE && dst_open && !wr_fire;
+    end
+  end
+
+  assign vrf_wr.valid = rst_ni && wr_valid_q;
   assign vrf_wr.id = cur_q.id;
   assign vrf_wr.row = {cur_q.vd, 1'b0};
   assign vrf_wr.data = {NUM_LANES{result_q}};
-  assign vrf_wr.be = ROW_BYTES'(res_be);
+  assign vrf_wr.be = ROW_BYTES'(wr_be_q);
   assign wr_fire = vrf_wr.valid && vrf_wr.ready;
 
   // Sequence
@@ -403,6 +422,7 @@ module ev_red
       req_cnt_q <= '0;
       rsp_cnt_q <= '0;
       result_q <= '0;
+      wr_be_q <= '0;
       fflags_q <= '0;
     end else begin
       if (rd_fire) req_cnt_q <= req_cnt_q + READ_CNT_W'(1);
@@ -430,6 +450,7 @@ module ev_red
         RED_RUN: begin
           if (int_valid || sum_valid) begin
             result_q <= sum_valid ? sum_result : int_result;
+            wr_be_q  <= res_be;
             fflags_q <= fflags_q | (sum_valid ? sum_fflags : int_fflags);
             state_q  <= (cur_q.vl == '0) ? RED_DONE : RED_WRITE;
           end
