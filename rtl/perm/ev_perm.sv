@@ -146,7 +146,22 @@ module ev_perm
   );
 
   assign vrf_rd.req_valid = rst_ni && rd_out_valid;
-  assign vrf_rd.req_id = rd_out.id;
+
+  // Responses are registered at the port and used one cycle later, because the
+  // valid would otherwise fan out to the write enables of every buffer row
+  logic rsp_valid_q;
+  logic [ROW_W-1:0] rsp_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) rsp_valid_q <= 1'b0;
+    else rsp_valid_q <= vrf_rd.resp_valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_data_q <= vrf_rd.resp_data;
+  end
+
+  assign vrf_rd.req_id  = rd_out.id;
   assign vrf_rd.req_row = rd_out.row;
 
   ev_fifo #(
@@ -160,7 +175,7 @@ module ev_perm
       .push_ready_o(rd_slot),
       .push_data_i (rd_tag),
       .pop_valid_o (rsp_tag_valid),
-      .pop_ready_i (vrf_rd.resp_valid),
+      .pop_ready_i (rsp_valid_q),
       .pop_data_o  (rsp_tag),
       /* verilator lint_off PINCONNECTEMPTY */
       .count_o     ()
@@ -248,8 +263,8 @@ module ev_perm
       .rd_grant_i    (mwr_rd_grant),
       .rd_id_o       (mwr_rd_id),
       .rd_row_o      (mwr_rd_row),
-      .rsp_valid_i   (vrf_rd.resp_valid && rsp_tag.mask_wr),
-      .rsp_data_i    (vrf_rd.resp_data),
+      .rsp_valid_i   (rsp_valid_q && rsp_tag.mask_wr),
+      .rsp_data_i    (rsp_data_q),
       .wr_valid_o    (mwr_wr_valid),
       .wr_grant_i    (wr_space),
       .wr_id_o       (mwr_wr_id),
@@ -289,9 +304,9 @@ module ev_perm
       .rd_id_o          (eng_rd_id),
       .rd_row_o         (eng_rd_row),
       .rd_tag_o         (eng_rd_tag),
-      .rsp_valid_i      (vrf_rd.resp_valid && !rsp_tag.mask_wr),
+      .rsp_valid_i      (rsp_valid_q && !rsp_tag.mask_wr),
       .rsp_tag_i        (rsp_tag),
-      .rsp_data_i       (vrf_rd.resp_data),
+      .rsp_data_i       (rsp_data_q),
       .wr_valid_o       (eng_wr_valid),
       .wr_grant_i       (wr_space && !mwr_wr_valid),
       .wr_id_o          (eng_wr_id),

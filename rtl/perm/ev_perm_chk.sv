@@ -98,7 +98,7 @@ bind ev_perm ev_perm_chk u_ev_perm_chk (
     .cvt_mask_valid_i (u_cvt_masm.beat_valid_q),
     .cvt_mask_last_i  (u_cvt_masm.beat_last_q),
     .cvt_move_on_i    (u_cvt_masm.move_on),
-    .rsp_valid_i      (vrf_rd.resp_valid),
+    .rsp_valid_i      (rsp_valid_q),
     .rsp_tag_valid_i  (rsp_tag_valid),
     .val_valid_i      (val.valid),
     .done_valid_i     (done.valid),
