@@ -66,6 +66,9 @@ and the synthesis of the unit have not yet been run on it. R84 records the
 removal of the segment buffer's dead close. A review of the lane's ports and
 of the gates of ``ev_top`` against the block budget, worked from a synthesis
 of the lane's register file alone, added R85 to R90, and R86 closes R45.
+The unit-alone budget checks of ``make synth-perm`` and ``make synth-red``
+added R111 to R113, which move the write ports of ``ev_perm`` and ``ev_red``
+and the read responses of ``ev_perm`` behind registers.
 
 .. list-table::
    :header-rows: 1
@@ -1199,3 +1202,47 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
        ports' row-to-ready path (R44) stays: the sender's row passes 170 to
        240 ps of the lane into its own ready.
      - ``make synth`` budget check (not run on this design)
+   * - R111
+     - ``ev_perm``'s write port (``perm_wr``) came from the mask writer's
+       oldest row in flight, the OR of its 256 bit enables and the select
+       between the mask writer and the engine, so its valid reached the lanes
+       at 1,158 ps in the whole-design synthesis. The lanes' ready in turn
+       ran into the engine's write register and the row pipeline.
+     - major
+     - The chosen row goes into a port register with a skid register behind
+       it (``ev_perm_wr_port``), and these drive ``perm_wr`` directly. The
+       lanes' ready loads only the two registers. A row counts as written
+       when the port register is taken, so write progress, the done of a mask
+       instruction and the end of an engine instruction come one cycle later.
+       A row without enabled bits waits until no row of its own source is in
+       the port. ``a_wr_prog_after_write`` checks that no progress counts a
+       held row. In ``make synth-perm`` every output of ``ev_perm`` now
+       arrives by 353.6 ps (the write port at 108.5 ps).
+     - ``make -f dv/unit/perm/perm.mk test-perm``, ``make synth-perm``,
+       ``make lint``; top-level ``vrgather_rate`` and ``perm`` not yet run
+       on it
+   * - R112
+     - The read response valid of ``ev_perm`` (``perm_rd.resp_valid``)
+       reached the write enables of every buffer row through the tag queue in
+       482.4 ps, 17.6 ps inside the input budget (``make synth-perm``).
+     - minor
+     - The response is registered at the port and routed one cycle later.
+       Every read of ``ev_perm`` takes one cycle more, and eight
+       back-to-back ``vrgather.vv`` at LMUL 8 go at 1.04 elements per cycle
+       instead of 1.06 (the target is 0.75).
+     - ``make -f dv/unit/perm/perm.mk test-perm``, ``make synth-perm``;
+       top-level ``vrgather_rate`` not yet run on it
+   * - R113
+     - In ``make synth-red`` the write valid of ``ev_red`` arrived at
+       900.7 ps (its compare of vd with the copy of ``dst_lim``), the lanes'
+       active bits at 552.9 ps (a select by SEW behind their register) and
+       the write byte enables at 501.7 ps.
+     - major
+     - The write valid is registered and the byte enables are registered
+       with the result, so the write is offered one cycle after the limit
+       allows it and then holds, because the limit of a live ID only grows.
+       The active bits are sorted by lane before their register. Every
+       latency to the write offer grows by one cycle, and the ordered sums of
+       ``test-red`` now take at most five cycles per active element plus 5.
+     - ``make -f dv/unit/red/red.mk test-red``, ``make synth-red``,
+       ``make lint``; top-level ``red_chain`` not yet run on it

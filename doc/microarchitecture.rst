@@ -1278,12 +1278,28 @@ prefix count, the second appends them to a two-row accumulator at the current
 fill and sends the lower row out when it is full. After the last source row the
 partly filled row goes out with enables for its packed elements only.
 
-The write register sends a row only when ``dst_lim`` allows it and reports write
+The write register offers a row only when ``dst_lim`` allows it and reports write
 progress row by row, in order. The engine and the mask writer read the limits
-from the unit's own copies, one cycle late (see the scoreboard), so the valid of
-the write port depends on flops only. A row without active elements is not written but
-counts as progress. When the last row is through, the engine reports every
+from the unit's own copies, one cycle late (see the scoreboard). The offered
+row, the mask writer's ahead of the engine's, passes into a port register
+(``ev_perm_wr_port``) that drives ``perm_wr`` directly, with a skid register
+behind it. Every signal of the write port therefore leaves a flop, and the
+lanes' ready loads only these two registers. A row counts as written when the
+port register is taken, because only then is it in the register file, and its
+progress is reported one cycle later. A row without active elements is not
+written but counts as progress. It leaves the write register only once no row
+of the engine waits in the port or skid register, so the count never runs
+ahead of a write. When the last row is through, the engine reports every
 destination row written and sends done with ``last`` set.
+
+The port register costs one cycle. A row is written one cycle after it leaves
+the write register (or the mask writer), at the earliest, and its write
+progress, the done of a mask instruction and the end of an engine instruction
+come one cycle later than before. For example, with the port always ready, an
+engine row offered in cycle ``t`` is written in ``t + 1``, and its progress
+leaves ``ev_perm`` in ``t + 3`` instead of ``t + 2``, so the chaining distance
+behind ``ev_perm`` grows by one cycle. ``ev_perm_chk`` asserts that the write progress
+never counts a row still held in the port or skid register.
 
 Mask results are merged bit by bit, which byte enables cannot do, so they go
 through the mask writer (``ev_perm_mwr``). It takes destination mask rows, each
@@ -1295,8 +1311,11 @@ then places it, bits at element ``step * 32/SEW``, into the open destination row
 the beats move on to the next row and at the last beat. The mask writer picks,
 in rotating order, a queue head whose row ``dst_lim`` allows, reads the old row,
 replaces the enabled bits and writes it back. Up to four rows are in flight
-between read and write. After the last row of an instruction it reports both
-rows of the mask register written and sends done with ``last`` set. The lane
+between read and write. Once the last row of an instruction has left the port
+register, it reports both rows of the mask register written and sends done with
+``last`` set. A row without enabled bits is dropped instead of written, and it
+waits until no row of the mask writer is in the port or skid register, so that
+a dropped last row reports only after the rows ahead of it are written. The lane
 unit reports the read progress and flags of a compare with ``last`` clear.
 
 The lane units cannot hold back their mask bits, so the mask writer goes first
@@ -1329,7 +1348,10 @@ row in one or two steps) go at two instructions per round trip.
 
 VRF reads of the engine and the mask writer share one tag queue of eight
 entries, which caps the reads in flight and routes each response, in order, to
-its buffer or to the mask writer.
+its buffer or to the mask writer. A response is registered at the port and
+routed one cycle later, because its valid would otherwise fan out to the write
+enables of every buffer row within the input budget. This adds one cycle to
+every read, so an engine instruction starts its rows one cycle later.
 
 Scalar results (``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m``) are
 computed from the buffers in one cycle (a 512-bit population count and a
@@ -1352,7 +1374,7 @@ element-by-element model written from RVV 1.0, with random VRF stalls and read
 latency, then 300 random lane compares through both mask assemblies, then 40
 runs of 16 compares streamed from both units at once, and then
 measures eight back-to-back ``vrgather.vv`` at SEW 64 and LMUL 8 with indices
-inside their own row (1.08 elements per cycle at a read latency of one cycle
+inside their own row (1.04 elements per cycle at a read latency of one cycle
 and no stalls). The scoreboard limits are held open there, so chaining is left
 to the top-level tests.
 
@@ -1401,14 +1423,17 @@ requests leave through a two-entry slice, so the port's row comes from flops,
 and a tag queue of four entries routes the responses. For each vs2 row the unit works out
 which elements are active (below vl, and mask bit set or vm). A row of an
 ordered sum goes into the row buffer with one active bit per element. Any other
-row is registered and each lane gets its own word with the active bits of its
-elements. When every response is in, the unit reports the one step of the
+row is registered together with its active bits, already sorted by lane, so
+each lane gets its own word and the active bits of its elements from flops. When every response is in, the unit reports the one step of the
 instruction read, which releases vs2, vs1 and v0 together, as the scoreboard
 registration (``steps`` of 1, plain rate) arranges. The result goes into
 element 0 of row ``2·vd`` with byte enables for that element only, as soon as
 ``dst_lim`` allows it. Both limits are read from the unit's own copies, one
-cycle late (see the scoreboard), so the valids of the read and write ports
-depend on flops only. The write progress then reports both rows of vd, and
+cycle late (see the scoreboard). The write valid is registered once more, and
+the byte enables are registered with the result, so every signal of the write
+port leaves a flop and the write is offered one cycle after the copy of
+``dst_lim`` allows it. The offer then holds until it is taken, because the
+limit of a live ID only grows. The write progress then reports both rows of vd, and
 done carries the flags. With vl of 0 nothing is written, and vd is released
 with the done.
 
@@ -1578,12 +1603,12 @@ registers named above) and count cycles to the write offer, which
 =============================== ============================================
 path                            cycles
 =============================== ============================================
-integer and min/max             7 after the last lane result
-unordered FP sum, three adds    23 after the last lane result
-unordered FP sum, no add        8 after the last lane result (no lane had an
+integer and min/max             8 after the last lane result
+unordered FP sum, three adds    24 after the last lane result
+unordered FP sum, no add        9 after the last lane result (no lane had an
                                 active element)
 ordered FP sum                  3 from a row's response to its first add,
-                                5 per active element, 8 from the last add
+                                5 per active element, 9 from the last add
 =============================== ============================================
 
 The ordered figure holds while the next row is already in the buffer. A run
@@ -1608,7 +1633,7 @@ It checks the write (row, byte enables, value), the read and write progress,
 the flags, and that no row is read past ``src_lim`` or written past
 ``dst_lim``. For the ordered sums it measures the cycles from the read progress
 to the write offer. Over the three seeds of ``test-red`` (2,352 cases each)
-this is at most five cycles per active element plus 4, and the testbench fails
+this is at most five cycles per active element plus 5, and the testbench fails
 a case above five per element plus 16. Because the adds start while the rows
 are still being read, this bound is loose for long groups. One seed resets the unit in the middle
 of an instruction and offers the next instruction in the first cycle after the
