@@ -1216,8 +1216,8 @@ and the read responses of ``ev_perm`` behind registers.
        instruction and the end of an engine instruction come one cycle later.
        A row without enabled bits waits until no row of its own source is in
        the port. ``a_wr_prog_after_write`` checks that no progress counts a
-       held row. In ``make synth-perm`` every output of ``ev_perm`` now
-       arrives by 353.6 ps (the write port at 108.5 ps).
+       held row. In ``make synth-perm`` every port of ``ev_perm`` now keeps
+       to its 500 ps, and the write valid arrives at 115.5 ps.
      - ``make -f dv/unit/perm/perm.mk test-perm``, ``make synth-perm``,
        ``make lint``; top-level ``vrgather_rate`` and ``perm`` not yet run
        on it
@@ -1226,7 +1226,8 @@ and the read responses of ``ev_perm`` behind registers.
        reached the write enables of every buffer row through the tag queue in
        482.4 ps, 17.6 ps inside the input budget (``make synth-perm``).
      - minor
-     - The response is registered at the port and routed one cycle later.
+     - The response is registered at the port and routed one cycle later,
+       and its valid now reaches a flop in 46.9 ps.
        Every read of ``ev_perm`` takes one cycle more, and eight
        back-to-back ``vrgather.vv`` at LMUL 8 go at 1.04 elements per cycle
        instead of 1.06 (the target is 0.75).
@@ -1241,7 +1242,8 @@ and the read responses of ``ev_perm`` behind registers.
      - The write valid is registered and the byte enables are registered
        with the result, so the write is offered one cycle after the limit
        allows it and then holds, because the limit of a live ID only grows.
-       The active bits are sorted by lane before their register. Every
+       The active bits are sorted by lane before their register. The write
+       valid now arrives at 146.2 ps and the active bits at 109.5 ps. Every
        latency to the write offer grows by one cycle, and the ordered sums of
        ``test-red`` now take at most five cycles per active element plus 5.
      - ``make -f dv/unit/red/red.mk test-red``, ``make synth-red``,

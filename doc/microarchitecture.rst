@@ -1390,10 +1390,11 @@ credits ran out and a queue was full at some point.
 corner, with the flow and port constraints of ``make synth`` (a fifth of the
 period outside every port). It goes through a wrapper with flat ports
 (``syn/perm``), because the unit has interface ports. Before placement it has
-190,101 cells (22,738 um2, 18,291 flops), and the worst path, from ``dst_lim``
-through the mask writer's issue choice to the read request, has 554 ps of
-slack. Inside the unit the longest paths (the ``vcompress`` packing, the plan
-of the row pipeline and the ``viota`` count) have about 660 ps. The register
+194,132 cells (23,500 um2, 19,785 flops), and the worst path, from the
+instruction register into the ``vcompress`` packing and the scalar value, has
+717.6 ps of slack. Every port keeps to its 500 ps. The closest are ``busy_o``,
+which arrives at 360.7 ps, and the instruction inputs, which reach their flops
+in 349.2 ps. The register
 that holds the first set bit for ``vmsbf``, ``vmsif`` and ``vmsof`` carries
 ``fsm_encoding = "none"``. Without it Yosys takes the register for a state
 machine and tries to expand the 512-bit priority encoder in front of it into a
@@ -1645,9 +1646,11 @@ random SEW and row counts. Each lane's result is checked against the
 reduction of that lane's active elements computed by the testbench.
 
 ``make synth-red`` synthesizes ``ev_red`` alone at 2.5 ns at the slow corner
-(the lane engines are part of ``make synth-lane``). It gives 69,647 cells and
-4,866 flip-flops, of which 41,894 cells and 2,457 flip-flops are its FMA, with
-a worst slack of +877 ps before placement. The worst path runs from the node
-counter of ``ev_red_fsum`` through the operand select into the first FMA stage.
+(the lane engines are part of ``make synth-lane``). It gives 71,644 cells and
+5,348 flip-flops, of which 42,564 cells and 2,457 flip-flops are its FMA, with
+a worst slack of +909.8 ps before placement. The worst path runs from the
+instruction's SEW through the operand select into the first FMA stage. Every
+port keeps to its 500 ps, the closest being the read response valid, which
+reaches its flops in 355.5 ps.
 The widest state is the copy of v0 and the row buffer of the ordered sums, two
 rows each.
