@@ -40,6 +40,8 @@ file                             contents
 ``dv/tb/ev_seg_check_tests.svh`` unit-stride segment cases with a check after every
                                  access (design review rows R46 to R52)
 ``dv/tb/ev_tlb_tests.svh``       MMU requests at the micro-TLB's 16-entry bound
+``dv/tb/ev_dep_tests.svh``       dependencies between units at the tightest issue
+                                 spacing and the random dependency streams
 ``dv/tb/ev_trace_replay.svh``    the trace replay, checked against Spike and the
                                  model
 ``dv/tb/ev_tb_cov.sv``           the covergroups
@@ -799,6 +801,72 @@ owner_bubble            a ``vslidedown``, a ``vmand.mm`` into v0 and a ``vredsum
                         the one before as vs1). It prints the cycles (figures
                         below), compares the results with the model and checks no
                         rate, because the specification gives none
+dep_raw_e64m1           every producer (``vfmacc``, ``vadd``, ``vmul``, ``vfsgnjn``,
+                        ``vfdiv``, ``vle``, ``vlse``, ``vslidedown``, ``vrgather``,
+                        ``vcompress``, ``vredsum``, ``vfredosum``, the compares
+                        ``vmsltu`` and ``vmflt``, ``vmand`` and ``viota``) followed
+                        with no gap by every consumer of its destination (FMA as
+                        vs1, vs2 and vd, IALU as vs2 and vd, ``vfcvt``, ``vfmax``,
+                        ``vfdiv``, unit-stride, strided and masked stores,
+                        ``vslideup``, ``vslidedown``, ``vrgather`` on the data and
+                        on the indices, ``vcompress``, ``vredxor`` on vs2,
+                        ``vfredusum`` on vs1, ``vmslt``, ``vmfle``, ``vmxor``,
+                        ``vmv.x.s``, ``vcpop`` and ``vmv<nr>r.v``), then a store
+                        of the consumer's result, back-to-back on a quiet bus at
+                        SEW 64 and LMUL 1; some loads read what a store three
+                        pairs before wrote. Registers and flags are compared
+                        after each producer
+dep_raw_e32m4/e16mf2    the same at SEW 32, LMUL 4 and at SEW 16, LMUL 1/2
+dep_war                 a slow reader (unit-stride, strided and masked stores on
+                        a W channel ready 30% of the time, an ordered indexed
+                        store and an indexed load on their index, ``vrgather`` on
+                        data and indices, ``vcompress``, ``vfredosum``,
+                        ``vfdiv``, ``vfsqrt``, a masked ``vfmacc`` and ``vfdiv``,
+                        ``vzext``, ``vslideup``, a masked ``vredsum``), then with
+                        no gap a fast writer of its source (FMA, IALU, CVT, load,
+                        slide, reduction, compare, mask logic, ``vid``,
+                        ``vmv.s.x``), or of v0 for the masked readers, then stores
+                        of the reader's result and of the new value, over four
+                        vtypes
+dep_waw                 a slow writer (``vfdiv``, ``vfredosum``, unit-stride and
+                        strided loads, ``vrgather``, ``vcompress``, ``vfmacc``, a
+                        compare, ``vdivu``, ``vfsqrt``, ``vfcvt``) followed by a
+                        fast writer of the same register, unmasked, masked (the
+                        two results merge) or at another SEW on part of the group,
+                        then a store of the group, on a quiet and on a noisy bus
+dep_ids                 a slow head at LMUL 8 (``vfdiv``, ``vfredosum``, strided
+                        load and store, ``vrgather``) with a 40-step chain of
+                        short instructions over every unit behind it, so all 16
+                        IDs are taken and freed in a burst; 16 producers and 16
+                        consumers each reading the register of the producer 16,
+                        15 or 17 instructions before it, which held the same ID or
+                        a neighbour; a chain of 320 instructions at vl 1 to 4
+                        with a ``vfdiv`` taken up a few steps later
+dep_mask                v0 written by ``vmslt``, ``vmadc``, ``vmflt``, ``vmand``,
+                        ``vmxor``, ``vmsbf``, ``vlm.v``, ``vl1re8.v``,
+                        ``vmv.s.x``, ``vredor`` and a masked compare into v0, and
+                        used at once by a masked load, store, strided load,
+                        multiply-add, ``vadd``, ``vfsgnj``, ``vfdiv``,
+                        ``vslideup``, ``vrgather``, ``vredsum`` and compare, by
+                        ``vmerge`` and ``vadc``, as the ``vcompress`` selector,
+                        by ``vcpop``, a masked ``vfirst``, ``vsm.v``, ``vid`` and
+                        ``viota``, at SEW 8 LMUL 8 (both rows of v0), SEW 16
+                        LMUL 2, SEW 64 LMUL 1 and SEW 32 LMUL 1/2 in turn
+dep_trap                twelve rounds of a load, a ``vfmacc`` chained on it, a
+                        compare into v0 and a store of the result, (in four rounds
+                        a chain of twelve ``vadd``), then a load into the
+                        ``vfmacc`` destination or a store of it that faults at
+                        element 0 or later on an unmapped or read-only page, masked
+                        or not, while all of them are in flight; the handler
+                        reads vstart, then the load runs again on the mapped page,
+                        or the next instruction runs from vstart
+random_dep_*            random streams (back-to-back quiet and noisy, memory-wait,
+                        500 instructions, and ``random_dep_long`` with 4,000) on
+                        seven register groups, where most instructions read one
+                        of the last four destinations and write another or one
+                        just read, over FMA, IALU, CVT, divide, loads, stores,
+                        permutations, reductions, masks into v0 and the selector,
+                        scalar reads, vset* and vstart writes
 trace                   replay of ``+TRACE=<file>``
 trace_<name>            replay of ``dv/tests/traces/<name>.trace``, one test per
                         committed trace

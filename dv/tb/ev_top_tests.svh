@@ -1091,6 +1091,7 @@
   `include "ev_tlb_tests.svh"
   `include "ev_owner_tests.svh"
   `include "ev_cov_tests.svh"
+  `include "ev_dep_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
