@@ -801,11 +801,11 @@ owner_bubble            a ``vslidedown``, a ``vmand.mm`` into v0 and a ``vredsum
                         the one before as vs1). It prints the cycles (figures
                         below), compares the results with the model and checks no
                         rate, because the specification gives none
-dep_raw_e64m1           every producer (``vfmacc``, ``vadd``, ``vmul``, ``vfsgnjn``,
+dep_raw_e64m1           a producer (``vfmacc``, ``vadd``, ``vmul``, ``vfsgnjn``,
                         ``vfdiv``, ``vle``, ``vlse``, ``vslidedown``, ``vrgather``,
                         ``vcompress``, ``vredsum``, ``vfredosum``, the compares
                         ``vmsltu`` and ``vmflt``, ``vmand`` and ``viota``) followed
-                        with no gap by every consumer of its destination (FMA as
+                        with no gap by a consumer of its destination (FMA as
                         vs1, vs2 and vd, IALU as vs2 and vd, ``vfcvt``, ``vfmax``,
                         ``vfdiv``, unit-stride, strided and masked stores,
                         ``vslideup``, ``vslidedown``, ``vrgather`` on the data and
@@ -813,10 +813,14 @@ dep_raw_e64m1           every producer (``vfmacc``, ``vadd``, ``vmul``, ``vfsgnj
                         ``vfredusum`` on vs1, ``vmslt``, ``vmfle``, ``vmxor``,
                         ``vmv.x.s``, ``vcpop`` and ``vmv<nr>r.v``), then a store
                         of the consumer's result, back-to-back on a quiet bus at
-                        SEW 64 and LMUL 1; some loads read what a store three
-                        pairs before wrote. Registers and flags are compared
-                        after each producer
-dep_raw_e32m4/e16mf2    the same at SEW 32, LMUL 4 and at SEW 16, LMUL 1/2
+                        SEW 64 and LMUL 1, for the third of the 384 pairs whose
+                        numbers add up to 0 modulo 3; some loads read what a
+                        store three pairs before wrote. Registers and flags are
+                        compared after each producer
+dep_raw_e32m2/e16mf2    the next two thirds of the pairs at SEW 32, LMUL 2 and at
+                        SEW 16, LMUL 1/2, so the three tests take every pair once
+dep_raw_full_*          every pair at SEW 64 LMUL 1, SEW 32 LMUL 4 and SEW 16
+                        LMUL 1/2 (``make test-top-long``)
 dep_war                 a slow reader (unit-stride, strided and masked stores on
                         a W channel ready 30% of the time, an ordered indexed
                         store and an indexed load on their index, ``vrgather`` on
@@ -827,20 +831,23 @@ dep_war                 a slow reader (unit-stride, strided and masked stores on
                         slide, reduction, compare, mask logic, ``vid``,
                         ``vmv.s.x``), or of v0 for the masked readers, then stores
                         of the reader's result and of the new value, over four
-                        vtypes
+                        vtypes. Each reader meets three writers, and
+                        ``dep_war_full`` every writer
 dep_waw                 a slow writer (``vfdiv``, ``vfredosum``, unit-stride and
                         strided loads, ``vrgather``, ``vcompress``, ``vfmacc``, a
                         compare, ``vdivu``, ``vfsqrt``, ``vfcvt``) followed by a
                         fast writer of the same register, unmasked, masked (the
                         two results merge) or at another SEW on part of the group,
-                        then a store of the group, on a quiet and on a noisy bus
+                        then a store of the group, on a quiet or a noisy bus. Each
+                        slow writer meets four fast ones, and ``dep_waw_full``
+                        every one on both buses
 dep_ids                 a slow head at LMUL 8 (``vfdiv``, ``vfredosum``, strided
                         load and store, ``vrgather``) with a 40-step chain of
                         short instructions over every unit behind it, so all 16
                         IDs are taken and freed in a burst; 16 producers and 16
                         consumers each reading the register of the producer 16,
                         15 or 17 instructions before it, which held the same ID or
-                        a neighbour; a chain of 320 instructions at vl 1 to 4
+                        a neighbour; a chain of 240 instructions at vl 1 to 4
                         with a ``vfdiv`` taken up a few steps later
 dep_mask                v0 written by ``vmslt``, ``vmadc``, ``vmflt``, ``vmand``,
                         ``vmxor``, ``vmsbf``, ``vlm.v``, ``vl1re8.v``,
@@ -851,7 +858,8 @@ dep_mask                v0 written by ``vmslt``, ``vmadc``, ``vmflt``, ``vmand``
                         ``vmerge`` and ``vadc``, as the ``vcompress`` selector,
                         by ``vcpop``, a masked ``vfirst``, ``vsm.v``, ``vid`` and
                         ``viota``, at SEW 8 LMUL 8 (both rows of v0), SEW 16
-                        LMUL 2, SEW 64 LMUL 1 and SEW 32 LMUL 1/2 in turn
+                        LMUL 2, SEW 64 LMUL 1 and SEW 32 LMUL 1/2 in turn. It
+                        takes half of the 209 pairs, and ``dep_mask_full`` all
 dep_trap                twelve rounds of a load, a ``vfmacc`` chained on it, a
                         compare into v0 and a store of the result, (in four rounds
                         a chain of twelve ``vadd``), then a load into the
@@ -861,7 +869,7 @@ dep_trap                twelve rounds of a load, a ``vfmacc`` chained on it, a
                         reads vstart, then the load runs again on the mapped page,
                         or the next instruction runs from vstart
 random_dep_*            random streams (back-to-back quiet and noisy, memory-wait,
-                        500 instructions, and ``random_dep_long`` with 4,000) on
+                        300 instructions, and ``random_dep_long`` with 3,000) on
                         seven register groups, where most instructions read one
                         of the last four destinations and write another or one
                         just read, over FMA, IALU, CVT, divide, loads, stores,
@@ -970,6 +978,13 @@ The bins of ``cg_wrport`` and ``cg_wrport_lane`` have not been measured, and
 some of them (an LSU write held off, which needs a lane's own result in its
 bank) may turn out to be unreachable and need an entry with its reason in the
 exclusion list.
+
+The ``dep_*`` and ``random_dep_*`` tests have not been run on the design yet.
+On a testbench built with a stand-in for ``ev_top`` that accepts everything,
+the model answers none of the directed tests' instructions illegal at the
+seeds of both test lists. ``dep_trap`` faults in all twelve rounds at seed 158
+and in eleven at seed 547, where the masked store of round 9 has every
+element on the read-only page masked off.
 
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are

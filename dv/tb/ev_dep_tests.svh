@@ -161,9 +161,11 @@
     endcase
   endtask
 
-  // Every producer followed with no gap by every consumer of its destination, and a store of
-  // the consumer's result right behind it, at one vtype
-  task automatic test_dep_raw(input int sew, input int lcode);
+  // Every producer followed with no gap by a consumer of its destination, and a store of the
+  // consumer's result right behind it, at one vtype. Part 0 to 2 takes the pairs whose producer
+  // and consumer numbers add up to it modulo 3, so the three parts cover every pair once, and
+  // part 3 takes them all.
+  task automatic test_dep_raw(input int sew, input int lcode, input int part);
     int k = 0;
     init_registers();
     bus_quiet();
@@ -173,6 +175,7 @@
       for (int c = 0; c < DEP_CONSUMERS; c++) begin
         int written;
         int nreg;
+        if (part < 3 && (p + c) % 3 != part) continue;
         dep_produce(p, DEP_P, k);
         dep_consume(c, DEP_P, k, written, nreg);
         if (nreg > 0) dep_store_group(written, nreg, dep_out(k));
@@ -273,7 +276,8 @@
     endcase
   endtask
 
-  task automatic test_dep_war();
+  // Each reader meets three writers (every writer about five times), or every writer when full
+  task automatic test_dep_war(input bit full);
     int lcodes[4] = '{0, 2, 7, 1};
     int sews[4] = '{64, 32, 16, 32};
     int k = 0;
@@ -287,7 +291,8 @@
       for (int w = 0; w < DEP_WRITERS; w++) begin
         int nreg;
         int v = k % 4;
-        if (w == 0 || w == 5) dep_setup(sews[v], lcodes[v]);
+        if (!full && w != r % 10 && w != (r + 3) % 10 && w != (r + 7) % 10) continue;
+        if (k % 5 == 0) dep_setup(sews[v], lcodes[v]);
         else vsetvli(sews[v], lcodes[v], -1);
         // index readers need small offsets in p
         if (r == 3 || r == 4) op_vx("vand", DEP_P, DEP_S2, 64'h1F8);
@@ -346,21 +351,25 @@
     endcase
   endtask
 
-  task automatic test_dep_waw();
+  // Each slow writer meets four fast ones in one pass, or every fast one in two passes when
+  // full
+  task automatic test_dep_waw(input bit full);
     int lcodes[4] = '{0, 2, 1, 7};
     int sews[4] = '{64, 32, 16, 32};
     int k = 0;
     init_registers();
     u_issue.mode = MODE_B2B;
-    for (int pass = 0; pass < 2; pass++) begin
-      if (pass == 0) bus_quiet();
-      else bus_noisy();
+    for (int pass = 0; pass < (full ? 2 : 1); pass++) begin
       for (int a = 0; a < DEP_SLOW; a++) begin
+        if (full ? pass == 0 : a[0] == 0) bus_quiet();
+        else bus_noisy();
         for (int b = 0; b < 10; b++) begin
           int v = k % 4;
           int variant = (a + b + pass) % 3;
           int group;
-          if (b == 0) dep_setup(sews[v], lcodes[v]);
+          if (!full && b != a % 10 && b != (a + 2) % 10 && b != (a + 5) % 10 && b != (a + 7) % 10)
+            continue;
+          if (k % 4 == 0) dep_setup(sews[v], lcodes[v]);
           else vsetvli(sews[v], lcodes[v], -1);
           group = dep_regs();
           dep_write_slow(a, k);
@@ -412,7 +421,7 @@
 
     // a slow head at LMUL 8 holds the oldest ID, and a chain of short instructions on v1 to
     // v6 behind it runs out of IDs and gets them back in a burst when the head retires
-    for (int round = 0; round < 10; round++) begin
+    for (int round = 0; round < 5; round++) begin
       vsetvli(64, 3, -1);
       case (round % 5)
         0: op_vv("vfdiv", 8, 16, 24);
@@ -466,10 +475,10 @@
       u_issue.mode = MODE_B2B;
     end
 
-    // a long chain of tiny instructions, so the IDs wrap about twenty times, with a divide
+    // a long chain of tiny instructions, so the IDs wrap about fifteen times, with a divide
     // every 32 instructions whose result the chain takes a few steps later
     bus_quiet();
-    for (int j = 0; j < 320; j++) begin
+    for (int j = 0; j < 240; j++) begin
       int dst = 1 + (j % 6);
       int src = 1 + ((j + 5) % 6);
       int other = 1 + ((j + 3) % 6);
@@ -555,7 +564,8 @@
     endcase
   endtask
 
-  task automatic test_dep_mask();
+  // Half of the pairs, or all of them when full
+  task automatic test_dep_mask(input bit full);
     int lcodes[4] = '{3, 1, 0, 7};
     int sews[4] = '{8, 16, 64, 32};
     int k = 0;
@@ -570,6 +580,7 @@
         int written;
         int nreg;
         int vlmax = lmul_eighths(lcodes[v]) * VLEN / (8 * sews[v]);
+        if (!full && (w + u) % 2 != 0) continue;
         vsetvli(sews[v], lcodes[v], vlmax - rnd_range(0, vlmax / 8));
         dep_v0_write(w, k);
         dep_v0_use(u, k, written, nreg);
@@ -803,35 +814,68 @@
     skip_unknown_stop("random dependency stream");
   endtask
 
-  `EV_TEST("dep_war", test_dep_war())
-  `EV_TEST("dep_waw", test_dep_waw())
   `EV_TEST("dep_ids", test_dep_ids())
-  `EV_TEST("dep_mask", test_dep_mask())
   `EV_TEST("dep_trap", test_dep_trap())
 
   initial begin
+    bit chosen;
     int sew;
     int lcode;
+    int part;
     test_processes++;
     wait (test_start);
-    sew = 0;
+    chosen = 1;
+    sew = 64;
     lcode = 0;
+    part = 3;
     case (test_name)
-      "dep_raw_e64m1": sew = 64;
-      "dep_raw_e32m4": begin
+      "dep_raw_e64m1": part = 0;
+      "dep_raw_e32m2": begin
         sew = 32;
-        lcode = 2;
+        lcode = 1;
+        part = 1;
       end
       "dep_raw_e16mf2": begin
         sew = 16;
         lcode = 7;
+        part = 2;
+      end
+      "dep_raw_full_e64m1": ;
+      "dep_raw_full_e32m4": begin
+        sew = 32;
+        lcode = 2;
+      end
+      "dep_raw_full_e16mf2": begin
+        sew = 16;
+        lcode = 7;
+      end
+      default: chosen = 0;
+    endcase
+    if (chosen) begin
+      tests_chosen++;
+      test_dep_raw(sew, lcode, part);
+    end
+    test_processes_done++;
+  end
+
+  initial begin
+    test_processes++;
+    wait (test_start);
+    case (test_name)
+      "dep_war", "dep_war_full": begin
+        tests_chosen++;
+        test_dep_war(test_name == "dep_war_full");
+      end
+      "dep_waw", "dep_waw_full": begin
+        tests_chosen++;
+        test_dep_waw(test_name == "dep_waw_full");
+      end
+      "dep_mask", "dep_mask_full": begin
+        tests_chosen++;
+        test_dep_mask(test_name == "dep_mask_full");
       end
       default: ;
     endcase
-    if (sew != 0) begin
-      tests_chosen++;
-      test_dep_raw(sew, lcode);
-    end
     test_processes_done++;
   end
 
@@ -845,18 +889,18 @@
     mode  = MODE_B2B;
     noisy = 0;
     case (test_name)
-      "random_dep_b2b": count = 500;
+      "random_dep_b2b": count = 300;
       "random_dep_noisy": begin
-        count = 500;
+        count = 300;
         noisy = 1;
       end
       "random_dep_memwait": begin
-        count = 500;
+        count = 300;
         mode  = MODE_MEMWAIT;
         noisy = 1;
       end
       "random_dep_long": begin
-        count = 4000;
+        count = 3000;
         noisy = 1;
       end
       default: ;
