@@ -70,46 +70,76 @@ module ev_lane_red
     ACT_FINAL = 2'd2
   } act_e;
 
-  // Tree shape of the instruction
+  // Tree shape and operation of the instruction, registered as they arrive. ev_red
+  // holds these fields for the whole instruction and a row reaches the front one
+  // cycle after it is queued, so the copies are current for every row, and the
+  // front's decisions start from flops.
+  vsew_e esize_in;
+  logic [LEVEL_W-1:0] row_levels_in;
+  logic [LEVEL_W-1:0] cross_level_in;
   vsew_e esize;
+  logic widen;
   logic [LEVEL_W-1:0] row_levels;
-  logic [LEVEL_W-1:0] slot_levels;
   logic [LEVEL_W-1:0] cross_level;
   logic [LEVEL_W-1:0] final_level;
+  red_unit_e unit_in;
+  ialu_op_e ialu_op_in;
+  fp_fmt_e fmt_in;
 
-  assign esize = red.widen ? vsew_e'(red.sew + 3'd1) : red.sew;
-  assign row_levels = LEVEL_W'(red.rows_log);
-  assign slot_levels = LEVEL_W'(2'd3 - esize[1:0]);
-  assign cross_level = row_levels + slot_levels;
-  assign final_level = cross_level + LEVEL_W'(red.widen);
+  assign esize_in = red.widen ? vsew_e'(red.sew + 3'd1) : red.sew;
+  assign row_levels_in = LEVEL_W'(red.rows_log);
+  assign cross_level_in = row_levels_in + LEVEL_W'(2'd3 - esize_in[1:0]);
 
-  // Unit and operation
   always_comb begin
     unique case (red.op)
-      RED_FUSUM: req_unit_o = RU_FMA;
-      RED_FMAX, RED_FMIN: req_unit_o = RU_CVT;
-      default: req_unit_o = RU_IALU;
+      RED_FUSUM: unit_in = RU_FMA;
+      RED_FMAX, RED_FMIN: unit_in = RU_CVT;
+      default: unit_in = RU_IALU;
     endcase
     unique case (red.op)
-      RED_MAXU: req_ialu_op_o = IALU_MAXU;
-      RED_MAX:  req_ialu_op_o = IALU_MAX;
-      RED_MINU: req_ialu_op_o = IALU_MINU;
-      RED_MIN:  req_ialu_op_o = IALU_MIN;
-      RED_AND:  req_ialu_op_o = IALU_AND;
-      RED_OR:   req_ialu_op_o = IALU_OR;
-      RED_XOR:  req_ialu_op_o = IALU_XOR;
-      default:  req_ialu_op_o = IALU_ADD;
+      RED_MAXU: ialu_op_in = IALU_MAXU;
+      RED_MAX:  ialu_op_in = IALU_MAX;
+      RED_MINU: ialu_op_in = IALU_MINU;
+      RED_MIN:  ialu_op_in = IALU_MIN;
+      RED_AND:  ialu_op_in = IALU_AND;
+      RED_OR:   ialu_op_in = IALU_OR;
+      RED_XOR:  ialu_op_in = IALU_XOR;
+      default:  ialu_op_in = IALU_ADD;
     endcase
-    req_cvt_op_o = (red.op == RED_FMIN) ? CVT_MIN : CVT_MAX;
-    unique case (esize)
-      SEW_16:  req_fmt_o = FMT_FP16;
-      SEW_32:  req_fmt_o = FMT_FP32;
-      default: req_fmt_o = FMT_FP64;
+    unique case (esize_in)
+      SEW_16:  fmt_in = FMT_FP16;
+      SEW_32:  fmt_in = FMT_FP32;
+      default: fmt_in = FMT_FP64;
     endcase
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      esize <= SEW_8;
+      widen <= 1'b0;
+      row_levels <= '0;
+      cross_level <= '0;
+      final_level <= '0;
+      req_unit_o <= RU_IALU;
+      req_ialu_op_o <= IALU_ADD;
+      req_cvt_op_o <= CVT_MAX;
+      req_fmt_o <= FMT_FP64;
+      req_frm_o <= '0;
+    end else begin
+      esize <= esize_in;
+      widen <= red.widen;
+      row_levels <= row_levels_in;
+      cross_level <= cross_level_in;
+      final_level <= cross_level_in + LEVEL_W'(red.widen);
+      req_unit_o <= unit_in;
+      req_ialu_op_o <= ialu_op_in;
+      req_cvt_op_o <= (red.op == RED_FMIN) ? CVT_MIN : CVT_MAX;
+      req_fmt_o <= fmt_in;
+      req_frm_o <= red.frm;
+    end
+  end
+
   assign req_esize_o = esize;
-  assign req_frm_o   = red.frm;
 
   // Row intake; the widening forms split each word into a low and a high half
   row_t row_in;
@@ -342,7 +372,7 @@ module ev_lane_red
   assign issue = req_valid_o && req_grant_i;
   assign advance = have && (act != ACT_ISSUE || issue);
   assign res_pop = advance && res_avail;
-  assign row_pop = advance && !res_avail && (!red.widen || row_half_q);
+  assign row_pop = advance && !res_avail && (!widen || row_half_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -357,7 +387,7 @@ module ev_lane_red
       fflags_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + FLIGHT_W'(issue) - FLIGHT_W'(res_pop);
-      if (advance && !res_avail && red.widen) row_half_q <= !row_half_q;
+      if (advance && !res_avail && widen) row_half_q <= !row_half_q;
 
       if (advance && in_rows && act != ACT_FINAL) begin
         pend_valid_q[row_level][cur.stream] <= act == ACT_PARK;
