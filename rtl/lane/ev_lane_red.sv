@@ -1,5 +1,5 @@
 // Lane tree of the unordered reductions. This lane's vs2 words are queued as
-// they arrive (split into two 2*SEW halves for the widening forms), the rows
+// they arrive (and split into two 2*SEW halves at the front for the widening forms), the rows
 // are paired as a balanced tree in row order, and the slots of the last word
 // are folded by adding the word to itself shifted by one, two and four slots.
 // Every add borrows the input slot of the lane's FMA, IALU or CVT in a cycle
@@ -41,10 +41,8 @@ module ev_lane_red
   localparam int unsigned STREAMS = 2;
 
   typedef struct packed {
-    logic [LANE_W-1:0] hi;
-    logic [LANE_W-1:0] lo;
-    logic [SLOTS-1:0]  hi_valid;
-    logic [SLOTS-1:0]  lo_valid;
+    logic [LANE_W-1:0] word;
+    logic [SLOTS-1:0]  active;
   } row_t;
 
   typedef struct packed {
@@ -78,7 +76,10 @@ module ev_lane_red
   logic [LEVEL_W-1:0] row_levels_in;
   logic [LEVEL_W-1:0] cross_level_in;
   vsew_e esize;
+  vsew_e sew;
   logic widen;
+  logic sign_ext;
+  logic fp_sum;
   logic [LEVEL_W-1:0] row_levels;
   logic [LEVEL_W-1:0] cross_level;
   logic [LEVEL_W-1:0] final_level;
@@ -116,7 +117,10 @@ module ev_lane_red
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       esize <= SEW_8;
+      sew <= SEW_8;
       widen <= 1'b0;
+      sign_ext <= 1'b0;
+      fp_sum <= 1'b0;
       row_levels <= '0;
       cross_level <= '0;
       final_level <= '0;
@@ -127,7 +131,10 @@ module ev_lane_red
       req_frm_o <= '0;
     end else begin
       esize <= esize_in;
+      sew <= red.sew;
       widen <= red.widen;
+      sign_ext <= red.op != RED_SUMU;
+      fp_sum <= red.op == RED_FUSUM;
       row_levels <= row_levels_in;
       cross_level <= cross_level_in;
       final_level <= cross_level_in + LEVEL_W'(red.widen);
@@ -141,60 +148,12 @@ module ev_lane_red
 
   assign req_esize_o = esize;
 
-  // Row intake; the widening forms split each word into a low and a high half
+  // Rows are queued as they arrive and widened at the front, so the conversion of
+  // the FP16 and FP32 halves runs from the queue's flops
   row_t row_in;
-  logic sign_ext;
-  logic fp_sum;
 
-  assign sign_ext = red.op != RED_SUMU;
-  assign fp_sum   = red.op == RED_FUSUM;
-
-  always_comb begin
-    logic [LANE_W-1:0] word;
-    logic [ SLOTS-1:0] active;
-    word = red.row_word;
-    active = red.row_active;
-    row_in.lo = word;
-    row_in.hi = '0;
-    row_in.lo_valid = active;
-    row_in.hi_valid = '0;
-    if (red.widen) begin
-      unique case (red.sew)
-        SEW_8: begin
-          for (int k = 0; k < 4; k++) begin
-            row_in.lo[k*16+:16] = {{8{sign_ext & word[k*8+7]}}, word[k*8+:8]};
-            row_in.hi[k*16+:16] = {{8{sign_ext & word[32+k*8+7]}}, word[32+k*8+:8]};
-          end
-          row_in.lo_valid = SLOTS'(active[3:0]);
-          row_in.hi_valid = SLOTS'(active[7:4]);
-        end
-        SEW_16: begin
-          if (fp_sum) begin
-            row_in.lo = {widen16(word[31:16]), widen16(word[15:0])};
-            row_in.hi = {widen16(word[63:48]), widen16(word[47:32])};
-          end else begin
-            for (int k = 0; k < 2; k++) begin
-              row_in.lo[k*32+:32] = {{16{sign_ext & word[k*16+15]}}, word[k*16+:16]};
-              row_in.hi[k*32+:32] = {{16{sign_ext & word[32+k*16+15]}}, word[32+k*16+:16]};
-            end
-          end
-          row_in.lo_valid = SLOTS'(active[1:0]);
-          row_in.hi_valid = SLOTS'(active[3:2]);
-        end
-        default: begin
-          if (fp_sum) begin
-            row_in.lo = widen32(word[31:0]);
-            row_in.hi = widen32(word[63:32]);
-          end else begin
-            row_in.lo = {{32{sign_ext & word[31]}}, word[31:0]};
-            row_in.hi = {{32{sign_ext & word[63]}}, word[63:32]};
-          end
-          row_in.lo_valid = SLOTS'(active[0]);
-          row_in.hi_valid = SLOTS'(active[1]);
-        end
-      endcase
-    end
-  end
+  assign row_in.word   = red.row_word;
+  assign row_in.active = red.row_active;
 
   logic row_avail;
   logic row_pop;
@@ -317,10 +276,44 @@ module ev_lane_red
   logic credit;
   logic advance;
 
-  assign row_item.word = row_half_q ? row_head.hi : row_head.lo;
-  assign row_item.valid = row_half_q ? row_head.hi_valid : row_head.lo_valid;
-  assign row_item.level = '0;
-  assign row_item.stream = row_half_q;
+  // The widening forms take the low half of the word and then the high half, each
+  // split into elements of twice the width
+  always_comb begin
+    logic [LANE_W/2-1:0] half;
+    half = row_half_q ? row_head.word[LANE_W-1:LANE_W/2] : row_head.word[LANE_W/2-1:0];
+    row_item.word = row_head.word;
+    row_item.valid = row_head.active;
+    row_item.level = '0;
+    row_item.stream = row_half_q;
+    if (widen) begin
+      unique case (sew)
+        SEW_8: begin
+          for (int k = 0; k < 4; k++) begin
+            row_item.word[k*16+:16] = {{8{sign_ext & half[k*8+7]}}, half[k*8+:8]};
+          end
+          row_item.valid = SLOTS'(row_half_q ? row_head.active[7:4] : row_head.active[3:0]);
+        end
+        SEW_16: begin
+          if (fp_sum) begin
+            row_item.word = {widen16(half[31:16]), widen16(half[15:0])};
+          end else begin
+            for (int k = 0; k < 2; k++) begin
+              row_item.word[k*32+:32] = {{16{sign_ext & half[k*16+15]}}, half[k*16+:16]};
+            end
+          end
+          row_item.valid = SLOTS'(row_half_q ? row_head.active[3:2] : row_head.active[1:0]);
+        end
+        default: begin
+          if (fp_sum) begin
+            row_item.word = widen32(half);
+          end else begin
+            row_item.word = {{32{sign_ext & half[31]}}, half};
+          end
+          row_item.valid = SLOTS'(row_half_q ? row_head.active[1] : row_head.active[0]);
+        end
+      endcase
+    end
+  end
 
   assign have = res_avail | row_avail;
   assign cur = res_avail ? res_head : row_item;
