@@ -362,9 +362,20 @@ module ev_fdiv
     end
   end
 
-  // The rounding step always leads to the result in the next cycle
+  // The rounding step always leads to the result in the next cycle. Its flag has a
+  // flop of its own, because it leaves the lane and the state flops drive the datapath.
+  logic soon_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      soon_q <= 1'b0;
+    end else begin
+      soon_q <= state_d == ST_ROUND;
+    end
+  end
+
   assign out_valid_o  = state_q == ST_DONE;
-  assign out_soon_o   = state_q == ST_ROUND;
+  assign out_soon_o   = soon_q;
   assign out_result_o = result_q;
   assign out_fflags_o = fflags_q;
   assign out_tag_o    = tag_q;
