@@ -5,7 +5,6 @@ module ev_lane_chk
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           uop_valid,
-    input logic                           uop_ready,
     input lane_uop_t                      uop,
     input logic      [NUM_LANE_UNITS-1:0] unit_ready,
     input logic                           wr_ready,
@@ -52,7 +51,7 @@ module ev_lane_chk
   // A micro-op is offered only to a unit whose queue has room
   a_uop_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      uop_valid |-> uop_ready == unit_ready[LANE_UNIT_W'(uop.unit - UNIT_FMA)]);
+      uop_valid |-> unit_ready[LANE_UNIT_W'(uop.unit - UNIT_FMA)]);
 
   // The FMA and the divide write every result; completion and write progress are one event
   a_fma_done_is_write :
@@ -110,7 +109,7 @@ module ev_lane_chk
 
   // Nothing is offered or taken in reset
   a_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |=> !(uop_ready || (unit_ready != '0) || wr_ready ||
+  assert property (@(posedge clk_i) !rst_ni |=> !((unit_ready != '0) || wr_ready ||
       rd_req_ready || perm_wr_ready || perm_rd_ready || red_wr_ready || red_rd_ready ||
       rd_resp_valid || v0_valid || (prog_rd_valid != '0) || (prog_wr_valid != '0) ||
       (done_valid != '0) || ialu_mask_valid || cvt_mask_valid));
@@ -121,7 +120,6 @@ bind ev_lane ev_lane_chk u_ev_lane_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .uop_valid(uop.valid),
-    .uop_ready(uop.ready),
     .uop(uop.uop),
     .unit_ready(uop.unit_ready),
     .wr_ready(lsu_wr.ready),

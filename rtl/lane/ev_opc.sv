@@ -73,7 +73,6 @@ module ev_opc
   end
 
   assign uop.unit_ready = q_push_ready;
-  assign uop.ready = q_push_ready[push_unit];
 
   // Divide permission. The AND of every lane's free divide input register arrives
   // late from ev_top, so we register it and keep it off the pick. The divides

@@ -281,6 +281,7 @@ module ev_top
     assign red_rd_ready[l] = lane_red_rd[l].req_ready;
 
     assign lane_uop[l].valid = seq_uop.valid & lanes_uop_ready;
+    assign lane_uop[l].ready = lanes_uop_ready;
     assign lane_uop[l].uop = seq_uop.uop;
 
     assign lane_wr[l].valid = lsu_wr.valid & (&wr_ready);

@@ -121,7 +121,7 @@ module ev_lane_quad
   logic [NUM_LANES-1:0][XCHG_OPNDS-1:0][LANE_W-1:0] xchg_words;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_fan
-    assign uop_ready[l] = lane_uop[l].ready;
+    assign uop_ready[l] = lane_uop[l].unit_ready[ev_lane_pkg::unit_index(uop_i.unit)];
     assign wr_ready[l] = lane_wr[l].ready;
     assign rd_ready[l] = lane_rd[l].req_ready;
     assign perm_wr_ready[l] = lane_perm_wr[l].ready;
@@ -130,6 +130,7 @@ module ev_lane_quad
     assign red_rd_ready[l] = lane_red_rd[l].req_ready;
 
     assign lane_uop[l].valid = uop_valid_i & (&uop_ready);
+    assign lane_uop[l].ready = &uop_ready;
     assign lane_uop[l].uop = uop_i;
 
     assign lane_wr[l].valid = wr_valid_i & (&wr_ready);
