@@ -14,6 +14,23 @@
 #     "The micro-op valid feeds the lane's same-cycle pick, which the element
 #     rate needs. 200 ps of wire cover the lane's distance from ev_seq."}
 set ::port_pairs {
+  {ev_lsu vrf_wr.row 800 ev_lane lsu_wr.row 500 200
+    "A lane's write ready is the owner flop of the bank that the row falls in, so
+    the row passes the lane (259 ps at most in synth-lane) into its own ready, and
+    the ready comes back through the AND of ev_top. A ready that ignored the row
+    would have to mean both banks, and two ports stepping through rows in opposite
+    banks, which now write a row each per cycle, would take turns."}
+  {ev_lane lsu_wr.ready 500 ev_lsu vrf_wr.ready 900 200
+    "Return of the row through the lane's owner select (see the row pair): the
+    sender's 500 ps, the lane's 259 ps and ev_top's AND of four."}
+  {ev_perm vrf_wr.row 800 ev_lane perm_wr.row 500 200
+    "Same path as the LSU's row into the lane's write ready."}
+  {ev_lane perm_wr.ready 500 ev_perm vrf_wr.ready 900 200
+    "Same path as the LSU's write ready."}
+  {ev_red vrf_wr.row 800 ev_lane red_wr.row 500 200
+    "Same path as the LSU's row into the lane's write ready."}
+  {ev_lane red_wr.ready 500 ev_red vrf_wr.ready 900 200
+    "Same path as the LSU's write ready."}
 }
 
 # Row of a module's port, or nothing where the defaults apply
