@@ -1199,3 +1199,67 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
        ports' row-to-ready path (R44) stays: the sender's row passes 170 to
        240 ps of the lane into its own ready.
      - ``make synth`` budget check (not run on this design)
+   * - R131
+     - The lane tree took ev_red's instruction fields and its vs2 words
+       straight from the ports into its decisions and its row queue. The
+       widening of FP16 and FP32 halves sat between ``red_lane.row_word`` and
+       the queue, 733 ps from the port to a flop, and ``red_lane.op`` reached
+       the queue through the same widening (``make synth-lane``, slack
+       −240.8 ps and −36.1 ps).
+     - major
+     - The lane registers the fields as they arrive and queues each row as
+       it came. The low or high half of the head row is widened at the
+       front, from the queue's flops. ev_red holds the fields for the whole
+       instruction and a row reaches the front one cycle after it is
+       queued, so the registered fields are current for every row, and no
+       latency is added.
+     - ``lane_unit`` (reduction cases), top-level reduction tests
+   * - R132
+     - ``fdiv_wr_soon_o`` was a decode of the divide's state flops, which
+       also drive the datapath, and left the lane at 513.7 ps
+       (``make synth-lane``).
+     - minor
+     - ``ev_fdiv`` sets a flop of its own in the cycle before the rounding
+       step, so the flag has the same timing as before and leaves from a
+       flop.
+     - ``lane_unit``, top-level divide tests
+   * - R133
+     - The lanes still drove ``uop.ready``, the queue ready picked by the
+       offered micro-op's unit, although ``ev_top`` has picked the ready
+       from the lanes' ``unit_ready`` since R87 and reads no lane's
+       ``uop.ready``. The pick was a path from ``uop.uop`` to an output of
+       the lane (184 ps), which a block budget cannot hold.
+     - minor
+     - The lane's side of ``ev_uop_if`` has only ``unit_ready``. ``ev_top``
+       drives every lane channel's ``ready`` with its own pick, and
+       ``a_uop_room`` now checks that a micro-op is offered to a lane only
+       when its unit's queue has room.
+     - ``a_uop_room``, ``a_uop_ready_lanes``, the lockstep checker,
+       ``lane_unit``
+   * - R134
+     - A shared write port's row reaches the lane's bank flops in 453 to
+       488 ps and its own ready in 187 to 259 ps (LSU, ``ev_perm``,
+       ``ev_red``, ``make synth-lane``). The second path runs from an input
+       of the lane to an output, so it spends the budgets on both sides.
+     - minor
+     - The path stays, because a ready that ignored the row would have to
+       mean an owner of both banks, and two ports stepping through rows in
+       opposite banks would take turns instead of writing a row each per
+       cycle. Delay pairs give each sender's row 800 ps outside and its
+       ready 900 ps of input delay, which covers the sender's 500 ps, the
+       lane's 259 ps and the AND of ``ev_top``.
+     - ``make synth-lane`` budget check, ``make synth`` budget check (not
+       run with the pairs)
+   * - R135
+     - The gates of ``ev_top`` on the divide agreement take lane outputs
+       that leave 110 to 313 ps after a flop (``fdiv_in_free_o`` 258.5 ps,
+       ``fdiv_wr_valid_o`` 289.1 ps, ``fdiv_wr_ready_o`` 313.2 ps, the
+       queue readies 110.3 ps, ``make synth-lane``).
+     - minor
+     - They stay in ``ev_top``. ``fdiv_issue_ok`` is an AND of four into a
+       register of every lane, ``fdiv_wr_go`` an AND of eight and
+       ``fdiv_wr_next`` adds two levels after it. By the lane figures each
+       should arrive within the sender's 500 ps, but ``ev_top`` has not been
+       timed with them. The lanes reach a flop from ``fdiv_wr_go_i`` in
+       422 ps and from ``fdiv_wr_next_i`` in 314 ps.
+     - ``make synth`` budget check (not run on this design)

@@ -68,9 +68,9 @@ as long as its unit has room. When a queue filled in the cycle before, its
 unit's offer is turned away once and then gives way to another unit, and it is
 offered again when the queue has room. A buffer is popped only when its head
 is taken, so nothing is lost. ``ev_top`` ANDs the four lanes' ``unit_ready`` and selects the ready of the
-offered micro-op's unit from that AND, so the lanes' own ``ready`` (the same
-selection made in each lane) is not on the path, and no path runs through a
-lane from its micro-op input to a ready. Loads and stores go as
+offered micro-op's unit from that AND, and it drives that pick as the
+``ready`` of every lane's channel. A lane drives only ``unit_ready``, so no
+path runs through a lane from its micro-op input to a ready. Loads and stores go as
 whole instructions (``mem_instr_t`` with their ID) to the read and write pipes
 of ``ev_lsu``, which step through the rows themselves and check ``ev_sb`` row by
 row.
@@ -426,7 +426,7 @@ The lane keeps its ports to the budget as follows:
    * - ``uop.valid``, ``uop.uop``
      - decode and the operand queue write
    * - ``uop.unit_ready``
-     - operand queue flops
+     - operand queue flops (the lane drives no ``uop.ready``)
    * - shared read ``req_valid``, ``req_row``
      - request registers, read one cycle later
    * - shared read ``req_ready``
@@ -443,12 +443,16 @@ The lane keeps its ports to the budget as follows:
      - exchange registers, selected one cycle later
    * - ``fdiv_issue_ok_i``
      - permission register, used by the pick one cycle later
-   * - ``fdiv_in_free_o``, ``fdiv_wr_valid_o``, ``fdiv_wr_soon_o``, ``fdiv_wr_ready_o``
+   * - ``fdiv_in_free_o``, ``fdiv_wr_valid_o``, ``fdiv_wr_ready_o``
      - decodes of the divide's state flops and of the owner flops
+   * - ``fdiv_wr_soon_o``
+     - a flop of its own in ``ev_fdiv``
    * - ``fdiv_wr_go_i``, ``fdiv_wr_next_i``, ``shared_wr_pend_i``
      - bank write enables and the owner choice
    * - ``v0_bcast``
      - v0 copy
+   * - ``red_lane`` inputs
+     - field registers and the row queue, widened at the front
    * - progress, done, mask, ``v0_wr`` and ``red_lane`` outputs
      - flops
 
@@ -482,7 +486,11 @@ One path still runs from a lane input to a lane output. A shared write port's
 ready is the owner flop of the bank its row falls in (and the v0 owner for a v0
 row), so the port's row passes a multiplexer into its own ready. The sender
 drives the row from its flop and reads the ready into its own fire, so the path
-starts and ends in the sender and holds a few gates of the lane.
+starts and ends in the sender and holds a few gates of the lane. The row and the
+ready of each shared write port therefore have delay pairs in
+``syn/pnr/port_budget.tcl``: the row gets 800 ps outside the sender and the
+ready 900 ps of input delay at the sender, which holds the sender's 500 ps, the
+lane's select and the AND of ``ev_top``.
 
 FMA
 ---
@@ -1445,8 +1453,10 @@ Lane tree
 ~~~~~~~~~
 
 The engine (``ev_lane_red``) sits beside the unit input flops of each lane.
-A vs2 word is widened as it enters the row queue for ``vfwredusum``,
-``vwredsum`` and ``vwredsumu``. We split it into a low and a high word of
+The lane registers ``ev_red``'s instruction fields as they arrive and
+queues every vs2 word as it came, so the ports reach only flops. For
+``vfwredusum``, ``vwredsum`` and ``vwredsumu`` the front widens the head word
+as it takes it. We split it into a low and a high word of
 2·SEW values (source slots 0 to n/2-1 and n/2 to n-1), and each half runs its
 own tree (a stream). An item is a word with one valid bit per slot and its
 level in the tree. Each cycle the front takes one item, a result of the lane
