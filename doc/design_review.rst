@@ -1212,7 +1212,8 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
        front, from the queue's flops. ev_red holds the fields for the whole
        instruction and a row reaches the front one cycle after it is
        queued, so the registered fields are current for every row, and no
-       latency is added.
+       latency is added. The row word now has +414.7 ps of slack and the
+       operation +319.0 ps (``make synth-lane``).
      - ``lane_unit`` (reduction cases), top-level reduction tests
    * - R132
      - ``fdiv_wr_soon_o`` was a decode of the divide's state flops, which
@@ -1221,7 +1222,7 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
      - minor
      - ``ev_fdiv`` sets a flop of its own in the cycle before the rounding
        step, so the flag has the same timing as before and leaves from a
-       flop.
+       flop, at 107.4 ps (``make synth-lane``).
      - ``lane_unit``, top-level divide tests
    * - R133
      - The lanes still drove ``uop.ready``, the queue ready picked by the
@@ -1247,7 +1248,9 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
        opposite banks would take turns instead of writing a row each per
        cycle. Delay pairs give each sender's row 800 ps outside and its
        ready 900 ps of input delay, which covers the sender's 500 ps, the
-       lane's 259 ps and the AND of ``ev_top``.
+       lane's 259 ps and the AND of ``ev_top``. With the pairs the rows have
+       +104.7 to +121.4 ps of slack and the readies arrive at 678.6 to
+       695.3 ps against 900 ps (``make synth-lane``).
      - ``make synth-lane`` budget check, ``make synth`` budget check (not
        run with the pairs)
    * - R135
