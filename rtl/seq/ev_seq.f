@@ -8,5 +8,6 @@ rtl/seq/ev_seq_entry.sv
 rtl/seq/ev_seq_iq.sv
 rtl/seq/ev_seq_disp.sv
 rtl/seq/ev_seq_lu.sv
+rtl/seq/ev_seq_offer.sv
 rtl/seq/ev_seq_uop_arb.sv
 rtl/seq/ev_seq.sv

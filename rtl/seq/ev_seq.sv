@@ -2,7 +2,8 @@
 // vtype, vl and vstart and answers it on the response channel, the dispatcher
 // gives queued instructions their IDs and unit queues, and a sequencer per lane
 // unit splits them into row micro-ops as the scoreboard allows. The sequencers
-// buffer their micro-ops and share the lanes' micro-op channel through an arbiter.
+// buffer their micro-ops and share the lanes' micro-op channel through an arbiter
+// with an output register.
 module ev_seq
   import ev_pkg::*;
 #(
@@ -90,14 +91,18 @@ module ev_seq
   );
 
   // Lane unit micro-ops
+  localparam int unsigned OFFER_DEPTH = 3;
+  localparam int unsigned OFFER_CNT_W = $clog2(OFFER_DEPTH + 1);
+
   logic [NUM_LANE_UNITS-1:0] lu_valid;
   lane_uop_t [NUM_LANE_UNITS-1:0] lu_uop;
   logic [NUM_LANE_UNITS-1:0] lu_fire;
   logic [NUM_LANE_UNITS-1:0] lu_credit;
   logic [NUM_LANE_UNITS-1:0] lu_room;
-  logic [NUM_LANE_UNITS-1:0] offer_valid;
-  lane_uop_t [NUM_LANE_UNITS-1:0] offer_uop;
-  logic [NUM_LANE_UNITS-1:0] offer_fire;
+  logic [NUM_LANE_UNITS-1:0][OFFER_CNT_W-1:0] offer_count;
+  lane_uop_t [NUM_LANE_UNITS-1:0] offer_head;
+  lane_uop_t [NUM_LANE_UNITS-1:0] offer_next;
+  logic [NUM_LANE_UNITS-1:0] offer_pop;
   logic [NUM_LANE_UNITS-1:0] offer_busy;
 
   // Mask row credits from ev_perm
@@ -126,37 +131,37 @@ module ev_seq
         .busy_o   (lu_busy[u])
     );
 
-    // Each sequencer's micro-ops wait in a two-entry buffer of their own, so the
-    // scoreboard check and the step logic end in flops and never reach the lanes'
-    // ports. A unit whose buffer is full holds up no other unit.
-    logic [1:0] offer_count;
-
-    ev_fifo #(
-        .DEPTH (2),
+    // Each sequencer's micro-ops wait in a buffer of their own, so the scoreboard
+    // check and the step logic end in flops. Three entries let the arbiter offer
+    // the entry behind a taken head in the next cycle while the sequencer refills.
+    ev_seq_offer #(
+        .DEPTH (OFFER_DEPTH),
         .data_t(lane_uop_t)
     ) u_offer (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
         .push_valid_i(lu_valid[u]),
         .push_ready_o(lu_room[u]),
         .push_data_i (lu_uop[u]),
-        .pop_valid_o (offer_valid[u]),
-        .pop_ready_i (offer_fire[u]),
-        .pop_data_o  (offer_uop[u]),
-        .count_o     (offer_count)
+        .pop_i       (offer_pop[u]),
+        .head_o      (offer_head[u]),
+        .next_o      (offer_next[u]),
+        .count_o     (offer_count[u])
     );
 
     assign lu_fire[u] = lu_valid[u] & lu_room[u];
-    assign offer_busy[u] = offer_count != '0;
+    assign offer_busy[u] = offer_count[u] != '0;
   end
 
-  ev_seq_uop_arb u_uop_arb (
+  ev_seq_uop_arb #(
+      .CNT_W(OFFER_CNT_W)
+  ) u_uop_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(offer_valid),
-      .uop_i  (offer_uop),
-      .fire_o (offer_fire),
+      .count_i(offer_count),
+      .head_i (offer_head),
+      .next_i (offer_next),
+      .pop_o  (offer_pop),
       .uop    (uop)
   );
 

@@ -1,64 +1,113 @@
-// Micro-op channel arbiter. The lane unit sequencers' offer buffers share the
-// lanes' micro-op channel; each cycle the first buffer head after the last one
-// served goes, and only towards a unit whose operand queues in every lane had room
-// in the cycle before. The pick works on flops only, so the channel leaves from
-// flops and a short select. An offer that is not taken stays while its unit keeps
-// room, and gives way to another unit once its unit's registered unit_ready falls.
+// Micro-op channel arbiter. The offer buffers of the lane unit sequencers share the
+// lanes' micro-op channel, which leaves from an output register. That register holds
+// a copy of one buffer's head, and the buffer lets its head go only when the lanes
+// take it, so an offer whose unit has no room can be swapped for another unit's head.
+// Each cycle the next offer is picked twice from flops, once for a taken offer and
+// once for one that stays, and the lanes' ready only chooses between the two picks.
 module ev_seq_uop_arb
   import ev_pkg::*;
-(
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic         [NUM_LANE_UNITS-1:0] valid_i,
-    input  lane_uop_t    [NUM_LANE_UNITS-1:0] uop_i,
-    output logic         [NUM_LANE_UNITS-1:0] fire_o,
-           ev_uop_if.seq                      uop
+#(
+    parameter int unsigned CNT_W = 2
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic         [NUM_LANE_UNITS-1:0][CNT_W-1:0] count_i,
+    input  lane_uop_t    [NUM_LANE_UNITS-1:0]            head_i,
+    input  lane_uop_t    [NUM_LANE_UNITS-1:0]            next_i,
+    output logic         [NUM_LANE_UNITS-1:0]            pop_o,
+           ev_uop_if.seq                                 uop
 );
 
-  logic [LANE_UNIT_W-1:0] first_q;
-  logic [LANE_UNIT_W-1:0] held_sel_q;
-  logic held_q;
-  logic [NUM_LANE_UNITS-1:0] unit_ready_q;
-  logic [NUM_LANE_UNITS-1:0] eligible;
-  logic [LANE_UNIT_W-1:0] sel;
-  logic any;
+  typedef struct packed {
+    logic                   any;
+    logic [LANE_UNIT_W-1:0] sel;
+  } pick_t;
 
-  // The lanes' unit_ready is taken a cycle late. A queue that filled in the cycle
-  // before can turn an offer away once, and the offer then gives way.
-  assign eligible = valid_i & unit_ready_q;
-
-  always_comb begin
-    sel = first_q;
-    any = 1'b0;
+  // First eligible unit from first on, in rotating order
+  function automatic pick_t rotate_pick(logic [NUM_LANE_UNITS-1:0] eligible,
+                                        logic [LANE_UNIT_W-1:0] first);
+    pick_t pick;
+    pick.any = 1'b0;
+    pick.sel = first;
     for (int unsigned i = NUM_LANE_UNITS; i > 0; i--) begin
-      if (eligible[first_q+LANE_UNIT_W'(i-1)]) begin
-        sel = first_q + LANE_UNIT_W'(i - 1);
-        any = 1'b1;
+      if (eligible[first+LANE_UNIT_W'(i-1)]) begin
+        pick.any = 1'b1;
+        pick.sel = first + LANE_UNIT_W'(i - 1);
       end
     end
-    if (held_q && eligible[held_sel_q]) sel = held_sel_q;
-  end
+    return pick;
+  endfunction
 
-  assign uop.valid = rst_ni & any;
-  assign uop.uop   = uop_i[sel];
+  logic out_valid_q;
+  logic [LANE_UNIT_W-1:0] out_sel_q;
+  lane_uop_t out_uop_q;
+  logic [LANE_UNIT_W-1:0] first_q;
+  logic [NUM_LANE_UNITS-1:0] unit_ready_q;
+  logic fire;
+
+  assign uop.valid = rst_ni & out_valid_q;
+  assign uop.uop = out_uop_q;
+  assign fire = out_valid_q & uop.ready;
 
   always_comb begin
-    fire_o = '0;
-    fire_o[sel] = any & uop.ready;
+    pop_o = '0;
+    pop_o[out_sel_q] = fire;
   end
 
+  // Next offer when the current one is taken. Its own buffer then offers the entry
+  // behind the head, and the lanes' unit_ready is taken a cycle late.
+  logic [NUM_LANE_UNITS-1:0] taken_eligible;
+  pick_t taken_pick;
+  lane_uop_t taken_uop;
+
+  always_comb begin
+    for (int unsigned u = 0; u < NUM_LANE_UNITS; u++) begin
+      if (LANE_UNIT_W'(u) == out_sel_q) taken_eligible[u] = count_i[u] > CNT_W'(1);
+      else taken_eligible[u] = count_i[u] != '0;
+    end
+    taken_eligible &= unit_ready_q;
+    taken_pick = rotate_pick(taken_eligible, out_sel_q + 1'b1);
+    taken_uop  = (taken_pick.sel == out_sel_q) ? next_i[out_sel_q] : head_i[taken_pick.sel];
+  end
+
+  // Next offer when the current one stays. An offer turned away while its unit
+  // still has room in every lane is kept, any other is open to a new pick.
+  logic [NUM_LANE_UNITS-1:0] stay_eligible;
+  pick_t stay_pick;
+  logic keep;
+
+  always_comb begin
+    for (int unsigned u = 0; u < NUM_LANE_UNITS; u++) stay_eligible[u] = count_i[u] != '0;
+    stay_eligible &= unit_ready_q;
+    stay_pick = rotate_pick(stay_eligible, first_q);
+  end
+
+  assign keep = out_valid_q & uop.unit_ready[out_sel_q];
+
+  // Output register
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_sel_q <= '0;
       first_q <= '0;
-      held_q <= 1'b0;
-      held_sel_q <= '0;
       unit_ready_q <= '0;
     end else begin
       unit_ready_q <= uop.unit_ready;
-      held_q <= any & ~uop.ready;
-      held_sel_q <= sel;
-      if (any && uop.ready) first_q <= sel + 1'b1;
+      if (fire) begin
+        out_valid_q <= taken_pick.any;
+        out_sel_q <= taken_pick.sel;
+        first_q <= out_sel_q + 1'b1;
+      end else if (!keep) begin
+        out_valid_q <= stay_pick.any;
+        out_sel_q   <= stay_pick.sel;
+      end
     end
+  end
+
+  // the micro-op itself needs no reset
+  always_ff @(posedge clk_i) begin
+    if (fire) out_uop_q <= taken_uop;
+    else if (!keep) out_uop_q <= head_i[stay_pick.sel];
   end
 
 endmodule
