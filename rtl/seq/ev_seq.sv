@@ -112,6 +112,23 @@ module ev_seq
     lu_credit[LANE_UNIT_W'(UNIT_CVT-UNIT_FMA)] = cvt_credit_i;
   end
 
+  // Scoreboard limits, one cycle late, so the sequencers' row checks start at
+  // flops and not at ev_sb's port. A late limit is never above the current one,
+  // because an ID's limits only grow while it is live and read zero from its
+  // release until after its next registration.
+  logic [NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim_q[NUM_IDS];
+  logic [ROW_LIM_W-1:0] dst_lim_q[NUM_IDS];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      src_lim_q <= '{default: '0};
+      dst_lim_q <= '{default: '0};
+    end else begin
+      src_lim_q <= sb.src_lim;
+      dst_lim_q <= sb.dst_lim;
+    end
+  end
+
   for (genvar u = 0; u < NUM_LANE_UNITS; u++) begin : g_lu
     ev_seq_lu #(
         .UNIT        (unit_e'(3'(UNIT_FMA) + 3'(u))),
@@ -122,8 +139,8 @@ module ev_seq
         .q_valid_i(lq_valid[u]),
         .q_ready_o(lq_ready[u]),
         .q_entry_i(lq_entry[u]),
-        .src_lim_i(sb.src_lim),
-        .dst_lim_i(sb.dst_lim),
+        .src_lim_i(src_lim_q),
+        .dst_lim_i(dst_lim_q),
         .credit_i (lu_credit[u]),
         .valid_o  (lu_valid[u]),
         .fire_i   (lu_fire[u]),
