@@ -1,8 +1,10 @@
-// Instruction queue as two ev_fifo banks that take alternate entries. Pushes and
-// pops each toggle their own bank pointer, so the pair keeps the order, depth,
-// flags and latency of one FIFO. We bank the queue because one array of all its
-// entries is over the layout flow's limit for flip-flop arrays, and a RAM macro
-// would add a read cycle at the head for a queue this shallow.
+// Instruction queue as a head register with two ev_fifo banks behind it that take
+// alternate entries. The head leaves from a flop, so dispatch and the registration
+// sent to ev_sb start at flops. An entry that finds the banks empty and the head
+// free goes straight into the head and can leave in the next cycle, as from one
+// FIFO. We bank the queue because one array of all its entries is over the layout
+// flow's limit for flip-flop arrays, and a RAM macro would add a read cycle at the
+// head for a queue this shallow.
 module ev_seq_iq #(
     parameter  int unsigned DEPTH  = 16,
     parameter  type         data_t = logic,
@@ -27,19 +29,42 @@ module ev_seq_iq #(
     $error("ev_seq_iq needs an even DEPTH");
   end
 
+  logic head_valid_q;
+  data_t head_q;
+  logic [CNT_W-1:0] count_q;
   logic wr_bank_q;
   logic rd_bank_q;
   logic [BANKS-1:0] bank_push_valid;
-  logic [BANKS-1:0] bank_push_ready;
   logic [BANKS-1:0] bank_pop_valid;
   logic [BANKS-1:0] bank_pop_ready;
   data_t [BANKS-1:0] bank_data;
+  // the banks' readies and counts are read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BANKS-1:0] bank_push_ready;
   logic [BANKS-1:0][BANK_CNT_W-1:0] bank_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Banks
+  logic push;
+  logic pop;
+  logic head_free;
+  logic banks_valid;
+  logic bypass;
+
+  assign push_ready_o = count_q != CNT_W'(DEPTH);
+  assign push = push_valid_i & push_ready_o;
+  assign pop = head_valid_q & pop_ready_i;
+  assign head_free = !head_valid_q | pop_ready_i;
+  assign banks_valid = bank_pop_valid[rd_bank_q];
+  assign bypass = head_free & !banks_valid;
+
+  assign pop_valid_o = head_valid_q;
+  assign pop_data_o = head_q;
+  assign count_o = count_q;
+
+  // Banks. The head holds one entry, so the banks never hold more than DEPTH - 1.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign bank_push_valid[b] = push_valid_i && (wr_bank_q == 1'(b));
-    assign bank_pop_ready[b]  = pop_ready_i && (rd_bank_q == 1'(b));
+    assign bank_push_valid[b] = push && !bypass && (wr_bank_q == 1'(b));
+    assign bank_pop_ready[b]  = head_free && (rd_bank_q == 1'(b));
 
     ev_fifo #(
         .DEPTH (BANK_DEPTH),
@@ -58,20 +83,24 @@ module ev_seq_iq #(
     );
   end
 
-  assign push_ready_o = bank_push_ready[wr_bank_q];
-  assign pop_valid_o = bank_pop_valid[rd_bank_q];
-  assign pop_data_o = bank_data[rd_bank_q];
-  assign count_o = CNT_W'(bank_count[0]) + CNT_W'(bank_count[1]);
-
-  // Bank pointers
+  // Head, count and bank pointers
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      count_q <= '0;
       wr_bank_q <= 1'b0;
       rd_bank_q <= 1'b0;
     end else begin
-      if (push_valid_i && push_ready_o) wr_bank_q <= !wr_bank_q;
-      if (pop_valid_o && pop_ready_i) rd_bank_q <= !rd_bank_q;
+      if (head_free) head_valid_q <= banks_valid | push;
+      count_q <= count_q + CNT_W'(push) - CNT_W'(pop);
+      if (|bank_push_valid) wr_bank_q <= !wr_bank_q;
+      if (head_free && banks_valid) rd_bank_q <= !rd_bank_q;
     end
+  end
+
+  // the head's data needs no reset
+  always_ff @(posedge clk_i) begin
+    if (head_free) head_q <= banks_valid ? bank_data[rd_bank_q] : push_data_i;
   end
 
 endmodule
