@@ -31,7 +31,9 @@ module ev_seq_chk
     input logic                             uop_ready,
     input lane_uop_t                        uop,
     input logic        [NUM_LANE_UNITS-1:0] uop_unit_ready,
-    input logic                             idle_o
+    input logic                             idle_o,
+    input logic                             entry_valid,
+    input logic                             entry_done
 );
 
   logic accept;
@@ -116,6 +118,14 @@ module ev_seq_chk
   a_no_accept_with_illegal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    resp_fire && resp_entry.kind == RESP_ILLEGAL |-> !accept);
+  // The check goes without waiting on resp.ready and issue_ready_o leaves out the
+  // check's handshake, which holds only while these do
+  a_resp_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid |-> resp_ready);
+  a_closed_for_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid |-> !issue_ready_o);
+  a_accept_frees_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_ready_o && entry_valid |-> entry_done);
   a_one_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_fire |-> !chk_out_q);
   a_answer_expected :
@@ -201,5 +211,7 @@ bind ev_seq ev_seq_chk u_ev_seq_chk (
     .uop_ready         (uop.ready),
     .uop               (uop.uop),
     .uop_unit_ready    (uop.unit_ready),
-    .idle_o            (idle_o)
+    .idle_o            (idle_o),
+    .entry_valid       (u_entry.e_valid_q),
+    .entry_done        (u_entry.e_done)
 );

@@ -2,8 +2,8 @@
 // vtype, vl and vstart, which are updated in the same edge, and the decode is
 // registered. From that register one response record goes to ev_cmt, a memory
 // instruction goes to the page checker and a vector instruction to the queue.
-// Entry closes behind a memory instruction until its answer and behind an
-// illegal instruction or a fault until the core reports the trap taken.
+// Entry closes behind a memory instruction until the cycle after its answer and
+// behind an illegal instruction or a fault until the core reports the trap taken.
 module ev_seq_entry
   import ev_pkg::*;
   import ev_seq_pkg::*;
@@ -67,8 +67,12 @@ module ev_seq_entry
   logic e_done;
   logic accept;
 
+  // A record is only accepted with its place in the response queue, so ev_cmt
+  // takes it in its first cycle (a_resp_taken). The check therefore goes beside
+  // the record without waiting on resp.ready, which keeps ev_cmt's ready off the
+  // checker's long input path.
   assign resp.valid = rst_ni & e_valid_q & e_resp_pend_q;
-  assign chk.valid = rst_ni & e_valid_q & e_chk_pend_q & (!e_resp_pend_q | resp.ready);
+  assign chk.valid = rst_ni & e_valid_q & e_chk_pend_q;
   assign chk.instr = seq_mem_instr(e_instr_q, '0);
   assign chk.v0_busy = v0_busy_i;
   assign iq_valid_o = rst_ni & e_valid_q & e_iq_pend_q;
@@ -80,6 +84,13 @@ module ev_seq_entry
   assign e_done = (!e_resp_pend_q | resp_fire) & (!e_chk_pend_q | chk_fire) &
       (!e_iq_pend_q | iq_fire);
 
+  // Entry opens only behind an answered memory instruction, and a check is still
+  // pending only before its answer, so the check's handshake and the record's
+  // ready, which is always high, are left out of issue_ready_o.
+  logic e_free;
+
+  assign e_free = (!e_resp_pend_q | resp.valid) & (!e_iq_pend_q | iq_fire);
+
   // Every accepted instruction needs its own place in the response queue, the
   // record still held here included. Pops of this cycle are not counted, so
   // the port's ready does not reach issue_ready_o.
@@ -87,13 +98,10 @@ module ev_seq_entry
 
   assign resp_room = (e_valid_q & e_resp_pend_q) ? resp.spare : resp.ready;
 
-  // The last memory answer is in and the next record has its place. A no-fault
-  // answer reopens entry in its own cycle, because it leaves vl and vstart as
-  // they are.
-  logic answered;
-
-  assign answered = (!mem_wait_q | (ans.valid & (ans.ans.kind == RESP_NOFAULT))) & resp_room;
-  assign issue_ready_o = rst_ni & answered & !trap_wait_q & (!e_valid_q | e_done);
+  // The last memory answer is in and the next record has its place. Entry
+  // reopens in the cycle after a no-fault answer, so the answer reaches only
+  // flops here.
+  assign issue_ready_o = rst_ni & !mem_wait_q & resp_room & !trap_wait_q & (!e_valid_q | e_free);
   assign accept = issue_valid_i & issue_ready_o;
   assign busy_o = e_valid_q;
 

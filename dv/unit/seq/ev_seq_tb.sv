@@ -1116,8 +1116,8 @@ module ev_seq_tb;
       fail($sformatf("80 micro-ops took %0d cycles", uop_cycles[79] - uop_cycles[0] + 1));
     uop_log.delete();
 
-    // A no-fault answer reopens entry in the cycle it arrives: load accepted,
-    // checked in the next cycle and answered two cycles after the check
+    // Entry reopens in the cycle after a no-fault answer: load accepted, checked
+    // in the next cycle and answered two cycles after the check
     drain();
     set_vtype(vt(3, 0), 8, 8);
     ans_kind  = RESP_NOFAULT;
@@ -1130,7 +1130,7 @@ module ev_seq_tb;
         issue(opf(VFADD, 0, 1, 2, 4, 6));
       end
     join
-    if (accept_cycles.size() != 2 || accept_cycles[1] - accept_cycles[0] != 3)
+    if (accept_cycles.size() != 2 || accept_cycles[1] - accept_cycles[0] != 4)
       fail($sformatf(
            "instruction behind a load entered %0d cycles after it",
            accept_cycles[1] - accept_cycles[0]
