@@ -14,6 +14,14 @@
 #     "The micro-op valid feeds the lane's same-cycle pick, which the element
 #     rate needs. 200 ps of wire cover the lane's distance from ev_seq."}
 set ::port_pairs {
+  {ev_seq chk.instr 1500 ev_lsu chk.instr 400 600
+    "The page checker builds the first step's page range from the memory
+    instruction in the cycle it takes it, about 1,240 ps from the port (make
+    synth-lsu), because a register at the port would answer a unit-stride hit
+    a cycle after the three cycles that the interface specification allows.
+    ev_seq sends the instruction straight from its entry register (115 ps in
+    make synth-seq). The receiver gets 1,500 ps, the sender 400 ps, and 600 ps
+    cover the wire between the two blocks."}
 }
 
 # Row of a module's port, or nothing where the defaults apply
