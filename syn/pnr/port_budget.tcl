@@ -36,6 +36,14 @@ set ::port_pairs {
     "Same path as the LSU's row into the lane's write ready."}
   {ev_lane red_wr.ready 500 ev_red vrf_wr.ready 900 200
     "Same path as the LSU's write ready."}
+  {ev_seq chk.instr 1500 ev_lsu chk.instr 400 600
+    "The page checker builds the first step's page range from the memory
+    instruction in the cycle it takes it, about 1,240 ps from the port (make
+    synth-lsu), because a register at the port would answer a unit-stride hit
+    a cycle after the three cycles that the interface specification allows.
+    ev_seq sends the instruction straight from its entry register (115 ps in
+    make synth-seq). The receiver gets 1,500 ps, the sender 400 ps, and 600 ps
+    cover the wire between the two blocks."}
 }
 
 # Row of a module's port, or nothing where the defaults apply
