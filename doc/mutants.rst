@@ -164,7 +164,7 @@ them and not changed in between, but the order the rule asks for was not kept.
 row    unit    class   operator                 line                         outcome
 ====== ======= ======= ======================== ============================ ===================================
 M001   seq     control constant_off_by_one      ``ev_seq_entry.sv:122``      killed, testbench watchdog
-M002   seq     control swap_bitwise_and_or      ``ev_seq_entry.sv:88``       killed, ``ev_seq_chk`` assertion
+M002   seq     control swap_bitwise_and_or      ``ev_seq_entry.sv:104``       killed, ``ev_seq_chk`` assertion
 M003   seq     data    force_zero               ``ev_seq_dec.sv:325``        killed, testbench checks
 M004   seq     data    invert_condition         ``ev_seq_dec.sv:425``        survived
 M005   seq     data    swap_equality            ``ev_seq_dec.sv:137``        killed, testbench watchdog
