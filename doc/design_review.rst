@@ -1199,3 +1199,98 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
        ports' row-to-ready path (R44) stays: the sender's row passes 170 to
        240 ps of the lane into its own ready.
      - ``make synth`` budget check (not run on this design)
+   * - R121
+     - The lanes' micro-op channel left ``ev_seq`` through the arbiter's pick
+       and a four-way select of the buffer heads, and ``ev_top`` then picked
+       the ready of the offered unit from ``uop.uop.unit``. ``uop.uop``
+       arrived at 615.8 ps in ``make synth-seq``, and ``uop.valid``
+       reached the lanes at 811 ps in ``make synth``.
+     - major
+     - The channel leaves from an output register that holds a copy of one
+       offer buffer's head. The buffers have three entries and show the entry
+       behind the head, and the buffer pops only when the lanes take its
+       micro-op. Each cycle the arbiter picks from flops once for a taken
+       offer and once for one that stays, and ``ready`` chooses between the
+       two picks. An offer turned away while its unit has room is kept
+       (``a_uop_hold``), any other may be replaced by another unit's head.
+       A micro-op reaches the lanes two cycles after its step instead of one,
+       and the channel keeps one micro-op per cycle. ``uop.uop`` now leaves
+       at 108.5 ps and ``uop.valid`` at 147.6 ps, and
+       ``ev_top`` is unchanged. ``uop.ready`` now reaches a flop 581 ps after
+       the port (same synthesis), 81 ps over its budget, because it selects
+       between the two picks of about 150 bits each. That is left open.
+     - ``make -f dv/unit/seq/seq.mk test-seq`` (80 micro-ops in 80 cycles),
+       ``a_uop_hold``, ``a_pop_filled``, ``make synth-seq``; top-level
+       ``fma_loop_64``, ``fma_loop_16`` and ``chaining`` not yet run on it
+   * - R122
+     - ``sb.alloc_entry`` and ``sb.alloc_valid`` came from the head of the
+       banked instruction queue through its bank select and the unit queue
+       readies, 809.6 ps and 744.1 ps in ``make synth-seq``
+       and 765.5 ps at ``ev_sb`` in ``make synth``.
+     - major
+     - The queue's head is a register in front of the two banks. An
+       instruction that finds the banks empty and the head free or leaving
+       goes straight into the head, so it is dispatched in the cycle after it
+       leaves entry, as before, and the queue still holds 16 instructions
+       (``a_head_first``, ``a_full_flag``). ``alloc_entry`` now leaves at
+       115.6 ps (same synthesis). ``alloc_valid`` still passes the select of
+       the head unit's queue ready and leaves at 555.6 ps, 55.6 ps over the
+       budget, which is left open.
+     - ``test-seq``, ``ev_seq_iq_chk``, ``make synth-seq``
+   * - R123
+     - The micro-op sequencers compared rows against ``sb.src_lim`` and
+       ``sb.dst_lim`` straight from the port, about 830 ps before a flop in
+       ``make synth-seq``.
+     - major
+     - ``ev_seq`` registers the limits as they arrive, as ``ev_perm`` and
+       ``ev_red`` do, and the sequencers compare against the copies. A copy
+       is never above the current limit. A lane micro-op now starts one cycle
+       later behind its producer (three cycles from a written row). The limit
+       inputs now reach a flop 47 ps after the port (same synthesis).
+     - ``test-seq``, ``ev_seq_lu_chk``, top-level ``chaining`` not yet run
+       on it
+   * - R124
+     - ``chk.valid`` waited on ``resp.ready``, so ``ev_cmt``'s ready ran
+       through ``ev_seq`` into the page checker's start (``chk.valid`` at
+       583.7 ps in ``make synth-seq``).
+     - minor
+     - An instruction is accepted only when its record will find a place in
+       the response queue, so ``ev_cmt`` always takes the record in its first
+       cycle (``a_resp_taken``). The check goes beside the record from flops
+       and leaves at 206.5 ps. The answer latency is unchanged.
+     - ``test-seq``, ``a_resp_taken``; top-level ``answer_latency`` not yet
+       run on it
+   * - R125
+     - ``issue_ready_o`` followed ``ans.valid``, ``ans.ans``, ``chk.ready``
+       and ``resp.ready`` and ``resp.spare`` (819.4 ps in ``make
+       synth-seq``), so the answer and the check's ready of ``ev_lsu`` and
+       the readies of ``ev_cmt`` ran through ``ev_seq`` to the core (R75).
+     - minor
+     - Entry reopens in the cycle after a no-fault answer instead of the
+       answer's own cycle, as the interface specification words it (entry
+       closed until the answer has been written into the response queue), so
+       the answer reaches only flops. A check is pending only while entry is
+       closed, so its handshake is left out of ``issue_ready_o``
+       (``a_closed_for_check``, ``a_accept_frees_entry``). An instruction
+       behind a memory instruction now enters four cycles after it instead of
+       three. The answer latency itself is unchanged. ``ans`` and ``chk.ready``
+       now reach a flop within 330 ps (same synthesis). ``resp.ready`` and
+       ``resp.spare`` still reach ``issue_ready_o`` (771.0 ps at the output,
+       771 ps less the 500 ps input delay inside ``ev_seq``), because a
+       registered room would cost the response queue a place or the entry
+       rate. They need a delay pair with ``ev_cmt``, which waits for a figure
+       from ``make synth-cmt`` and is left open.
+     - ``test-seq`` (its case of the instruction behind a load now expects
+       four cycles), ``answer_latency`` and ``fma_loop_64`` not yet run on it
+   * - R126
+     - ``chk.instr`` reaches the page checker's step generator, which builds
+       the first step's page range in the cycle the check is taken, about
+       1,240 ps from the port in ``make synth-lsu`` and ``make synth``.
+     - minor
+     - Registering it in ``ev_lsu`` would answer a unit-stride hit in four
+       cycles. It keeps a delay pair instead: ``ev_seq`` sends
+       ``chk.instr`` from its entry register (115 ps in ``make synth-seq``)
+       with an output delay of 1,500 ps, ``ev_lsu`` takes it with an input
+       delay of 400 ps, and 600 ps are left for the wire.
+     - ``make synth-seq`` budget check; ``make synth`` budget check and
+       ``make synth-lsu`` not yet run with the pair

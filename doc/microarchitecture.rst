@@ -32,9 +32,11 @@ vtype, vl and vstart they recorded, and vstart returns to zero. vset* and CSR
 accesses finish at entry. Every instruction pushes one record into the response
 queue of ``ev_cmt`` at entry (``ev_resp_if``). A memory instruction also goes
 to the page checker in ``ev_lsu`` at entry (``ev_mem_if`` ``chk``) and its record
-is marked ``mem``; entry stays closed until the checker answers on ``ev_ans_if``.
-The answer fills in the pending record and, for a fault or trim, updates vstart
-or vl at entry. After an illegal instruction or a fault answer, entry stays
+is marked ``mem``; entry stays closed until the cycle after the checker answers
+on ``ev_ans_if``, so the answer reaches only flops in ``ev_seq``. The answer
+fills in the pending record and, for a fault or trim, updates vstart or vl at
+entry. The check goes out beside the instruction's record. The record always
+finds its place, so the check does not wait for ``ev_cmt``'s ``ready``. After an illegal instruction or a fault answer, entry stays
 closed until ``issue_trap_taken_i`` is seen.
 
 The record of the instruction in the entry register already counts against the
@@ -47,27 +49,36 @@ value has left the port. ``ev_top_chk`` asserts that bound on the ports.
 
 The dispatcher takes the queue head, allocates the next of 16 IDs in circular
 order, registers the instruction with ``ev_sb`` (``alloc_*``) and pushes it into
-the four-deep queue of its unit. IDs are freed in the same circular order by
+the four-deep queue of its unit. The head of the instruction queue is a
+register in front of two banks, and an instruction that finds the queue empty
+goes straight into it. The registered entry therefore leaves from flops, and
+an instruction can still be dispatched in the cycle after it left entry. IDs are freed in the same circular order by
 ``ev_cmt``, so ID age follows from the distance to the oldest live ID.
 
 Each lane unit (``ev_fma``, ``ev_ialu``, ``ev_cvt``, ``ev_fdiv``) has its own
 unit queue and micro-op sequencer in ``ev_seq``. A sequencer takes one
 instruction at a time and offers one ``lane_uop_t`` per step, in step order,
-and only when ``ev_sb`` allows every row the micro-op reads and writes. Each
-sequencer puts its micro-ops into a two-entry offer buffer of its own, and the
-step goes on as long as the buffer has room. The scoreboard check and the step
-logic therefore end in flops, and a micro-op reaches the lanes one cycle after
-its sequencer let it go. The four offer buffers share the lanes' micro-op
-channel (``ev_uop_if``). An arbiter picks one buffer head per cycle in rotating
-order, among the units that had room in the operand queues of all four lanes in
-the cycle before (``unit_ready``, registered in the lanes and once more in the
-arbiter), so a divide that waits for its unit never holds up the FMA. The
-channel therefore leaves ``ev_seq`` from flops and a four-way select, and
-``ready`` only pops a buffer. An offer that is not taken stays on the channel
-as long as its unit has room. When a queue filled in the cycle before, its
-unit's offer is turned away once and then gives way to another unit, and it is
-offered again when the queue has room. A buffer is popped only when its head
-is taken, so nothing is lost. ``ev_top`` ANDs the four lanes' ``unit_ready`` and selects the ready of the
+and only when ``ev_sb`` allows every row the micro-op reads and writes. The
+sequencers compare against the limits of the cycle before, which ``ev_seq``
+registers as they arrive, so a consumer sees its producer's progress one cycle
+later than ``ev_sb`` gives it. Each sequencer puts its micro-ops into a
+three-entry offer buffer of its own, and the step goes on as long as the buffer
+has room. The four offer buffers share the lanes' micro-op channel
+(``ev_uop_if``), which leaves ``ev_seq`` from an output register. The register
+holds a copy of one buffer's head, and a micro-op reaches the lanes two cycles
+after its sequencer let it go. Each cycle an arbiter picks the next offer in
+rotating order, among the units that had room in the operand queues of all four
+lanes in the cycle before (``unit_ready``, registered in the lanes and once more
+in the arbiter), so a divide that waits for its unit never holds up the FMA. It
+picks twice from flops, once for an offer that is taken, in which case its own
+buffer offers the entry behind the head, and once for an offer that stays.
+``ready`` only chooses between the two picks and pops a buffer. An offer that
+is not taken stays on the channel as long as its unit has room. When a queue
+filled in the cycle before, its unit's offer is turned away and then gives way
+to another unit, and it is offered again when the queue has room. A buffer is
+popped only when its head is taken, so nothing is lost. The third entry lets a
+sequencer refill its buffer while the arbiter offers one micro-op per cycle
+from it. ``ev_top`` ANDs the four lanes' ``unit_ready`` and selects the ready of the
 offered micro-op's unit from that AND, so the lanes' own ``ready`` (the same
 selection made in each lane) is not on the path, and no path runs through a
 lane from its micro-op input to a ready. Loads and stores go as
@@ -179,8 +190,9 @@ a younger writer of v0 waits until the masked instruction has been freed.
 
 The limits are registered, so a consumer's first row is read at least two
 cycles after its producer wrote it. That is the one-row chaining distance.
-``ev_perm`` and ``ev_red`` register the limits once more at their ports and
-gate their requests on the copies, so their distance is three cycles. A copy
+``ev_seq``, ``ev_perm`` and ``ev_red`` register the limits once more at their
+ports and gate their requests on the copies, so their distance is three
+cycles. A copy
 is never above the current limit, because an ID's limits only grow while it is
 live and read zero from its release until after its next registration.
 The limits of an ID that is not live read zero, and they stay zero in the
