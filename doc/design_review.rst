@@ -69,8 +69,11 @@ of the lane's register file alone, added R85 to R90, and R86 closes R45.
 A check of ``ev_sb``'s ports against the block budget, worked from the netlist
 of ``make -f syn/syn.mk synth-sb``, added R91 to R94.
 The unit-alone budget checks of ``make synth-perm`` and ``make synth-red``
-added R111 to R113, which move the write ports of ``ev_perm`` and ``ev_red``
-and the read responses of ``ev_perm`` behind registers.
+added R99 to R101, which move the write ports of ``ev_perm`` and ``ev_red``
+and the read responses of ``ev_perm`` behind registers. The same check on ``ev_cmt`` added R95 to R98, on the lane
+R102 to R106, and on ``ev_seq`` R107 to R112. The rows R91 to R112 were written
+by unit, before the units were merged. On the merged design all 131 lines of
+the top-level list passed (``make test-top``), with the rates of the README.
 
 .. list-table::
    :header-rows: 1
@@ -1256,7 +1259,7 @@ and the read responses of ``ev_perm`` behind registers.
      - none in ``ev_sb``. Every input of ``ev_sb`` now reaches only a register
        (R91 to R93), so only the sender's half of ``alloc_entry`` is left.
      - ``make synth`` budget check (not run on this design)
-   * - R101
+   * - R95
      - ``ev_cmt`` compared the eight done ports against every ID and the
        oldest ID in the cycle they arrived, so the done outputs of the lanes,
        the LSU, ``ev_perm`` and ``ev_red`` reached flops of ``ev_cmt`` only
@@ -1275,7 +1278,7 @@ and the read responses of ``ev_perm`` behind registers.
        to be in before the release.
      - ``make -f dv/unit/cmt/cmt.mk test-cmt``, ``make -f syn/syn.mk
        synth-cmt`` budget check; top-level ``fma_loop_64`` not yet run on it
-   * - R102
+   * - R96
      - In ``make synth``, ``resp_in.ready`` of ``ev_cmt`` was short of its
        required time by 284.6 ps. That time is set by the receiver.
        ``ev_seq`` takes the ready into ``chk.valid``, which ``ev_lsu`` uses
@@ -1291,7 +1294,7 @@ and the read responses of ``ev_perm`` behind registers.
        change in ``ev_seq`` or a delay pair.
      - ``make -f dv/unit/cmt/cmt.mk test-cmt``, ``make -f syn/syn.mk
        synth-cmt`` budget check; ``make synth`` budget check not run on it
-   * - R103
+   * - R97
      - ``mem_busy_o`` and ``drained_o`` of ``ev_cmt`` were formed from the
        record entering now, ``lsu_wr_busy_i`` and ``seq_idle_i``, paths from
        an input port to an output port (R75) that arrived 300 ps past the
@@ -1307,7 +1310,7 @@ and the read responses of ``ev_perm`` behind registers.
        the same gates.
      - ``make -f dv/unit/cmt/cmt.mk test-cmt``, ``make lint``, ``make
        elab-ev_cmt elab-top_nets``; top-level ``mem_busy`` not yet run on it
-   * - R104
+   * - R98
      - The page check answer for the record at the head passes through
        ``ev_cmt`` to the response port in its own cycle, which the
        three-cycle answer of a unit-stride hit needs (R1). With 500 ps
@@ -1327,7 +1330,7 @@ and the read responses of ``ev_perm`` behind registers.
      - ``make -f dv/unit/cmt/cmt.mk test-cmt``, ``make -f syn/syn.mk
        synth-cmt`` budget check; top-level ``answer_latency`` not yet run on
        it
-   * - R111
+   * - R99
      - ``ev_perm``'s write port (``perm_wr``) came from the mask writer's
        oldest row in flight, the OR of its 256 bit enables and the select
        between the mask writer and the engine, so its valid reached the lanes
@@ -1346,7 +1349,7 @@ and the read responses of ``ev_perm`` behind registers.
      - ``make -f dv/unit/perm/perm.mk test-perm``, ``make synth-perm``,
        ``make lint``; top-level ``vrgather_rate`` and ``perm`` not yet run
        on it
-   * - R112
+   * - R100
      - The read response valid of ``ev_perm`` (``perm_rd.resp_valid``)
        reached the write enables of every buffer row through the tag queue in
        482.4 ps, 17.6 ps inside the input budget (``make synth-perm``).
@@ -1358,7 +1361,7 @@ and the read responses of ``ev_perm`` behind registers.
        instead of 1.06 (the target is 0.75).
      - ``make -f dv/unit/perm/perm.mk test-perm``, ``make synth-perm``;
        top-level ``vrgather_rate`` not yet run on it
-   * - R113
+   * - R101
      - In ``make synth-red`` the write valid of ``ev_red`` arrived at
        900.7 ps (its compare of vd with the copy of ``dst_lim``), the lanes'
        active bits at 552.9 ps (a select by SEW behind their register) and
@@ -1373,7 +1376,7 @@ and the read responses of ``ev_perm`` behind registers.
        ``test-red`` now take at most five cycles per active element plus 5.
      - ``make -f dv/unit/red/red.mk test-red``, ``make synth-red``,
        ``make lint``; top-level ``red_chain`` not yet run on it
-   * - R131
+   * - R102
      - The lane tree took ev_red's instruction fields and its vs2 words
        straight from the ports into its decisions and its row queue. The
        widening of FP16 and FP32 halves sat between ``red_lane.row_word`` and
@@ -1389,7 +1392,7 @@ and the read responses of ``ev_perm`` behind registers.
        latency is added. The row word now has +414.7 ps of slack and the
        operation +319.0 ps (``make synth-lane``).
      - ``lane_unit`` (reduction cases), top-level reduction tests
-   * - R132
+   * - R103
      - ``fdiv_wr_soon_o`` was a decode of the divide's state flops, which
        also drive the datapath, and left the lane at 513.7 ps
        (``make synth-lane``).
@@ -1398,7 +1401,7 @@ and the read responses of ``ev_perm`` behind registers.
        step, so the flag has the same timing as before and leaves from a
        flop, at 107.4 ps (``make synth-lane``).
      - ``lane_unit``, top-level divide tests
-   * - R133
+   * - R104
      - The lanes still drove ``uop.ready``, the queue ready picked by the
        offered micro-op's unit, although ``ev_top`` has picked the ready
        from the lanes' ``unit_ready`` since R87 and reads no lane's
@@ -1411,7 +1414,7 @@ and the read responses of ``ev_perm`` behind registers.
        when its unit's queue has room.
      - ``a_uop_room``, ``a_uop_ready_lanes``, the lockstep checker,
        ``lane_unit``
-   * - R134
+   * - R105
      - A shared write port's row reaches the lane's bank flops in 453 to
        488 ps and its own ready in 187 to 259 ps (LSU, ``ev_perm``,
        ``ev_red``, ``make synth-lane``). The second path runs from an input
@@ -1427,7 +1430,7 @@ and the read responses of ``ev_perm`` behind registers.
        695.3 ps against 900 ps (``make synth-lane``).
      - ``make synth-lane`` budget check, ``make synth`` budget check (not
        run with the pairs)
-   * - R135
+   * - R106
      - The gates of ``ev_top`` on the divide agreement take lane outputs
        that leave 110 to 313 ps after a flop (``fdiv_in_free_o`` 258.5 ps,
        ``fdiv_wr_valid_o`` 289.1 ps, ``fdiv_wr_ready_o`` 313.2 ps, the
@@ -1440,7 +1443,7 @@ and the read responses of ``ev_perm`` behind registers.
        timed with them. The lanes reach a flop from ``fdiv_wr_go_i`` in
        422 ps and from ``fdiv_wr_next_i`` in 314 ps.
      - ``make synth`` budget check (not run on this design)
-   * - R121
+   * - R107
      - The lanes' micro-op channel left ``ev_seq`` through the arbiter's pick
        and a four-way select of the buffer heads, and ``ev_top`` then picked
        the ready of the offered unit from ``uop.uop.unit``. ``uop.uop``
@@ -1463,7 +1466,7 @@ and the read responses of ``ev_perm`` behind registers.
      - ``make -f dv/unit/seq/seq.mk test-seq`` (80 micro-ops in 80 cycles),
        ``a_uop_hold``, ``a_pop_filled``, ``make synth-seq``; top-level
        ``fma_loop_64``, ``fma_loop_16`` and ``chaining`` not yet run on it
-   * - R122
+   * - R108
      - ``sb.alloc_entry`` and ``sb.alloc_valid`` came from the head of the
        banked instruction queue through its bank select and the unit queue
        readies, 809.6 ps and 744.1 ps in ``make synth-seq``
@@ -1478,7 +1481,7 @@ and the read responses of ``ev_perm`` behind registers.
        the head unit's queue ready and leaves at 555.6 ps, 55.6 ps over the
        budget, which is left open.
      - ``test-seq``, ``ev_seq_iq_chk``, ``make synth-seq``
-   * - R123
+   * - R109
      - The micro-op sequencers compared rows against ``sb.src_lim`` and
        ``sb.dst_lim`` straight from the port, about 830 ps before a flop in
        ``make synth-seq``.
@@ -1490,7 +1493,7 @@ and the read responses of ``ev_perm`` behind registers.
        inputs now reach a flop 47 ps after the port (same synthesis).
      - ``test-seq``, ``ev_seq_lu_chk``, top-level ``chaining`` not yet run
        on it
-   * - R124
+   * - R110
      - ``chk.valid`` waited on ``resp.ready``, so ``ev_cmt``'s ready ran
        through ``ev_seq`` into the page checker's start (``chk.valid`` at
        583.7 ps in ``make synth-seq``).
@@ -1501,7 +1504,7 @@ and the read responses of ``ev_perm`` behind registers.
        and leaves at 206.5 ps. The answer latency is unchanged.
      - ``test-seq``, ``a_resp_taken``; top-level ``answer_latency`` not yet
        run on it
-   * - R125
+   * - R111
      - ``issue_ready_o`` followed ``ans.valid``, ``ans.ans``, ``chk.ready``
        and ``resp.ready`` and ``resp.spare`` (819.4 ps in ``make
        synth-seq``), so the answer and the check's ready of ``ev_lsu`` and
@@ -1523,7 +1526,7 @@ and the read responses of ``ev_perm`` behind registers.
        from ``make synth-cmt`` and is left open.
      - ``test-seq`` (its case of the instruction behind a load now expects
        four cycles), ``answer_latency`` and ``fma_loop_64`` not yet run on it
-   * - R126
+   * - R112
      - ``chk.instr`` reaches the page checker's step generator, which builds
        the first step's page range in the cycle the check is taken, about
        1,240 ps from the port in ``make synth-lsu`` and ``make synth``.
