@@ -980,8 +980,9 @@ some of them (an LSU write held off, which needs a lane's own result in its
 bank) may turn out to be unreachable and need an entry with its reason in the
 exclusion list.
 
-The ``dep_*`` and ``random_dep_*`` tests have not been run on the design yet.
-On a testbench built with a stand-in for ``ev_top`` that accepts everything,
+The eleven ``dep_*`` and ``random_dep_*`` tests of ``dv/tests/top.list`` pass
+on the design before and after the port changes of this version (``make
+test``, 22 s together on three jobs). Before they first ran, on a testbench built with a stand-in for ``ev_top`` that accepts everything,
 the model answers none of the directed tests' instructions illegal at the
 seeds of both test lists. ``dep_trap`` faults in all twelve rounds at seed 158
 and in eleven at seed 547, where the masked store of round 9 has every
@@ -1630,14 +1631,14 @@ receiver's input delay, an allowance for the wire between the two blocks and
 the reason, and the two delays and the allowance must add up to at most the
 period. ``constraint.sdc`` gives the pair's delays to the ports of the block
 being laid out (the flow names its unit in ``PORT_BUDGET_MODULE``), and the
-check holds those ports to them. The file has no pair yet.
+check holds those ports to them. The file holds eight pairs, listed with the third run below.
 
 The unit-alone check was run on the netlists that ``make synth-lsu`` and
 ``make synth-lane`` wrote from the RTL before any budget fix, on the shared
 machine.
 
 The whole-design check was first run on the netlist of ``make synth`` of the
-tree before any budget fix (commit 7eeb2ad, where ``ev_red`` is kept as its own
+tree before any budget fix (a tree that was not kept as a commit, where ``ev_red`` is kept as its own
 netlist so that its ports can be timed). The run gave +256.3 ps of worst slack
 with no failing endpoint, so the whole design met 2.5 ns, and the check failed
 on 235 ports. The check itself took 2 min 22 s and 5.3 GB.
@@ -1664,7 +1665,8 @@ and ``sb.src_lim`` fails because ``ev_seq``, ``ev_lsu``, ``ev_perm`` and
 than the other lanes because it alone drives the progress and done ports.
 
 The second run was made on the tree with the registered ports of this version
-(commit d1d991b) and took 1 h 42 min and 5.9 GB for ``make synth`` as a whole.
+(also not kept as a commit, its RTL that of the first port commits of this
+version) and took 1 h 42 min and 5.9 GB for ``make synth`` as a whole.
 That tree registers the lanes' shared reads, the divide permission, the
 exchange words, the sequencer's micro-op offers, the LSU's register requests,
 load writes, AXI and MMU paths and several limits and releases. It gave
@@ -2455,7 +2457,7 @@ The latest ``make synth`` ran on the tree with the registered unit ports, and
 its cells, flip-flops and slack are given under Port budgets. Its area is
 200,159 µm² with 21 fakeregfile macros, and its worst path runs from ev_perm's
 engine into its value register. The run before it, on the tree before those
-port changes (commit 7eeb2ad), gave 1,551,615 cells (198,000 µm², 149,266
+port changes (a tree not kept as a commit), gave 1,551,615 cells (198,000 µm², 149,266
 flip-flops) and +256.3 ps of worst slack with no failing endpoint, on a path
 from the LSU write pipe's register read request through a lane's bank read.
 

@@ -94,7 +94,7 @@ every vector FP instruction illegal, and a nonzero vstart resumes at that elemen
 | divide and square root latency (FP16, FP32, FP64), longest measured | `vfdiv` 14, 20, 35 cycles, `vfsqrt` 12, 19, 33, the full table in the interface specification | `make test` (`fdiv_unit`) |
 | ordered FP sums | 5 cycles per active element | `make test` (`red_unit`) |
 | extra cycle where a shared port writes a bank that another port owned last | 1 cycle | `make test` (`owner_bubble`) |
-| compares at SEW 32 and LMUL 1, 48 in a row | 0.200 per cycle into six mask registers, 0.046 into one | `make test` (`rev_compare_rate`) |
+| compares at SEW 32 and LMUL 1, 48 in a row | 0.180 per cycle into six mask registers, 0.037 into one | `make test` (`rev_compare_rate`) |
 | shared register-file read (ev_lsu, ev_perm, ev_red), from the cycle the lanes take it to the response | 2 cycles, 3 when a micro-op that was turned away reads its bank first | `make test`, held by the assertions `a_rd_resp` and `a_rd_resp_req` of `ev_lane_chk` in every test |
 | unit-stride segment loads and stores, nf 2 to 8, EEW 8 and 64 | 32.0 bytes per cycle in the LSU unit testbench, 32.00 at the top level | `make -f dv/unit/lsu/lsu.mk lsu-perf`, `make test` (`seg_rate`) |
 
@@ -111,17 +111,17 @@ figures use the memory model at 40-cycle latency and no backpressure.
 | FMA accuracy, 39 format and operation combinations | 0 mismatches in 1,000,000 triples each | 0 in 39,000,000 | `make accuracy` |
 | ev_cvt accuracy, 96 combinations | 0 mismatches in 1,000,000 inputs each | 0 in 96,000,000 | `make accuracy` (`accuracy-cvt`) |
 | ev_fdiv accuracy, `vfdiv`, `vfrdiv`, `vfsqrt` at FP16, FP32, FP64 | 0 mismatches in 1,000,000 inputs each | 0 in 9,000,000. `vfrec7` and `vfrsqrt7` 0 in 200,000 each at FP32 and FP64 and over every FP16 input | `make accuracy` (`accuracy-fdiv`), `make test` (`fdiv_unit`) |
-| load, `vfmacc`, store loop at SEW 64 and LMUL 8, 64-byte aligned | 3.6 FMAs per cycle | 4.00 in steady state (iterations 8 to 56 of 64), 3.56 over the whole run | `make test` (`fma_loop_64`) |
-| the same loop, 16-byte aligned | 3.6 FMAs per cycle | 3.76 in steady state, 3.37 over the whole run | `make test` (`fma_loop_16`) |
+| load, `vfmacc`, store loop at SEW 64 and LMUL 8, 64-byte aligned | 3.6 FMAs per cycle | 3.76 in steady state (iterations 8 to 56 of 64), 3.36 over the whole run | `make test` (`fma_loop_64`) |
+| the same loop, 16-byte aligned | 3.6 FMAs per cycle | 3.76 in steady state, 3.36 over the whole run | `make test` (`fma_loop_16`) |
 | gather, `vluxei64` with random indices over a 64 KiB table | 0.75 elements per cycle | 0.780 | `make test` (`gather`) |
-| `vrgather.vv`, SEW 64, LMUL 8, indices inside their own row (target of the interface specification) | 0.75 elements per cycle | 1.08 at the ports of ev_perm (512 elements in 474 cycles), 1.05 at the top level (512 elements in 487 cycles) | `make test` (`perm_unit`, `vrgather_rate`) |
+| `vrgather.vv`, SEW 64, LMUL 8, indices inside their own row (target of the interface specification) | 0.75 elements per cycle | 1.04 at the ports of ev_perm, 1.01 at the top level (512 elements in 505 cycles) | `make test` (`perm_unit`, `vrgather_rate`) |
 | unit-stride segment accesses (target of the interface specification) | 16 bytes per cycle | 32.00 | `make test` (`seg_rate`) |
 | RTL line coverage | 90% | 99.97% (5,859 of 5,861), on the RTL before ev_fma was split into two halves | `make coverage` |
 | RTL branch coverage | 90% | 99.8% (2,730 of 2,735), same run | `make coverage` |
 | leading-one prediction bound and correction at 16 bits | proved | proved by k-induction | `make formal` (`lop_bound`) |
 | scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
-| mutants | 30 rows drawn, every survivor killed or proved equivalent, at most two waived | 40 rows, 39 killed, M042 waived as equivalent (M019 left the table with its line) | `make mutants-ci` (the mutant stage of `make ci`) |
-| CI on eight cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 16 min 18 s for the whole run (5,938 s of CPU), 139 checks passed, beside a whole-design `make synth` on the same machine | `.ci/run` |
+| mutants | 30 rows drawn, every survivor killed or proved equivalent, at most two waived | 40 rows, 39 killed, M042 waived as equivalent (M019 left the table with its line, M002 moved to the new entry ready) | `make mutants-ci` (the mutant stage of `make ci`) |
+| CI on eight cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 12 min 28 s for the whole run (4,573 s of CPU), 150 checks passed, beside a whole-design `make synth` on the same machine | `.ci/run` |
 | CI on two cores, empty `HOME` | under 90 minutes | 84.9 minutes (8,202 s of CPU) on the previous version, not run on this one | `taskset -c 0,1 bash .ci/run` |
 | whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | +663.6 ps, no failing endpoint | `make synth` |
 | port budgets of the units between blocks, 500 ps outside each port | no failing port | 158 ports fail, worst −914.2 ps | `make synth` (`budget.rpt`) |
@@ -135,17 +135,17 @@ are in the verification plan (`doc/verification.rst`, Synthesis and layout).
 | unit | RTL of the run | cells | flip-flops | worst slack | make target |
 |---|---|---|---|---|---|
 | whole design | this version | 1,565,840 (200,159 µm², 21 fakeregfile macros) | 155,421 | +663.6 ps, from ev_perm's engine into its value register, no failing endpoint, 1 h 42 min, 5.9 GB | `make synth` |
-| one lane (lane 0) with its units | before the port changes | 223,736 | 20,652 | +648.0 ps | `make synth-lane` |
+| one lane (lane 0) with its units | this version's lane, before the last ev_seq changes | 223,665 | not counted | +782.3 ps, unit-alone port check passes with the shared write pairs | `make synth-lane` |
 | ev_lsu | before the port changes | 236,579 (21 macros) | 28,200 | +759.6 ps | `make synth-lsu` |
-| ev_sb (ev_sb_core) | this version | 89,622 | 4,188 | +615.7 ps | `make synth-sb` |
-| ev_perm | earlier | 187,113 | 18,317 | +680.6 ps | `make synth-perm` |
-| ev_red | earlier | 69,647 | 4,866 | +876.7 ps | `make synth-red` |
-| ev_seq | earlier | 56,632 | 9,356 | +668.4 ps | `make synth-seq` |
+| ev_sb (ev_sb_core) | this version | 90,661 | 4,441 | +942.9 ps, unit-alone port check passes | `make synth-sb` |
+| ev_perm | this version | 194,132 | 19,785 | +717.6 ps, unit-alone port check passes | `make synth-perm` |
+| ev_red | this version | 71,644 | 5,348 | +909.8 ps, unit-alone port check passes | `make synth-red` |
+| ev_seq | part of this version's changes | 68,934 | 11,934 | +1,170.1 ps, unit-alone port check fails 9 ports | `make synth-seq` |
 | ev_fma | the same logic, since split into two halves | 42,406 | 2,582 | +765.8 ps | `make synth-fma` |
 | ev_ialu | the same as now | 35,648 | 2,234 | +698.7 ps | `make synth-ialu` |
-| ev_fdiv | the same as now | 35,424 | 1,749 | +885.0 ps | `make synth-fdiv` |
+| ev_fdiv | before the flop of its rounding-step flag | 35,424 | 1,749 | +885.0 ps | `make synth-fdiv` |
 | ev_cvt | the same as now | 23,742 | 1,887 | +1,115.8 ps | `make synth-cvt` |
-| ev_cmt | earlier | 6,762 | 1,003 | +1,113.9 ps | `make synth-cmt` |
+| ev_cmt | this version | 6,394 | 1,106 | +1,373.4 ps, unit-alone port check passes | `make synth-cmt` |
 
 Every unit is laid out on its own with 500 ps outside each port, so `make
 synth` also checks every signal between the units of `ev_top` against that
@@ -172,8 +172,10 @@ two stages), and ev_sb at a reduced size, as its core at 8 IDs. A block passes
 with at most 40,000 cells, every net routed, no router DRC violation and no
 negative setup or hold slack at WC and BC (`syn/pnr/report.py` after
 `make pnr-<block>`). Inputs have a maximum delay of 500 ps and a minimum of
-60 ps, outputs 500 ps and 30 ps, and `syn/pnr/port_budget.tcl` holds no delay
-pair yet.
+60 ps, outputs 500 ps and 30 ps, except the eight delay pairs of
+`syn/pnr/port_budget.tcl`, each with its reason and wire allowance (the LSU's
+answer into ev_cmt, `chk.instr` into the page checker, and the row and ready
+of the three shared write ports across the lane's owner select).
 
 | block | cells after synthesis (limit 40,000) | cells after layout | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | result | RTL since the run |
 |---|---|---|---|---|---|---|---|---|
@@ -184,16 +186,18 @@ pair yet.
 | `mask_join` | 77 | 454 | 35.1% | +1,365.1 / +102.2 | +1,439.0 / +95.9 | 0 | pass | unchanged |
 | `cvt` | 24,123 | 24,878 | 41.2% | +945.7 / +42.6 | +1,539.2 / +33.5 | 0 | pass | unchanged |
 | `ialu` | 36,941 | 39,771 | 42.1% | +327.0 / +54.0 | +1,248.0 / +24.7 | 0 | pass | unchanged |
-| `fdiv` | 35,884 | 36,983 | 41.0% | +59.7 / +91.6 | +1,353.4 / +48.9 | 0 | pass | unchanged |
+| `fdiv` | 35,884 | 36,983 | 41.0% | +59.7 / +91.6 | +1,353.4 / +48.9 | 0 | pass | changed (a flop for the rounding-step flag), to be laid out again |
 | `lsu_rd_asm` | 15,334 | 17,425 | 44.0% | +820.1 / +38.9 | +1,191.7 / +30.2 | 0 | pass | changed (the load write queue), to be laid out again |
 | `fma_front` | 20,259 | 21,872 | 41.9% | +624.9 / +42.7 | +1,386.6 / +32.0 | 0 | pass | unchanged |
 | `fma_back` | 22,939 | 25,611 | 43.2% | +440.6 / +38.7 | +1,527.5 / +28.8 | 0 | pass | unchanged |
-| `lane_red` | 20,302 | 20,991 | 41.6% | +492.7 / +47.2 | +1,039.7 / +34.1 | 0 | pass | unchanged |
+| `lane_red` | 20,302 | 20,991 | 41.6% | +492.7 / +47.2 | +1,039.7 / +34.1 | 0 | pass | changed (registered reduction rows and fields), to be laid out again |
+| `vrf_bank` | 17,612 | 17,977 | 41.3% | +690.0 / +43.2 | +1,081.0 / +31.4 | 0 | pass | unchanged |
+| `seq_iq` | 25,505 | 28,809 | 43.9% | +832.8 / +79.3 | +1,394.6 / +42.5 | 0 | pass | changed (the queue head register), to be laid out again |
 | `lsu_rd_req` | 29,093 | not finished | 24% | | | | ended by the out-of-memory killer in detailed routing | |
 | `lsu_rd_pick` | 12,717 | not finished | 40% | | | | global routing congested, a run at 30% not started | |
-| `perm_mwr`, `vrf_bank`, `lsu_chk`, `seq_iq`, `seq`, `sb`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp`, `lsu_rd_row`, `lsu_wr` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out | |
+| `perm_mwr`, `lsu_chk`, `seq`, `sb`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp`, `lsu_rd_row`, `lsu_wr` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out | |
 
-The layouts ran on earlier commits, and none ran on this release's RTL.
+`vrf_bank` and `seq_iq` ran on this version's tree before its port changes, the others on earlier commits. Blocks whose ports now have a delay pair (`cmt`, `lsu_rd_asm` and the LSU, perm, red and lane parents) keep the figures of the default delays until they are laid out again.
 
 ## Building and testing
 
