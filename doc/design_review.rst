@@ -73,7 +73,9 @@ added R99 to R101, which move the write ports of ``ev_perm`` and ``ev_red``
 and the read responses of ``ev_perm`` behind registers. The same check on ``ev_cmt`` added R95 to R98, on the lane
 R102 to R106, and on ``ev_seq`` R107 to R112. The rows R91 to R112 were written
 by unit, before the units were merged. On the merged design all 131 lines of
-the top-level list passed (``make test-top``), with the rates of the README.
+the top-level list passed (``make test-top``), with the rates of the README. The
+whole-design budget check that several rows name then ran once (``make
+synth``, 21 failing port bits, listed in the verification plan).
 
 .. list-table::
    :header-rows: 1

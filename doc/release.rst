@@ -70,12 +70,12 @@ The later work of the requirements is not in this release:
 The release also leaves open every known issue of the README. The misses are
 these:
 
-* The port budget check of ``make synth`` fails. Every unit is laid out on its
-  own with 500 ps outside each port, and the signals between the units do not
-  all keep to that split of the period yet, so the layouts of the blocks do
-  not show that the whole chip closes at 2.5 ns. The figures and the ports
-  are in the README (Synthesis and layout).
-* ``make pnr`` has laid out twelve blocks within the 40,000-cell limit.
+* The port budget check of ``make synth`` fails on 21 port bits, worst
+  −309.4 ps, after two rounds of fixes. The layouts of the blocks therefore do
+  not show that the whole chip closes at 2.5 ns. The ports are in the README
+  (Synthesis and layout).
+* ``make pnr`` has laid out fourteen blocks within the 40,000-cell limit,
+  five of them on RTL that has changed since.
   ``lsu_rd_req`` and ``lsu_rd_pick`` have not passed, the other blocks and the
   parents have not been laid out, and the top level is not laid out.
 * ``make netlist-sim`` and ``make netlist-xreset`` have no result on the whole

@@ -1700,6 +1700,47 @@ of chaining distance, and this has not been tried. The other groups are
 and which needs a delay pair, the write valid of ``ev_perm``'s mask writer
 (1,158 ps at the lanes) and ``uop.valid`` into the lanes (811 ps).
 
+The third run was made on the tree of this version after the second round of
+port changes (design review R91 to R112): ev_sb and ev_cmt register every
+input, ev_perm and ev_red send their write ports and ev_perm its read
+responses from registers, ev_seq sends the micro-op channel from an output
+register and keeps its queue head and limits in registers, and the lanes
+register the reduction rows and the divide's rounding-step flag. Eight delay
+pairs in ``syn/pnr/port_budget.tcl`` cover the LSU's answer into ``ev_cmt``,
+``chk.instr`` into the page checker, and the row and ready of the three shared
+write ports across the lanes' owner select. ``make synth`` took 1 h 17 min and
+6.0 GB beside a ``.ci/run``. It gave 1,572,777 cells (201,000 µm², 21
+fakeregfile macros) and +642.3 ps of worst slack with no failing endpoint, and
+the check failed on 21 port bits, worst −309.4 ps.
+
+================== =============================== ========== ====================================
+instance           port                            slack (ps) side that spends it
+================== =============================== ========== ====================================
+``g_lane[0..3]``   ``lsu_wr.valid`` (arrival)      −309.4     ``ev_lsu``, valid at 809 ps
+``g_lane[0..3]``   ``fdiv_wr_next_i`` (arrival)    −123.0     ``ev_top``'s divide write agreement
+``g_lane[0..3]``   ``fdiv_wr_go_i`` (arrival)      −3.7       ``ev_top``'s divide write agreement
+``g_lane[0..3]``   ``uop.unit_ready`` (required)   −78.8      ``ev_top``'s ready pick and ``ev_seq``
+``u_seq``          ``uop.uop`` (required)          −78.8      the same path
+``u_cmt``          ``resp_in.ready`` (required)    −231.6     ``ev_seq``'s entry ready
+``u_cmt``          ``resp_in.spare`` (required)    −254.4     ``ev_seq``'s entry ready
+``u_seq``          ``chk.ready`` (arrival)         −164.6     ``ev_lsu``, after ``mmu_flush_req_i``
+``u_lsu``          ``vrf_wr.row`` (pair, 1,700)    −20.1      the lanes' owner select
+================== =============================== ========== ====================================
+
+The unit-alone checks of this version pass on ``ev_sb`` (``make synth-sb``),
+``ev_cmt``, ``ev_perm``, ``ev_red`` and the lane (``make synth-lane``, with the
+shared write pairs). ``make synth-seq`` fails 9 ports: the VPU's issue port,
+which the core side times, ``resp.ready`` and ``resp.spare`` into
+``issue_ready_o``, ``sb.alloc_valid`` (555.6 ps) and ``uop.ready``. Registering
+``resp.ready`` would cost a response-queue place or the entry rate of one
+instruction per cycle, and registering the issue inputs would make the
+scalar answer four cycles. The cost of the second round in rates is in the
+README: ``fma_loop_64`` fell from 4.00 to 3.76 FMAs per cycle in steady state
+(target 3.6), ``vrgather_rate`` from 1.05 to 1.01 elements per cycle and the
+compare rate from 0.200 to 0.180, because a consumer now starts one or two
+cycles later behind its producer. The budget check stays a miss after these
+two rounds.
+
 =============== ========= ======= ========== ======================== =============== ===================
 run             port bits failing worst      worst port               time, memory    make target
                           ports   slack (ps)

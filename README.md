@@ -123,8 +123,8 @@ figures use the memory model at 40-cycle latency and no backpressure.
 | mutants | 30 rows drawn, every survivor killed or proved equivalent, at most two waived | 40 rows, 39 killed, M042 waived as equivalent (M019 left the table with its line, M002 moved to the new entry ready) | `make mutants-ci` (the mutant stage of `make ci`) |
 | CI on eight cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 12 min 28 s for the whole run (4,573 s of CPU), 150 checks passed, beside a whole-design `make synth` on the same machine | `.ci/run` |
 | CI on two cores, empty `HOME` | under 90 minutes | 84.9 minutes (8,202 s of CPU) on the previous version, not run on this one | `taskset -c 0,1 bash .ci/run` |
-| whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | +663.6 ps, no failing endpoint | `make synth` |
-| port budgets of the units between blocks, 500 ps outside each port | no failing port | 158 ports fail, worst −914.2 ps | `make synth` (`budget.rpt`) |
+| whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | +642.3 ps, no failing endpoint | `make synth` |
+| port budgets of the units between blocks, 500 ps outside each port or a delay pair | no failing port | 21 ports fail (158 on the previous tree), worst −309.4 ps | `make synth` (`budget.rpt`) |
 
 ## Synthesis and layout
 
@@ -134,13 +134,13 @@ are in the verification plan (`doc/verification.rst`, Synthesis and layout).
 
 | unit | RTL of the run | cells | flip-flops | worst slack | make target |
 |---|---|---|---|---|---|
-| whole design | this version | 1,565,840 (200,159 µm², 21 fakeregfile macros) | 155,421 | +663.6 ps, from ev_perm's engine into its value register, no failing endpoint, 1 h 42 min, 5.9 GB | `make synth` |
+| whole design | this version | 1,572,777 (201,000 µm², 21 fakeregfile macros) | 148,999 listed by `syn/summary.py`, which leaves out the lanes' second register banks | +642.3 ps, from ev_perm's engine into its value register, no failing endpoint, 1 h 17 min, 6.0 GB | `make synth` |
 | one lane (lane 0) with its units | this version's lane, before the last ev_seq changes | 223,665 | not counted | +782.3 ps, unit-alone port check passes with the shared write pairs | `make synth-lane` |
 | ev_lsu | before the port changes | 236,579 (21 macros) | 28,200 | +759.6 ps | `make synth-lsu` |
 | ev_sb (ev_sb_core) | this version | 90,661 | 4,441 | +942.9 ps, unit-alone port check passes | `make synth-sb` |
 | ev_perm | this version | 194,132 | 19,785 | +717.6 ps, unit-alone port check passes | `make synth-perm` |
 | ev_red | this version | 71,644 | 5,348 | +909.8 ps, unit-alone port check passes | `make synth-red` |
-| ev_seq | part of this version's changes | 68,934 | 11,934 | +1,170.1 ps, unit-alone port check fails 9 ports | `make synth-seq` |
+| ev_seq | this version | 68,934 | 11,934 | +1,170.1 ps, unit-alone port check fails 9 ports | `make synth-seq` |
 | ev_fma | the same logic, since split into two halves | 42,406 | 2,582 | +765.8 ps | `make synth-fma` |
 | ev_ialu | the same as now | 35,648 | 2,234 | +698.7 ps | `make synth-ialu` |
 | ev_fdiv | before the flop of its rounding-step flag | 35,424 | 1,749 | +885.0 ps | `make synth-fdiv` |
@@ -149,18 +149,16 @@ are in the verification plan (`doc/verification.rst`, Synthesis and layout).
 
 Every unit is laid out on its own with 500 ps outside each port, so `make
 synth` also checks every signal between the units of `ev_top` against that
-split (`syn/budget.tcl`, `budget.rpt`). These units fail the check.
+split (`syn/budget.tcl`, `budget.rpt`). These ports fail the check.
 
-| instance | failing ports | worst slack | worst port |
+| instance | port | worst slack | the side that spends it |
 |---|---|---|---|
-| `u_seq` | 9 | −741.0 ps | `chk.instr` (into ev_lsu's checker) |
-| `u_sb` | 4 | −265.5 ps | `sb.alloc_entry` |
-| `u_cmt` | 4 | −284.6 ps | `resp_in.ready` |
-| `g_lane[0]` | 43 | −739.5 ps | `fdiv_prog.rd_id` (into ev_sb) |
-| `g_lane[1..3]` | 12 to 13 each | −658.5 ps | `perm_wr.valid` (from ev_perm) |
-| `u_perm` | 12 | −914.2 ps | `prog.rd_id` (into ev_sb) |
-| `u_red` | 30 | −843.3 ps | `done.id` (into ev_cmt) |
-| `u_lsu` | 18 | −857.5 ps | `st_prog.rd_id` (into ev_sb) |
+| `g_lane[0..3]` | `lsu_wr.valid` | −309.4 ps | ev_lsu, whose load write valid arrives at 809 ps |
+| `g_lane[0..3]` | `fdiv_wr_next_i`, `fdiv_wr_go_i` | −123.0, −3.7 ps | ev_top's divide write agreement |
+| `g_lane[0..3]`, `u_seq` | `uop.unit_ready`, `uop.uop` | −78.8 ps | ev_top's pick of the micro-op ready and ev_seq's select behind it |
+| `u_cmt` | `resp_in.ready`, `resp_in.spare` | −231.6, −254.4 ps | ev_seq, which takes them into `issue_ready_o` |
+| `u_seq` | `chk.ready` | −164.6 ps | ev_lsu, from the top-level MMU flush request |
+| `u_lsu` | `vrf_wr.row` (delay pair of 1,700 ps) | −20.1 ps | the lanes' owner select and ev_top's AND |
 
 `make pnr` lays the design out block by block with the stock OpenROAD flow,
 from one configuration (`syn/pnr/config.mk`) and one constraint file
@@ -240,21 +238,26 @@ outside CI: the long streams `random_long`, `random_units_long`,
 `int_fixed` trace (`trace_int_fixed_full`, of which CI replays the first 543
 instructions), and further seeds of tests that CI runs with fewer (the random
 streams, `hazards`, `fixed_point`, `perm` and the FMA tests), among them 20
-seeds of every random stream of the CI list. On this version all 329 of its
-lines passed (963 s on six jobs). The unit tests run whole in CI and have no
-long form. `dv/known_failures.list` names the tests that fail and do not fail
-CI, and holds none.
+seeds of every random stream of the CI list, and the full dependency crosses
+(`dep_*_full`, `random_dep_long`). On this version all 350 of its lines passed
+(1,074 s on five jobs). Unit tests have no long form. `dv/known_failures.list`
+names tests that fail and do not fail CI, and holds none.
 
 ## Known issues
 
-- **Port budgets between units.** 158 ports of the units of `ev_top` spend more
-  than the 500 ps left outside each port, worst −914.2 ps (`make synth`,
-  `budget.rpt`), so the block layouts do not yet show that the chip closes. Most
-  are the progress and done ports into ev_sb and ev_cmt. Some need registers,
-  and those held by a specified latency (`chk.instr`) need delay pairs.
-- **Layout.** Twelve blocks pass `make pnr`. `lsu_rd_req` and `lsu_rd_pick` have
-  not passed, and the other blocks, the parents and the top level have not been
-  laid out, so the clock skew between blocks is not counted. At WC the flow's
+- **Port budgets between units.** 21 port bits of the units of `ev_top` still
+  spend more than their budget, worst −309.4 ps on the lanes' `lsu_wr.valid`
+  (`make synth`, `budget.rpt`; 158 on the previous tree, 235 before any port
+  change), so the block layouts do not yet show that the chip closes. This is a
+  miss after two runs with fixes. The ports left are the LSU's load write valid,
+  ev_top's divide write agreement and micro-op ready pick, ev_seq's entry ready
+  from `resp_in.ready` and `spare`, and `chk.ready` after the MMU flush request.
+  ev_seq alone also fails its own issue port and `sb.alloc_valid` (`make
+  synth-seq`, 9 ports).
+- **Layout.** Fourteen blocks pass `make pnr`, five on RTL changed since.
+  `lsu_rd_req` and `lsu_rd_pick` have not passed, and the other blocks, the
+  parents and the top level have not been laid out, so clock skew between
+  blocks is not counted. At WC the flow's
   metrics gave `lsu_rd_req` +10.2 ps setup and +9.6 ps hold after global
   routing, and `lsu_rd_pick` +344.0 and +153.5 ps after clock tree synthesis.
   `v0_bcast` meets hold only with 806 hold buffers, because one minimum input
@@ -291,8 +294,7 @@ CI, and holds none.
   AND array without Booth recoding.
 - **Wide extensions.** `vzext` and `vsext` by 4 and 8 register their source at
   whole-group rate, so a younger writer of that source waits until they retire.
-- **Reference model.** It cannot predict an access or a scalar answer that rests
-  on bytes an unordered indexed store wrote with different values. Every random
-  stream skips such draws and prints their count.
+- **Reference model.** It cannot predict results that rest on bytes an unordered
+  indexed store left open, so every random stream skips such draws and counts them.
 - **Mutant M042** survives and is waived as equivalent, proved by a miter in ABC
   and a bounded run because eqy cannot match its registers (`doc/mutants.rst`).
