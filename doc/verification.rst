@@ -1731,7 +1731,11 @@ The unit-alone checks of this version pass on ``ev_sb`` (``make synth-sb``),
 ``ev_cmt``, ``ev_perm``, ``ev_red`` and the lane (``make synth-lane``, with the
 shared write pairs). ``make synth-seq`` fails 9 ports: the VPU's issue port,
 which the core side times, ``resp.ready`` and ``resp.spare`` into
-``issue_ready_o``, ``sb.alloc_valid`` (555.6 ps) and ``uop.ready``. Registering
+``issue_ready_o``, ``sb.alloc_valid`` (555.6 ps) and ``uop.ready``. ``make synth-lsu`` (240,705
+cells, +734.5 ps, 30.5 min, 4.9 GB) fails 3 ports: ``chk.ready`` and
+``mmu.flush_req`` (−161.0 ps each, the flush path) and ``axi_wr.b_ready``
+(−60.0 ps). Both of its delay pairs hold: the answer leaves at 141.7 ps
+against 250, and ``chk.instr`` is required at 1,234.5 ps against 1,000. Registering
 ``resp.ready`` would cost a response-queue place or the entry rate of one
 instruction per cycle, and registering the issue inputs would make the
 scalar answer four cycles. The cost of the second round in rates is in the
