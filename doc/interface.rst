@@ -116,7 +116,9 @@ program order. A response's fields hold while ``resp_valid_o`` is high and
 ============ ===== ====================================================================
 kind         code  sent for
 ============ ===== ====================================================================
-RESP_ACCEPT  0     every arithmetic instruction, at entry
+RESP_ACCEPT  0     every arithmetic instruction, at entry, that is at most two cycles
+                   after the instruction is accepted or the previous response is
+                   taken, whichever is later
 RESP_VALUE   1     vset* (new vl) and CSR instructions (old CSR value), at entry;
                    vmv.x.s, vfmv.f.s, vcpop.m and vfirst.m (their result), when
                    computed
@@ -146,6 +148,11 @@ the same loop, 16-byte aligned arrays        3.6 FMAs   3.76 FMAs per cycle exec
 vluxei64 gather, random indices over a       0.75       0.780 elements per cycle        ``gather``
 64 KiB table in 4 KiB pages                  elements   written to the lanes
                                              per cycle
+twelve unit-stride ``vlseg`` or ``vsseg``    16 bytes   32.00 bytes of the range per    ``seg_rate``
+at nf 2 to 8 and EEW 8 and 64, at the        per cycle  cycle, loads and stores
+largest LMUL with nf·LMUL at most 8,
+64-byte aligned, on two register groups in
+turn
 ============================================ ========== =============================== ==============
 
 Fault causes follow the privileged architecture: 2 illegal instruction, 5 load
@@ -176,16 +183,18 @@ mmu_flush_ack_o         out   1      one-cycle acknowledge
 Responses come back in request order, any number of cycles later, and the VPU
 may have several requests outstanding. A response with a fault bit set is the
 answer for the access type of its request. The read and write bits are the
-page's permissions as the micro-TLB may cache them. The VPU asks the MMU once
-per distinct page per instruction. An indexed access is the exception. The
-16-entry micro-TLB replaces its entries in turn, so a page leaves it once 16
-other pages have been filled after it. An indexed access whose elements come
+page's permissions as the micro-TLB may cache them. A hit whose cached bits do
+not allow the access asks the MMU again, and the MMU's answer decides. The VPU
+asks the MMU once per distinct page per instruction. An indexed access is the
+exception. The 16-entry micro-TLB replaces its entries in turn, so a page
+leaves it once 16 other pages have been filled after it. An indexed access whose elements come
 back to a page after 16 or more other pages can therefore ask again for it.
 
 A flush request is acknowledged once no memory instruction lies between its
 page check and its completion and the micro-TLB is empty. No memory instruction
-is checked between the request and the acknowledge. The core lowers
-``mmu_flush_req_i`` in the cycle after the acknowledge.
+starts its check between the request and the acknowledge. A check under way
+finishes first. The core lowers ``mmu_flush_req_i`` in the cycle after the
+acknowledge.
 
 AXI4 master port
 ~~~~~~~~~~~~~~~~
@@ -201,9 +210,10 @@ integrator. The VPU uses read ID 0 and write ID 0, so responses return in order.
   ``vlseg...ff``, ``vsseg``) use 64-byte aligned bursts of two beats. An end
   block that the access touches in one beat only gets a single-beat burst. The
   range of a segment access runs from the first byte of segment vstart to the
-  last byte of the segment below the limit, so every byte of it on an accessed
-  page crosses the port once. A segment store sends every beat of its range,
-  with WSTRB off for the bytes of inactive segments.
+  last byte of the segment below the limit, so every byte of it on a page that
+  holds an active element crosses the port once. A segment store sends every
+  beat of its range on those pages, with WSTRB off for the bytes of inactive
+  segments.
 * Strided and indexed accesses and strided and indexed segment accesses use
   single-beat transfers with the address aligned down to 32 bytes, one per
   element (per field of a segment). An element or field that crosses a 32-byte
@@ -212,8 +222,9 @@ integrator. The VPU uses read ID 0 and write ID 0, so responses return in order.
 * At most 32 read bursts are outstanding.
 * ``SLVERR`` and ``DECERR`` are imprecise. The instruction completes normally,
   read data is written to the register as returned, written bytes may be lost,
-  and ``bus_error_o`` rises with the physical address of the first erroring
-  transfer in ``bus_error_addr_o``.
+  and ``bus_error_o`` rises. ``bus_error_addr_o`` holds the physical address
+  of the first error, which is the address of the erroring R beat, or for a B
+  error the address of the write burst.
 
 Status
 ~~~~~~
@@ -232,6 +243,9 @@ bus_error_o            out   1      sticky bus error
 bus_error_addr_o       out   56     address of the first bus error
 bus_error_clear_i      in    1      clears ``bus_error_o``
 ====================== ===== ====== ==============================================
+
+An error that arrives in the cycle of ``bus_error_clear_i`` is kept, with its
+address.
 
 Vector CSRs
 -----------
@@ -254,8 +268,11 @@ A CSR instruction answers with the old value. A write to a read-only CSR is
 illegal (``csrrs`` and ``csrrc`` with ``rs1 = x0`` and their immediate forms with
 a zero immediate do not write). ``vsetvli``, ``vsetivli`` and ``vsetvl`` set
 ``vl = min(AVL, VLMAX)`` and answer with the new vl. An unsupported vtype sets
-vill with all other vtype bits and vl zero. ``rs1 = x0`` with ``rd != x0`` gives
-``AVL = VLMAX``. ``rs1 = rd = x0`` keeps vl and sets vill if VLMAX would change.
+vill with all other vtype bits and vl zero. A vtype is unsupported when vlmul
+is 4, vsew is 4 or more, a reserved bit or vill is set, or SEW exceeds
+LMUL·ELEN (e64 at mf2, mf4 and mf8, e32 at mf4 and mf8, e16 at mf8).
+``rs1 = x0`` with ``rd != x0`` gives ``AVL = VLMAX``. ``rs1 = rd = x0`` keeps vl and sets vill if
+VLMAX would change, and also while vtype.vill is set.
 
 Execution
 ---------
@@ -264,8 +281,9 @@ Instructions execute as the RVV 1.0 specification defines them, with these
 choices:
 
 * Tail and inactive elements are left undisturbed under every policy.
-* Elements below vstart are not changed, and vstart returns to zero as soon as
-  an instruction has been accepted.
+* Elements below vstart are not changed. vstart returns to zero when a legal
+  vector instruction, ``vset*`` included, is accepted. Illegal instructions
+  leave it, and so do CSR instructions other than a write of vstart.
 * FP results use the canonical NaN, detect tininess after rounding, and round
   with the frm sent with the instruction. An frm of 5, 6 or 7 makes every
   vector FP instruction illegal (every OPFVV and OPFVF encoding, also those
@@ -278,7 +296,11 @@ choices:
 * fflags and vxsat collect the flags of active elements only. The update comes
   when the instruction retires.
 * Misaligned elements are accessed, never trapped.
-* Inactive elements never fault and never access memory.
+* Inactive elements never fault. A strided or indexed access makes no transfer
+  for an inactive element. A unit-stride access may move the beats of its
+  range on a page that holds an active element, also beats with only inactive
+  bytes, and writes them with WSTRB off. A page that only inactive elements
+  touch is never accessed.
 * Instructions not yet executed by this unit are answered illegal. The README
   lists them.
 
@@ -358,8 +380,9 @@ Before any data of a memory instruction moves, the VPU checks every page that
 its active elements touch and answers. If element ``i`` is the first active
 element in element order with a faulting byte, the answer is RESP_FAULT with
 ``resp_elem_o = i``, ``resp_tval_o`` the lowest faulting byte address of that
-element, and vstart becomes ``i``. Every active element below ``i`` completes,
-and no register byte or memory byte of element ``i`` or above changes.
+element and ``resp_cause_o`` the cause of that byte, and vstart becomes ``i``.
+Every active element below ``i`` completes, and no register byte or memory
+byte of element ``i`` or above changes.
 
 A fault-only-first load traps only on element 0. When its first faulting active
 element ``i`` is above 0, it is answered RESP_TRIM with ``resp_value_o = i`` and
