@@ -588,7 +588,8 @@ inactive elements touch is passed with ``no_access`` and is never accessed.
 
 A micro-TLB flush request is acknowledged once no checked memory instruction
 is still moving data (``ld_retire_i`` and ``st_retire_i`` count them down) and
-the entries are invalid. No instruction is checked while a flush is pending.
+the entries are invalid. No memory instruction starts its check between the
+request and the acknowledge. A check under way finishes first.
 
 A ``mem_instr_t`` carries the register group as follows. For a whole-register
 access ``sew`` equals ``eew``, ``vlmul`` is the register count and ``nf`` the raw
