@@ -94,9 +94,10 @@ every vector FP instruction illegal, and a nonzero vstart resumes at that elemen
 | divide and square root latency (FP16, FP32, FP64), longest measured | `vfdiv` 14, 20, 35 cycles, `vfsqrt` 12, 19, 33, the full table in the interface specification | `make test` (`fdiv_unit`) |
 | ordered FP sums | 5 cycles per active element | `make test` (`red_unit`) |
 | extra cycle where a shared port writes a bank that another port owned last | 1 cycle | `make test` (`owner_bubble`) |
-| compares at SEW 32 and LMUL 1, 48 in a row | 0.180 per cycle into six mask registers, 0.037 into one | `make test` (`rev_compare_rate`) |
+| 48 compares in a row at SEW 32, LMUL 1 and vl 16, `vmfeq.vv`, `vmslt.vx` and `vmadc.vv` in turn, from the first acceptance to drained | 0.180 per cycle into six mask registers, 0.037 into one | `make test` (`rev_compare_rate`) |
 | shared register-file read (ev_lsu, ev_perm, ev_red), from the cycle the lanes take it to the response | 2 cycles, 3 when a micro-op that was turned away reads its bank first | `make test`, held by the assertions `a_rd_resp` and `a_rd_resp_req` of `ev_lane_chk` in every test |
-| unit-stride segment loads and stores, nf 2 to 8, EEW 8 and 64 | 32.0 bytes per cycle in the LSU unit testbench, 32.00 at the top level | `make -f dv/unit/lsu/lsu.mk lsu-perf`, `make test` (`seg_rate`) |
+| unit-stride segment loads and stores, nf 2 to 8, EEW 8 and 64, at the largest LMUL with nf·LMUL at most 8, consecutive accesses on two register groups in turn | 32.0 bytes per cycle in the LSU unit testbench, 32.00 at the top level | `make -f dv/unit/lsu/lsu.mk lsu-perf`, `make test` (`seg_rate`) |
+| the same at the top level with one register group for every access | loads 21.3 to 24.4 bytes per cycle, stores 32.00 | the method of `seg_rate` on this shape, which no test of `make test` runs |
 
 ## Targets and measured results
 
@@ -115,8 +116,8 @@ figures use the memory model at 40-cycle latency and no backpressure.
 | the same loop, 16-byte aligned | 3.6 FMAs per cycle | 3.76 in steady state, 3.36 over the whole run | `make test` (`fma_loop_16`) |
 | gather, `vluxei64` with random indices over a 64 KiB table | 0.75 elements per cycle | 0.780 | `make test` (`gather`) |
 | `vrgather.vv`, SEW 64, LMUL 8, indices inside their own row (target of the interface specification) | 0.75 elements per cycle | 1.04 at the ports of ev_perm, 1.01 at the top level (512 elements in 505 cycles) | `make test` (`perm_unit`, `vrgather_rate`) |
-| unit-stride segment accesses (target of the interface specification) | 16 bytes per cycle | 32.00 | `make test` (`seg_rate`) |
-| RTL line coverage | 90% | 99.97% (5,859 of 5,861), on the RTL before ev_fma was split into two halves | `make coverage` |
+| unit-stride segment accesses on two register groups in turn (target of the interface specification) | 16 bytes per cycle | 32.00 | `make test` (`seg_rate`) |
+| RTL line coverage | 90% | 99.97% (5,859 of 5,861) on commit 95f0908, whose RTL has changed since | `make coverage` |
 | RTL branch coverage | 90% | 99.8% (2,730 of 2,735), same run | `make coverage` |
 | leading-one prediction bound and correction at 16 bits | proved | proved by k-induction | `make formal` (`lop_bound`) |
 | scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
@@ -268,7 +269,7 @@ names tests that fail and do not fail CI, and holds none.
   on netlists older than their RTL, and `make netlist-sim` only on ev_cmt and
   ev_cvt.
 - **Code coverage.** The one whole `make coverage` run (99.97% of lines, 99.8% of
-  branches) was made before ev_fma was split into two halves, and none since.
+  branches) was made on commit 95f0908, and the RTL has changed since.
 - **CI time.** On two cores CI took 84.9 minutes on the previous version, 5.1
   minutes inside its budget, and this version has not been run on two cores.
 - **Gather margin.** `gather` is only about 4% over its target. With 32 read
@@ -279,7 +280,7 @@ names tests that fail and do not fail CI, and holds none.
 - **Permutation unit.** It runs one instruction at a time and writes its first
   row after its last source row is read, so a chain through a slide or gather
   waits for the whole source group. Short compares issue at two per round trip
-  through the lane pipeline (0.046 per cycle into one mask register).
+  through the lane pipeline (0.037 per cycle into one mask register).
 - **Pending scalar answers.** A pending `vmv.x.s`, `vfmv.f.s`, `vcpop.m` or
   `vfirst.m` holds the responses of younger instructions, and the fourth younger
   instruction waits for the value (`rev_pending_value`).
