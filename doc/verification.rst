@@ -512,8 +512,9 @@ segidx_fields           ``vluxseg``/``vloxseg`` and ``vsuxseg``/``vsoxseg`` at n
                         and memory at the end
 seg_rate                twelve unit-stride ``vlseg`` or ``vsseg`` back to back at nf
                         2 to 8, EEW 8 and 64, LMUL 4, 2 or 1 (the largest group
-                        with nf times LMUL at most 8), 64-byte aligned, at 40
-                        cycles latency without backpressure. It prints the bytes
+                        with nf times LMUL at most 8), on v8 and v16 in turn,
+                        64-byte aligned, at 40 cycles latency without
+                        backpressure. It prints the bytes
                         of the range moved per cycle between the last beats of
                         the third and the tenth access and fails below 16. It
                         also fails when a byte of a range crosses the AXI port
@@ -921,8 +922,9 @@ passes.
 
 Of the ``seg_*`` tests, all pass on the design with the burst paths for
 segment loads and stores. ``seg_rate`` measures 32.00 bytes per cycle for the
-segment loads and the segment stores of every shape (the stores measured 0.71
-bytes per cycle while they moved one field per single-beat transfer).
+segment loads and the segment stores of every shape it runs (the stores
+measured 0.71 bytes per cycle while they moved one field per single-beat
+transfer).
 ``seg_reset`` used to fail in its second round with v24 bytes that the model
 did not expect. They were the bytes of v8 that the design had stored and
 loaded back, and v8 is undefined after the reset. The model compared them
@@ -1243,10 +1245,8 @@ tried hierarchically, so it stays flat.
 Whole run
 ^^^^^^^^^
 
-``make coverage`` has been run whole once, on commit 95f0908, whose RTL is
-that of today except that ev_fma was not yet split into its two halves. The
-split moved logic without changing it and was not measured again. The run
-took all 14 unit tests and the 122 top-level tests that
+``make coverage`` has been run whole once, on commit 95f0908, and the RTL has
+changed since. The run took all 14 unit tests and the 122 top-level tests that
 ``dv/tests/top.list`` then held, 183 simulation runs, in 75 minutes at four
 jobs (199 minutes of CPU) on a shared machine, and its instrumented top-level
 build took 1,067 s. Every test-plan cover bin was hit or is listed as
