@@ -82,8 +82,8 @@ these:
   netlist, which needs more memory than the machine has. On unit netlists the
   reset check passes on every unit and the netlist simulation has passed on
   ev_cmt and ev_cvt only.
-* The one whole ``make coverage`` run was made before ev_fma was split into
-  its two halves.
+* The one whole ``make coverage`` run was made on commit 95f0908, and the RTL
+  has changed since.
 * CI on two cores finished 5.1 minutes inside its 90-minute budget, so a
   slower machine may not.
 
