@@ -30,7 +30,28 @@ module ev_lsu_chk_chk
     input logic                  idle,
     input logic                  s1_answer,
     input logic                  s2_answer,
-    input logic                  s2_fault_answer
+    input logic                  s2_fault_answer,
+
+    // v0 and the page visits of the resolve stage
+    input logic            chk_v0_busy,
+    input logic            pending,
+    input logic            v0_clear,
+    input logic            s2_valid,
+    input logic            s2_vm,
+    input logic            s2_unit,
+    input logic            s2_last,
+    input logic            s2_answered,
+    input logic            check_pass,
+    input logic            to_emit,
+    input logic            v0_known,
+    input logic            visit,
+    input logic            visit_no_access,
+    input logic            mask_waiting,
+    input logic            mask_id_valid,
+    input logic [ID_W-1:0] mask_id,
+    input logic            head_valid,
+    input logic [ID_W-1:0] head_id,
+    input logic            instr_end
 );
 
   logic       unanswered_q;
@@ -39,6 +60,14 @@ module ev_lsu_chk_chk
   logic       chk_fire;
 
   assign chk_fire = chk_valid & chk_ready;
+
+  // the cycle before was out of reset, so a $past here never reaches into reset
+  logic past_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) past_ok_q <= 1'b0;
+    else past_ok_q <= 1'b1;
+  end
 
   // Reference counts kept by the checker itself
   always_ff @(posedge clk_i) begin
@@ -113,13 +142,55 @@ module ev_lsu_chk_chk
 
   // Flush
   a_flush_ack_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_ack |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_ack && past_ok_q |->
       flush_req && checked_q == '0 && $past(
       idle
   ) && !unanswered_q);
 
   a_no_entry_in_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_req |-> !chk_ready);
+
+  // v0_busy counts only older writers while the newest instruction is
+  // unanswered, so the checker takes it as final only in that window
+  a_v0_clear_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_ok_q && v0_clear && !$past(
+      v0_clear
+  ) |-> $past(
+      !chk_v0_busy && (chk_fire || pending)
+  ));
+
+  // An unmasked check without a fault never waits for v0, and the answer of a
+  // check without a fault waits for it only behind an earlier fault of a walk
+  a_unmasked_no_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_pass && s2_vm |-> to_emit);
+
+  a_answer_no_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_pass && s2_last && !s2_answered && (s2_vm || !v0_known) |-> s2_answer);
+
+  // Pages of a masked unit-stride access are visited only once v0 is read,
+  // and only a masked access marks a page no_access
+  a_masked_visit_v0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) visit && !s2_vm && s2_unit |-> v0_known);
+
+  a_no_access_masked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) visit && visit_no_access |->
+      !s2_vm && v0_known);
+
+  // The instruction table takes an instruction only with its check result, so
+  // a waiting masked access stays at the head of its dispatch queue
+  a_mask_id_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_waiting && mask_id_valid |->
+      head_valid && head_id == mask_id);
+
+  a_mask_id_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_id_valid && !instr_end |=>
+      mask_id_valid && $stable(
+      mask_id
+  ));
+
+  a_mask_only_in_s2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_id_valid |-> s2_valid && !s2_vm);
 
   a_retire_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -156,5 +227,24 @@ bind ev_lsu_chk ev_lsu_chk_chk u_ev_lsu_chk_chk (
     .idle           (idle),
     .s1_answer      (s1_answer),
     .s2_answer      (s2_answer),
-    .s2_fault_answer(s2_fault_answer)
+    .s2_fault_answer(s2_fault_answer),
+    .chk_v0_busy    (chk.v0_busy),
+    .pending        (pending_q),
+    .v0_clear       (v0_clear_q),
+    .s2_valid       (s2_valid_q),
+    .s2_vm          (s2_ctx_q.vm),
+    .s2_unit        (s2_unit_q),
+    .s2_last        (s2_last_q),
+    .s2_answered    (s2_answered_q),
+    .check_pass     (s2_valid_q && phase_q == PH_CHECK && !(|fault_q)),
+    .to_emit        (phase_next == PH_EMIT_A),
+    .v0_known       (v0_known_q),
+    .visit          (visit),
+    .visit_no_access(visit_xlat.no_access),
+    .mask_waiting   (s2_valid_q && phase_q == PH_CHECK && !s2_ctx_q.vm && !v0_known_q),
+    .mask_id_valid  (mask_id_valid_q),
+    .mask_id        (mask_id_q),
+    .head_valid     (s2_ctx_q.store ? st_head_valid_i : ld_head_valid_i),
+    .head_id        (s2_ctx_q.store ? st_head_id_i : ld_head_id_i),
+    .instr_end      (s2_done && end_need)
 );
