@@ -31,9 +31,14 @@ module tb_ev_lsu_chk;
   assign idx_rd.resp_valid = 1'b0;
   assign idx_rd.resp_data = '0;
   for (genvar i = 0; i < NUM_IDS; i++) begin : g_lim
-    assign sb.src_lim[i] = '0;
     assign sb.dst_lim[i] = '0;
   end
+
+  // dispatch queue heads, driven by the pipe models
+  logic ld_head_valid;
+  logic [ID_W-1:0] ld_head_id;
+  logic st_head_valid;
+  logic [ID_W-1:0] st_head_id;
 
   logic [VLEN-1:0] v0;
   logic ld_retire;
@@ -52,10 +57,10 @@ module tb_ev_lsu_chk;
       .st_res     (st_res),
       .ld_retire_i(ld_retire),
       .st_retire_i(st_retire),
-      .ld_head_valid_i(1'b0),
-      .ld_head_id_i   ('0),
-      .st_head_valid_i(1'b0),
-      .st_head_id_i   ('0),
+      .ld_head_valid_i(ld_head_valid),
+      .ld_head_id_i   (ld_head_id),
+      .st_head_valid_i(st_head_valid),
+      .st_head_id_i   (st_head_id),
       .sb             (sb),
       .idx_rd         (idx_rd),
       .ld_addr_valid_o(ld_addr_valid),
@@ -317,9 +322,10 @@ module tb_ev_lsu_chk;
 
     // page visits below the limit
     for (int e = int'(in.vstart); e < int'(limit); e++) begin
-      // v0 is known for the whole of a contiguous access, and from the first
-      // element touching a fault on when the walk goes element by element
-      logic known = v0_read && (!per_element || e >= first_touch);
+      // A masked contiguous access reads v0 for its page visits. A walk element
+      // by element reads it from the first element touching a fault on, and
+      // its pipe skips inactive elements by itself.
+      logic known = !in.vm && (!per_element || (v0_read && e >= first_touch));
       logic noacc = known && !mask[e];
       for (int k = 0; k < int'(bytes); k++) begin
         logic [VADDR_W-1:0] va = elem_addr(in, e) + VADDR_W'(k);
@@ -357,8 +363,63 @@ module tb_ev_lsu_chk;
   int unsigned retired[2] = '{0, 0};
   int unsigned res_xlat_end[2][$];
 
+  // Dispatch queues of the pipes. A checked instruction gets an ID and shows at
+  // the head of its pipe's queue a few cycles after its check has entered, and
+  // leaves with its check result, as the instruction table takes both at once.
+  typedef struct {
+    logic [ID_W-1:0] id;
+    int unsigned     due;
+  } disp_t;
+
+  disp_t disp_q[2][$];
+  int unsigned next_id = 0;
+  int unsigned fired[2] = '{0, 0};
+
+  // Writers of v0 in program order. A writer is older than the check it was
+  // started for and younger than every check that entered before it, so it
+  // writes once its delay is over and those checks have delivered their result
+  // (the scoreboard holds a younger writer behind an older reader of v0).
+  // v0_busy is high while any writer is pending. The copy holds the last mask
+  // written while older readers still need it, and is meaningless once the
+  // next writer may write.
+  typedef struct {
+    logic [VLEN-1:0] mask;
+    int unsigned     due;
+    int unsigned     need[2];
+  } writer_t;
+
+  writer_t writers[$];
+  int unsigned writers_started = 0;
+  int unsigned writers_written = 0;
+  int unsigned writers_written_q = 0;
+  int unsigned id_need[NUM_IDS];
+  logic [VLEN-1:0] copy_mask = '0;
+  logic [VLEN-1:0] copy_mask_q = '0;
+  logic copy_stale_q = 1'b0;
+  logic v0_busy;
+
+  // a writer counts from the cycle it is started in
+  assign v0_busy = writers_started != writers_written_q;
+
+  function automatic logic readers_done(writer_t w);
+    return res_popped[0] >= w.need[0] && res_popped[1] >= w.need[1];
+  endfunction
+
+  function automatic void start_writer(logic [VLEN-1:0] mask, int delay);
+    writer_t w;
+    w.mask = mask;
+    w.due = cycle + delay;
+    w.need = fired;
+    writers.push_back(w);
+    writers_started++;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      writers_written_q <= writers_written;
+      copy_stale_q <= 1'b0;
+      ld_head_valid <= 1'b0;
+      st_head_valid <= 1'b0;
       ld_xlat.ready <= 1'b0;
       st_xlat.ready <= 1'b0;
       ld_res.ready <= 1'b0;
@@ -396,6 +457,7 @@ module tb_ev_lsu_chk;
           xlat_popped[p]++;
         end
         if (rv) begin
+          if (disp_q[p].size() != 0) void'(disp_q[p].pop_front());
           if (exp_res[p].size() == 0) begin
             fail($sformatf("pipe %0d: unexpected check result", p));
           end else begin
@@ -429,27 +491,47 @@ module tb_ev_lsu_chk;
         st_retire <= 1'b1;
         retired[1]++;
       end
+
+      // v0 writers, heads and v0 limits after this cycle's pops
+      if (writers.size() != 0 && writers[0].due <= cycle && readers_done(writers[0])) begin
+        copy_mask = writers[0].mask;
+        void'(writers.pop_front());
+        writers_written++;
+      end
+      copy_mask_q <= copy_mask;
+      copy_stale_q <= writers.size() != 0 && readers_done(writers[0]);
+      writers_written_q <= writers_written;
+      ld_head_valid <= disp_q[0].size() != 0 && disp_q[0][0].due <= cycle;
+      ld_head_id <= (disp_q[0].size() != 0) ? disp_q[0][0].id : ID_W'($urandom);
+      st_head_valid <= disp_q[1].size() != 0 && disp_q[1][0].due <= cycle;
+      st_head_id <= (disp_q[1].size() != 0) ? disp_q[1][0].id : ID_W'($urandom);
+    end
+  end
+
+  // Scoreboard limits of v0: full once every writer older than the ID has written
+  always @(posedge clk) begin
+    for (int i = 0; i < NUM_IDS; i++) begin
+      sb.src_lim[i] <= '0;
+      if (rst_n && writers_written >= id_need[i]) sb.src_lim[i][SRC_V0] <= ROW_LIM_W'(NUM_ROWS);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Entry driver
 
-  logic [VLEN-1:0] true_v0;
-  logic v0_busy;
   int unsigned checks = 0;
   int unsigned total_checks = 0;
   int unsigned last_latency;
 
   assign chk.v0_busy = v0_busy;
   logic [VLEN-1:0] stale_v0;
+  logic [VLEN-1:0] last_mask = '0;
 
-  // v0 is meaningless while v0_busy is high
   always @(posedge clk) begin
     for (int i = 0; i < VLEN / 32; i++) stale_v0[i*32+:32] <= $urandom;
   end
 
-  assign v0 = v0_busy ? stale_v0 : true_v0;
+  assign v0 = copy_stale_q ? stale_v0 : copy_mask_q;
 
   task automatic check(mem_instr_t in, logic [VLEN-1:0] mask, int busy, string name = "",
                        bit at_once = 0);
@@ -457,9 +539,13 @@ module tb_ev_lsu_chk;
     int unsigned fire_cycle;
     int unsigned wait_cycles = 0;
     if (!at_once) @(posedge clk);
+    // the writer of this check's mask, if any, comes just before it
+    if (!in.vm && (busy != 0 || mask != last_mask)) begin
+      start_writer(mask, busy);
+      last_mask = mask;
+    end
     chk.valid <= 1'b1;
     chk.instr <= in;
-    v0_busy   <= (busy != 0);
     do begin
       @(posedge clk);
       if (++wait_cycles > TIMEOUT) $fatal(1, "entry timeout");
@@ -468,18 +554,22 @@ module tb_ev_lsu_chk;
     asked.delete();
     exp_ans = model(in, mask);
     if (debug) $display("%0d: check %0d %s %s mask %h", cycle, checks, name, show(in), mask[63:0]);
-    true_v0 = mask;
+    begin
+      int p = in.store ? 1 : 0;
+      disp_q[p].push_back('{id: ID_W'(next_id), due: cycle + 1 + ($urandom % 4)});
+      id_need[next_id%NUM_IDS] = writers_started;
+      next_id = (next_id + 1) % NUM_IDS;
+      fired[p]++;
+    end
     chk.valid <= 1'b0;
     chk.instr <= mem_instr_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     wait_cycles = 0;
     forever begin
       @(posedge clk);
-      if (busy != 0 && int'(cycle - fire_cycle) >= busy) v0_busy <= 1'b0;
       if (ans.valid) break;
       if (++wait_cycles > TIMEOUT) $fatal(1, "answer timeout for %s %s", name, show(in));
     end
     last_latency = cycle - fire_cycle;
-    v0_busy <= 1'b0;
     checks++;
     total_checks++;
     if (ans.ans.kind !== exp_ans.kind ||
@@ -599,6 +689,154 @@ module tb_ev_lsu_chk;
 
   // ---------------------------------------------------------------------------
   // Directed cases
+
+  // A page of a masked contiguous access that holds no active element (no
+  // active segment) is passed with no_access, with or without a fault in the
+  // check. The reference model gives every visit, so these cases only set up
+  // the access. The pipes are drained first, so the writer of each mask writes
+  // at once and v0_busy is low at entry, unless a case says otherwise.
+  task automatic masked_pages();
+    logic [VLEN-1:0] m;
+    mem_instr_t in;
+    int unsigned start;
+    int unsigned target;
+    logic early;
+
+    // no active element on a mapped page, load and store
+    drain();
+    check(make(1'b0, MEM_UNIT, SEW_16, R4K + 64'h3100, 2, 0, 1'b0), '0, 0, "masked none load");
+    drain();
+    check(make(1'b1, MEM_UNIT, SEW_16, R4K + 64'h3100, 2, 0, 1'b0), '0, 0, "masked none store");
+
+    // only element 0 active, elements 64 to 511 on the next mapped page
+    m = '0;
+    m[0] = 1'b1;
+    drain();
+    check(make(1'b0, MEM_UNIT, SEW_8, R4K + 64'h4000 - 64'd64, 512, 0, 1'b0), m, 0,
+          "masked second page inactive");
+    drain();
+    check(make(1'b1, MEM_UNIT, SEW_8, R4K + 64'h4000 - 64'd64, 512, 0, 1'b0), m, 0,
+          "masked second page inactive store");
+    // only the last element active, so the first page is the one left out
+    m = '0;
+    m[511] = 1'b1;
+    drain();
+    check(make(1'b0, MEM_UNIT, SEW_8, R4K + 64'h4000 - 64'd64, 512, 0, 1'b0), m, 0,
+          "masked first page inactive");
+
+    // unit-stride segments: no active segment, and one straddling segment active
+    drain();
+    in = make(1'b0, MEM_UNIT, SEW_16, R4K + 64'h3100, 4, 0, 1'b0);
+    in.nf = 3'd1;
+    check(in, '0, 0, "masked vlseg2e16 none");
+    drain();
+    in = make(1'b1, MEM_UNIT, SEW_16, R4K + 64'h3100, 4, 0, 1'b0);
+    in.nf = 3'd2;
+    check(in, '0, 0, "masked vsseg3e16 none");
+    m = '0;
+    m[10] = 1'b1;
+    drain();
+    in = make(1'b0, MEM_UNIT, SEW_16, R4K + 64'h4000 - 64'd62, 32, 0, 1'b0);
+    in.nf = 3'd2;
+    check(in, m, 0, "masked vlseg3e16 straddling segment");
+    m = '0;
+    m[1] = 1'b1;
+    drain();
+    in = make(1'b1, MEM_UNIT, SEW_32, R4K + 64'h7000 - 64'd40, 20, 0, 1'b0);
+    in.nf = 3'd3;
+    check(in, m, 0, "masked vsseg4e32 second page inactive");
+
+    // fault-only-first without a fault, active elements on one page only
+    m = '0;
+    m[40] = 1'b1;
+    drain();
+    check(make(1'b0, MEM_FOF, SEW_16, R4K + 64'h8000 - 64'd40, 64, 0, 1'b0), m, 0,
+          "masked fof first page inactive");
+    m = '0;
+    drain();
+    check(make(1'b0, MEM_FOF, SEW_16, R4K + 64'h8000 - 64'd40, 64, 0, 1'b0), m, 0,
+          "masked fof none");
+
+    // with a fault in the check: inactive elements on an unmapped page
+    m = '0;
+    m[3] = 1'b1;
+    drain();
+    check(make(1'b0, MEM_UNIT, SEW_32, R4K + 64'h5000 - 64'd64, 64, 0, 1'b0), m, 0,
+          "masked fault on inactive, first page active");
+    m = '0;
+    drain();
+    check(make(1'b1, MEM_UNIT, SEW_32, R4K + 64'h5000 - 64'd64, 64, 0, 1'b0), m, 0,
+          "masked fault on inactive, no active page");
+    // a trim and a fault at an active element above a page without one
+    m = '0;
+    m[30] = 1'b1;
+    drain();
+    check(make(1'b0, MEM_FOF, SEW_32, R4K + 64'h5000 - 64'd64, 64, 0, 1'b0), m, 0,
+          "masked fof trim above an inactive page");
+    drain();
+    check(make(1'b0, MEM_UNIT, SEW_32, R4K + 64'h5000 - 64'd64, 64, 0, 1'b0), m, 0,
+          "masked fault above an inactive page");
+    m = '0;
+    m[5] = 1'b1;
+    drain();
+    in = make(1'b0, MEM_UNIT, SEW_16, R4K + 64'h5000 - 64'd40, 16, 0, 1'b0);
+    in.nf = 3'd1;
+    check(in, m, 0, "masked vlseg2e16 fault on inactive segments");
+    m = '0;
+    drain();
+    in = make(1'b1, MEM_UNIT, SEW_16, R4K + 64'h5000 - 64'd40, 16, 0, 1'b0);
+    in.nf = 3'd1;
+    check(in, m, 0, "masked vsseg2e16 fault on inactive segments, none active");
+
+    // The writer of v0 is still busy well after the answer, and a younger writer
+    // enters behind the access and waits for it. The answer comes at once from
+    // the micro-TLB, the visits wait until v0 is written, and v0_busy stays high
+    // all the while, so the checker has to take its ID from the dispatch queue.
+    for (int st = 0; st < 2; st++) begin
+      m = '0;
+      m[0] = 1'b1;
+      m[200] = !st[0];
+      check(make(st[0], MEM_UNIT, SEW_8, R4K + 64'h4000 - 64'd64, 512), ones, 0, "warm");
+      drain();
+      target = writers_started + 1;
+      check(make(st[0], MEM_UNIT, SEW_8, R4K + 64'h4000 - 64'd64, 512, 0, 1'b0), m, 40,
+            "masked, v0 written late");
+      if (last_latency > 2)
+        fail($sformatf("masked hit with v0 busy answered after %0d cycles", last_latency));
+      start_writer(ones, 0);
+      last_mask = ones;
+      early = 1'b0;
+      start = cycle;
+      while (writers_written < target) begin
+        @(posedge clk);
+        if (ld_xlat.valid || st_xlat.valid) early = 1'b1;
+        if (cycle - start > TIMEOUT) begin
+          fail("v0 writer never wrote");
+          break;
+        end
+      end
+      if (early) fail("masked page visits left before v0 was written");
+      drain();
+      repeat (2) @(posedge clk);
+      if (writers.size() != 0) fail("younger v0 writer still waiting after the drain");
+    end
+
+    // the same with a miss, so v0_busy is seen low after entry and before the answer
+    flush();
+    m = '0;
+    m[100] = 1'b1;
+    check(make(1'b0, MEM_UNIT, SEW_8, R4K + 64'h4000 - 64'd64, 512, 0, 1'b0), m, 1,
+          "masked miss, v0 written before the answer");
+
+    // an unmasked access never waits for v0
+    drain();
+    start_writer(ones, 3000);
+    check(make(1'b0, MEM_UNIT, SEW_8, R4K + 64'h4000 - 64'd64, 512), ones, 0, "unmasked, v0 busy");
+    start = cycle;
+    drain();
+    if (cycle - start > 100 || writers.size() == 0) fail("unmasked access waited for v0");
+    while (writers.size() != 0) @(posedge clk);
+  endtask
 
   logic [VLEN-1:0] ones = '1;
 
@@ -720,6 +958,8 @@ module tb_ev_lsu_chk;
     m = {VLEN / 2{2'b10}};
     check(make(1'b0, MEM_UNIT, SEW_64, R4K + 64'h6000 - 64'd4, 64, 0, 1'b0), m, 4,
           "masked straddle");
+    masked_pages();
+
     // Every page is asked for once per instruction. A walk down over straddling
     // elements meets each page twice, on two unmapped pages in a row, and across
     // more pages than the micro-TLB holds.
@@ -915,16 +1155,22 @@ module tb_ev_lsu_chk;
     disable fork;
     rst_n <= 1'b0;
     chk.valid <= 1'b0;
-    v0_busy <= 1'b0;
     @(posedge clk);
     for (int p = 0; p < 2; p++) begin
       exp_xlat[p].delete();
       exp_res[p].delete();
       res_xlat_end[p].delete();
+      disp_q[p].delete();
       xlat_pushed[p] = 0;
       xlat_popped[p] = 0;
       retired[p] = 0;
+      res_popped[p] = 0;
+      fired[p] = 0;
     end
+    writers.delete();
+    writers_started = 0;
+    writers_written = 0;
+    for (int i = 0; i < NUM_IDS; i++) id_need[i] = 0;
     checks = 0;
     repeat (2) @(posedge clk);
     if (chk.ready || ans.valid || mmu.req_valid || ld_xlat.valid || st_xlat.valid ||
@@ -954,8 +1200,11 @@ module tb_ev_lsu_chk;
   initial begin
     chk.valid = 1'b0;
     chk.instr = '0;
-    v0_busy = 1'b0;
-    true_v0 = '0;
+    ld_head_valid = 1'b0;
+    ld_head_id = '0;
+    st_head_valid = 1'b0;
+    st_head_id = '0;
+    for (int i = 0; i < NUM_IDS; i++) id_need[i] = 0;
     mmu.flush_req = 1'b0;
     build_page_table();
     for (int i = 0; i <= N4K; i++) bounds.push_back(R4K + VADDR_W'(i) * 4096);
