@@ -28,17 +28,31 @@ module ev_ialu_chk
   localparam int unsigned LATENCY = 4;
   localparam int unsigned MUL_STAGES = 3;
 
+  // Cycles out of reset. A property looks k cycles back only with reset_free[k]
+  // set, so that it never reads the junk that flops hold before a reset.
+  logic [LATENCY:1] reset_free;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_free <= '0;
+    end else begin
+      reset_free <= {reset_free[LATENCY-1:1], 1'b1};
+    end
+  end
+
   // Pipeline
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##LATENCY out_valid_o);
 
   a_no_extra_result :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> reset_free[LATENCY] && $past(
       in_valid_i, LATENCY
   ));
 
   a_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_tag_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_free[LATENCY] && out_valid_o |-> out_tag_o == $past(
       in_tag_i, LATENCY
   ));
 
@@ -49,7 +63,8 @@ module ev_ialu_chk
 
   // Only saturating operations set vxsat, and only for an active slot
   a_vxsat_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && out_vxsat_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_free[LATENCY] && out_valid_o && out_vxsat_o |-> $past(
       in_op_i, LATENCY
   ) inside {IALU_SADDU, IALU_SADD, IALU_SSUBU, IALU_SSUB, IALU_SMUL, IALU_NCLIPU, IALU_NCLIP} &&
       $past(
@@ -58,7 +73,8 @@ module ev_ialu_chk
 
   // Only mask-producing operations drive mask bits
   a_mask_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && out_mask_o != '0 |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_free[LATENCY] && out_valid_o && out_mask_o != '0 |-> $past(
       in_op_i, LATENCY
   ) inside {IALU_MADC, IALU_MSBC, IALU_MSEQ, IALU_MSNE, IALU_MSLTU, IALU_MSLT, IALU_MSLEU,
             IALU_MSLE, IALU_MSGTU, IALU_MSGT});
@@ -109,8 +125,9 @@ module ev_ialu_chk
       signed_b_q[MUL_STAGES-1]
   );
 
+  // The shadow stages are not reset, so they are read only after MUL_STAGES clean cycles
   a_products :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reset_free[MUL_STAGES] && $past(
       in_valid_i, MUL_STAGES
   ) |-> mul_prod == expected_prod);
 
