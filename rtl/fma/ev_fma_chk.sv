@@ -31,16 +31,34 @@ module ev_fma_chk
     input fma_slice_t [MAX_SLICES-1:0]               slice_q5
 );
 
+  localparam int unsigned LATENCY = 5;
+
+  // Cycles out of reset. A property looks k cycles back only with reset_free[k]
+  // set, so that it never reads the junk that flops hold before a reset.
+  logic [LATENCY:1] reset_free;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_free <= '0;
+    end else begin
+      reset_free <= {reset_free[LATENCY-1:1], 1'b1};
+    end
+  end
+
   // Pipeline
   a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##5 out_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##LATENCY out_valid_o);
 
   a_no_extra_result :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(in_valid_i, 5));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> reset_free[LATENCY] && $past(
+      in_valid_i, LATENCY
+  ));
 
   a_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_tag_o == $past(
-      in_tag_i, 5
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_free[LATENCY] && out_valid_o |-> out_tag_o == $past(
+      in_tag_i, LATENCY
   ));
 
   a_known :
