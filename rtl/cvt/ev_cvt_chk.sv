@@ -19,9 +19,11 @@ module ev_cvt_chk
 
   localparam int unsigned LATENCY = 3;
 
+  // Cycles out of reset. A property looks k cycles back only with reset_free[k]
+  // set, so that it never reads the junk that flops hold before a reset. A
+  // result is owed only for inputs whose flight saw no reset.
   logic [LATENCY:1] reset_free;
 
-  // A result is owed only for inputs whose flight saw no reset
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       reset_free <= '0;
@@ -40,7 +42,8 @@ module ev_cvt_chk
   ));
 
   a_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_tag_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_free[LATENCY] && out_valid_o |-> out_tag_o == $past(
       in_tag_i, LATENCY
   ));
 
@@ -55,19 +58,21 @@ module ev_cvt_chk
 
   // Sign injection, classify, merge and move raise no flag, and only compares write mask bits
   a_quiet_ops :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_free[LATENCY] && out_valid_o && $past(
       in_op_i, LATENCY
   ) inside {CVT_SGNJ, CVT_SGNJN, CVT_SGNJX, CVT_CLASS, CVT_MERGE, CVT_MV} |-> out_fflags_o == '0);
 
   a_mask_only_compares :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && !($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_free[LATENCY] && out_valid_o && !($past(
       in_op_i, LATENCY
   ) inside {CVT_MFEQ, CVT_MFNE, CVT_MFLT, CVT_MFLE, CVT_MFGT, CVT_MFGE}) |-> out_mask_o == '0);
 
   // Invalid comes alone, without overflow, underflow or inexact
   a_invalid_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && out_fflags_o[FLAG_NV] && $past(
+      reset_free[LATENCY] && out_valid_o && out_fflags_o[FLAG_NV] && $past(
       in_op_i, LATENCY
   ) inside {CVT_XU_F, CVT_X_F, CVT_RTZ_XU_F, CVT_RTZ_X_F} && $onehot(
       $past(in_active_i, LATENCY)
