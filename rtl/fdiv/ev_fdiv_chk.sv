@@ -23,7 +23,7 @@ module ev_fdiv_chk
   assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o);
 
   a_no_result_after_reset :
-  assert property (@(posedge clk_i) $past(!rst_ni) |-> !out_valid_o);
+  assert property (@(posedge clk_i) !rst_ni |=> !out_valid_o);
 
   // One word at a time
   a_busy :
