@@ -90,22 +90,32 @@ module ev_lane_chk
   a_v0_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni) v0_valid |-> v0_row < ROW_IDX_W'(ROWS_PER_REG));
 
+  // Cycles out of reset. A property looks k cycles back only with reset_free[k]
+  // set, so that it never reads the junk that flops hold before a reset.
+  logic [3:1] reset_free;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_free <= '0;
+    end else begin
+      reset_free <= {reset_free[2:1], 1'b1};
+    end
+  end
+
   // Shared reads are answered two cycles after they are taken, or three when the
   // read waited for a micro-op that was turned away. A reset in between drops the
-  // taken read, so the cycle after the take must be out of reset.
+  // taken read, so the take and the cycle after it must be out of reset.
   a_rd_resp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reset_free[2] && $past(
       rd_req_valid && rd_req_ready, 2
-  ) && $past(
-      rst_ni
   ) && !rd_resp_valid |=> rd_resp_valid);
 
   a_rd_resp_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_resp_valid |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_resp_valid |-> (reset_free[2] && $past(
       rd_req_valid && rd_req_ready, 2
-  ) || $past(
+  )) || (reset_free[3] && $past(
       rd_req_valid && rd_req_ready, 3
-  ));
+  )));
 
   // Nothing is offered or taken in reset
   a_reset_quiet :
