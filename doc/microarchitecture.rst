@@ -1295,7 +1295,11 @@ vxrm modes, the most negative products of ``vsmul`` and ``vmulh``, and then
 100,000 random operations per seed at every legal SEW, with operands weighted
 toward zero, one, the extremes and their neighbours, random ``in_active_i`` and
 ``in_v0_i``, input gaps, a reset in mid-traffic and an operation in the first
-cycle after it. Only active slots of the result are compared.
+cycle after it. Only active slots of the result are compared. The same target
+then runs ``tb_ev_ialu_reset``, which starts from random state with a valid
+operation of random fields on the inputs, resets the unit for one, two and
+three cycles with the checker live from the first cycle out of reset, and
+sends operations straight after.
 
 Permutation unit
 ----------------

@@ -82,7 +82,10 @@ register contents before it writes them fails. The last line of a run is
 a nonzero code. An RTL assertion stops the simulator, and the run script then
 prints the ``FAIL`` line. Assertions are off for the first two clock edges,
 because the first edge samples the random power-up state before the synchronous
-reset has acted on it.
+reset has acted on it. No property of a bound checker looks back past a reset.
+A checker whose properties read k cycles back (``$past`` or a shadow pipeline
+that is not reset) keeps ``reset_free``, a shift register cleared by the reset,
+and reads back only while ``reset_free[k]`` is set.
 
 Issue side
 ~~~~~~~~~~
