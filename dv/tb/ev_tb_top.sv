@@ -16,6 +16,7 @@ module ev_tb_top;
   longint unsigned seed = 1;
   longint unsigned bus_seed = 0;
   longint unsigned max_cycles = 2_000_000;
+  int reset_cycles = 5;
   bit finishing = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -356,12 +357,20 @@ module ev_tb_top;
     ev_ref_model_pkg::reset_state();
     ev_ref_model_pkg::clear_flags();
     setup_memory_map();
-    // the first edge samples power-up state before reset has acted on it
+    // +RESET_CYCLES is the number of rising edges with rst_ni low at power-up
+    if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles)) reset_cycles = 5;
+    if (reset_cycles < 1) begin
+      tb_error($sformatf("+RESET_CYCLES=%0d, a reset lasts at least one cycle", reset_cycles));
+      finish_test();
+    end
+    // The first edge samples power-up state before reset has acted on it, so assertions are
+    // off for the first two edges in reset, and on from the first edge with rst_ni high
+    // when the reset is shorter.
     $assertoff;
-    repeat (2) @(posedge clk);
+    repeat ((reset_cycles < 2) ? reset_cycles : 2) @(posedge clk);
     // +RTL_ASSERT_OFF is for diagnosis only and never used in a test list
     if (!$test$plusargs("RTL_ASSERT_OFF")) $asserton;
-    repeat (3) @(posedge clk);
+    repeat ((reset_cycles < 2) ? 0 : reset_cycles - 2) @(posedge clk);
     @(negedge clk);
     rst_n = 1;
     run_test(test_name);

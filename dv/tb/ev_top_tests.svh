@@ -1063,6 +1063,14 @@
     vse(64, 8, VA_DATA + 64'(9 * 4096));
   endtask
 
+  // Power-up reset of +RESET_CYCLES edges from random flop values, idle inputs for 100 cycles,
+  // then the smoke program
+  task automatic test_reset_start();
+    tb_info($sformatf("reset_start: rst_ni low for %0d rising edges", reset_cycles));
+    repeat (100) @(negedge clk);
+    test_smoke();
+  endtask
+
   // 2 MiB and 1 GiB pages
   task automatic test_page_sizes();
     init_registers();
@@ -1117,6 +1125,7 @@
   `EV_TEST("mem_busy", test_mem_busy())
   `EV_TEST("gather", test_gather())
   `EV_TEST("reset", test_reset())
+  `EV_TEST("reset_start", test_reset_start())
   `EV_TEST("page_sizes", test_page_sizes())
   `EV_TEST("trace", test_trace())
   `EV_TEST("fixed_point", test_fixed_point())
