@@ -872,7 +872,8 @@
 
   // Executed FMAs, counted where results leave the FMA of every lane. The loop
   // runs at SEW 64, so each valid result word is one FMA of that lane. The
-  // synthesized netlist has no such signal, so there only the overall rate is given.
+  // synthesized netlist has no such signal, so there the rate is given only over the
+  // whole run and on the stored bytes.
   longint unsigned fma_executed = 0;
   longint unsigned fma_block_cycle[$];
 
@@ -886,59 +887,89 @@
   end
 `endif
 
-  // vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8 with 40-cycle memory. The steady
-  // figure is taken from executed FMAs between the end of iteration 8 and the
-  // end of iteration N-8, so pipeline fill and drain stay outside the window.
+  // Bytes stored, counted on the W beats by their strobes. Every store of the FMA loop writes
+  // 512 bytes, so each block of 512 bytes ends the store of one iteration.
+  longint unsigned stored_bytes = 0;
+  longint unsigned store_block_cycle[$];
+
+  always @(posedge clk) begin
+    int unsigned now;
+    now = 0;
+    if (rst_n && wvalid && wready) now = 32'($countones(wstrb));
+    if (((stored_bytes + now) / 512) != (stored_bytes / 512)) store_block_cycle.push_back(cycle);
+    stored_bytes <= stored_bytes + now;
+  end
+
+  // Steady figure of a block log: 64 FMAs per block between the end of iteration 8 and the
+  // end of iteration N-8, so pipeline fill and drain stay outside the window
+  function automatic real steady_rate(longint unsigned block_cycle[$], int base_block,
+                                      int iterations);
+    longint first_steady = longint'(block_cycle[base_block+7]);
+    longint last_steady = longint'(block_cycle[base_block+iterations-9]);
+    return 64.0 * (iterations - 16) / real'(last_steady - first_steady);
+  endfunction
+
+  // The loop of the throughput target at SEW 64, LMUL 8, with the same registers in every
+  // iteration:
+  //   vle64.v v8, (x + 512*i); vfmacc.vf v16, f, v8; vse64.v v16, (y + 512*i)
+  // Memory answers after 40 cycles and the MMU after 4, with every ready high. The steady
+  // figure is checked on the FMAs executed in the lanes and also given on the stored bytes.
   task automatic fma_loop(input int align, input int iterations);
     longint start;
     int base_block;
-    int first_index;
-    int last_index;
-    longint first_steady;
-    longint last_steady;
+    int base_store;
     real rate;
     real steady;
+    real stored;
     longint unsigned x = VA_DATA + 64'(align);
     longint unsigned y = VA_DATA + 64'(16 * 4096) + 64'(align);
     init_registers(100);
     bus_quiet();
     u_axi.latency_min = 40;
     u_axi.latency_max = 40;
+    u_mmu.latency_min = 4;
+    u_mmu.latency_max = 4;
     u_issue.mode = MODE_MEMWAIT;
     vsetvli(64, 3, -1);
     wait_drained();
+    if (stored_bytes % 512 != 0)
+      tb_error($sformatf("fma_loop: %0d bytes stored before the loop, not whole blocks",
+                         stored_bytes));
     start = longint'(cycle);
     base_block = fma_block_cycle.size();
+    base_store = store_block_cycle.size();
     for (int i = 0; i < iterations; i++) begin
-      int r = (i % 2) * 8;
-      vle(64, r, x + 64'((i % 24) * 512));
-      fma_vf(OP_FMACC, 16 + r, 64'h3FF8_0000_0000_0000, r);
-      vse(64, 16 + r, y + 64'((i % 24) * 512));
+      vle(64, 8, x + 64'(512 * i));
+      fma_vf(OP_FMACC, 16, 64'h3FF8_0000_0000_0000, 8);
+      vse(64, 16, y + 64'(512 * i));
     end
     wait_drained();
+    u_issue.mode = MODE_STEP;
     rate = 64.0 * iterations / real'(longint'(cycle) - start);
+    if (store_block_cycle.size() != base_store + iterations) begin
+      tb_error($sformatf("fma_loop align %0d: %0d blocks of 512 bytes stored, expected %0d",
+                         align, store_block_cycle.size() - base_store, iterations));
+      return;
+    end
+    stored = steady_rate(store_block_cycle, base_store, iterations);
 `ifdef EV_NETLIST
-    tb_info($sformatf("fma_loop align %0d: %0d iterations, %.2f FMAs per cycle overall",
-                      align, iterations, rate));
+    tb_info($sformatf(
+            "fma_loop align %0d: %0d iterations, %.2f FMAs per cycle overall, %.2f stored on W in steady state",
+            align, iterations, rate, stored));
 `else
     if (fma_block_cycle.size() != base_block + iterations) begin
       tb_error($sformatf("fma_loop align %0d: %0d blocks of 64 FMAs executed, expected %0d",
                          align, fma_block_cycle.size() - base_block, iterations));
     end else begin
-      first_index = base_block + 7;
-      last_index = base_block + iterations - 9;
-      first_steady = longint'(fma_block_cycle[first_index]);
-      last_steady = longint'(fma_block_cycle[last_index]);
-      steady = 64.0 * (iterations - 16) / real'(last_steady - first_steady);
+      steady = steady_rate(fma_block_cycle, base_block, iterations);
       tb_info($sformatf(
-              "fma_loop align %0d: %0d iterations, %.2f FMAs per cycle overall, %.2f executed in steady state (target 3.60)",
-              align, iterations, rate, steady));
+              "fma_loop align %0d: %0d iterations, %.2f FMAs per cycle overall, %.2f executed in steady state (target 3.60), %.2f stored on W in steady state",
+              align, iterations, rate, steady, stored));
       if (steady < 3.6)
         tb_error($sformatf("fma_loop align %0d: %.2f FMAs per cycle, below 90%% of 4", align,
                            steady));
     end
 `endif
-    u_issue.mode = MODE_STEP;
   endtask
 
   // Gathered element bytes, counted on the LSU's row writes to the lanes (lsu_wr
