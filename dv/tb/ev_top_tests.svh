@@ -1131,6 +1131,7 @@
   `include "ev_owner_tests.svh"
   `include "ev_cov_tests.svh"
   `include "ev_dep_tests.svh"
+  `include "ev_inactive_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
