@@ -11,6 +11,7 @@ module tb_ev_perm;
   localparam int unsigned WATCHDOG = 5000;
   localparam int unsigned RATE_GATHERS = 8;
   localparam int unsigned NUM_REPORT_RUNS = 300;
+  localparam int unsigned NUM_VALUE_RUNS = 256;
 
   logic clk;
   logic rst_n;
@@ -992,6 +993,116 @@ module tb_ev_perm;
     end
   endtask
 
+  // Scalar answers beside a mask job. vmv.x.s, vfmv.f.s, vcpop.m and vfirst.m send their
+  // value and done in one cycle, which waits while the mask writer reports. Both read through
+  // the one read port and answer a fixed number of cycles after their read, so with open ports
+  // the report never falls on the value's cycle. We shut the write port for 0 to 31 cycles from
+  // the first mask beat, which moves the mask job's write and report across that cycle. Each
+  // group of 32 runs keeps its operation and beat count, so that it sweeps the cycle once. The
+  // cycles with a value held are counted through the hierarchy.
+  localparam logic [3:0] ENG_SEND = 4'd9;
+  int send_held_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_eng.state_q == ENG_SEND && !dut.u_eng.report_grant_i)
+      send_held_cycles <= send_held_cycles + 1;
+  end
+
+  task automatic run_value_collisions();
+    image_t want;
+    perm_instr_t in;
+    logic [63:0] value;
+    logic [ROW_BYTES-1:0] bits;
+    logic [ROW_BYTES-1:0] active;
+    perm_op_e ops[] = '{PERM_MV_X_S, PERM_FMV_F_S, PERM_CPOP, PERM_FIRST};
+    int mask_id;
+    int seen_value;
+    int seen_mask;
+    int shut;
+    int steps;
+    lim_climb = 0;
+    send_held_cycles = 0;
+    for (int n = 0; n < NUM_VALUE_RUNS; n++) begin
+      stall_pct   = 0;
+      max_latency = 1;
+      fill_vrf();
+      want = vrf;
+
+      in = '0;
+      in.id = ID_W'(n % NUM_IDS);
+      in.op = ops[(n/32)%ops.size()];
+      in.sew = vsew_e'($urandom_range((in.op == PERM_FMV_F_S) ? 1 : 0, 3));
+      in.vlmul = LMUL_1;
+      in.vm = 1'b1;
+      in.vs2 = 5'd4;
+      in.vl = VL_W'($urandom_range(1, vlmax_of(in.sew, in.vlmul)));
+      model(in, want, value);
+      values.delete();
+      mask_id = (n + 1) % NUM_IDS;
+      seen_value = done_seen[in.id];
+      seen_mask = done_seen[mask_id];
+      shut = n % 32;
+      current = $sformatf(
+          "value collision run %0d, %s sew %0d vl %0d, write port shut %0d",
+          n,
+          in.op.name(),
+          in.sew,
+          in.vl,
+          shut
+      );
+
+      alloc_valid <= 1'b1;
+      alloc_id <= ID_W'(mask_id);
+      alloc_base <= ROW_IDX_W'(16);
+      @(posedge clk);
+      alloc_valid <= 1'b0;
+      steps = 2 << ((n / 32) % 3);
+      fork
+        begin
+          starve = 1'b1;
+          repeat (shut) @(posedge clk);
+          starve = 1'b0;
+        end
+        begin
+          repeat (steps + 2) @(posedge clk);
+          issue(in);
+        end
+        begin
+          for (int s = 0; s < steps; s++) begin
+            bits   = ROW_BYTES'({$urandom, $urandom});
+            active = ROW_BYTES'({$urandom, $urandom});
+            for (int k = 0; k < ROW_BYTES; k++) begin
+              if (active[k]) set_bit(want, 8, s * ROW_BYTES + k, bits[k]);
+            end
+            ialu_mask.valid <= 1'b1;
+            ialu_mask.id <= ID_W'(mask_id);
+            ialu_mask.last <= (s == steps - 1);
+            ialu_mask.step <= STEP_W'(s);
+            ialu_mask.sew <= SEW_8;
+            ialu_mask.bits <= bits;
+            ialu_mask.active <= active;
+            @(posedge clk);
+          end
+          ialu_mask.valid <= 1'b0;
+        end
+      join
+      wait_done(in.id, seen_value);
+      wait_done(mask_id, seen_mask);
+      repeat (2) @(posedge clk);
+      if (compare(want, current) != 0) errors++;
+      if (values.size() != 1 || values[0] !== value) begin
+        $display("ERROR: %s value want %h seen %p", current, value, values);
+        errors++;
+      end
+      if (errors > 10) break;
+    end
+    $display("value collisions: %0d cycles with a value held", send_held_cycles);
+    if (send_held_cycles == 0) begin
+      $display("ERROR: no value waited behind a mask job report");
+      errors++;
+    end
+  endtask
+
   // Gather rate: back-to-back vrgather.vv, SEW 64, LMUL 8, indices inside
   // their own row, no stalls and a read latency of one cycle
   task automatic run_rate();
@@ -1053,6 +1164,8 @@ module tb_ev_perm;
     $display("mask streams done, %0d errors", errors);
     run_report_collisions();
     $display("report collisions done, %0d errors", errors);
+    run_value_collisions();
+    $display("value collisions done, %0d errors", errors);
     for (int i = 0; i < NUM_IDS; i++) done_seen[i] = 0;
     run_rate();
     errors += port_errors;
