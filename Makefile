@@ -10,10 +10,10 @@ SLANG ?= slang
 YOSYS ?= yosys
 JOBS ?= 2
 
-# CI_COVERAGE=1 has make ci run the unit and top-level tests on instrumented testbenches and
-# then the coverage report, so every test runs once. It is off until a whole run of the
-# report has passed, because the report still fails on test-plan bins not yet measured.
-CI_COVERAGE ?= 0
+# make ci runs the unit and top-level tests on instrumented testbenches and ends with the
+# coverage report, so every test runs once and a failed report fails the run.
+# CI_COVERAGE=0 runs the same tests on plain testbenches and leaves the report out.
+CI_COVERAGE ?= 1
 
 # make coverage, and make ci with coverage, build every testbench with line coverage. The
 # switch is set here, before dv/coverage.mk reads it, because a plain COVERAGE=0 in this make
