@@ -98,8 +98,10 @@ instruction only). It takes every response, checks it against the model's
 prediction in program order, and pulses ``issue_trap_taken_i`` a random 0 to 2
 cycles after a fault or illegal response. An instruction offered behind a trap is
 withdrawn at random and offered again after the trap. Any instruction accepted
-between a fault or illegal acceptance and the trap pulse is an error. The model
-executes an instruction in the cycle the port accepts it, so its state is
+between a fault or illegal acceptance and the trap pulse is an error. With the
+``no_gap`` switch the next instruction is offered in the cycle after an
+acceptance, so two instructions can be accepted in consecutive cycles. The
+model executes an instruction in the cycle the port accepts it, so its state is
 always the architectural state behind the last accepted instruction.
 
 The issue model also plays the core's scalar loads and stores, in program order

@@ -34,6 +34,8 @@ module ev_issue_bfm
   int trap_delay_max = 2;
   int issue_timeout = 20000;
   bit offer_in_reset = 0;
+  // With no_gap set, an instruction is offered in the cycle after the last acceptance
+  bit no_gap = 0;
 
   // With skip_unknown set, issue() drops an instruction whose address, activity or scalar
   // answer rests on register bytes the model does not know, and counts it
@@ -73,6 +75,17 @@ module ev_issue_bfm
   string legality_log[$];
   int accept_cycles[$];
   bit record_accepts = 0;
+
+  // Acceptance and first offer of every response while record_answers is set
+  typedef struct {
+    int number;
+    logic [31:0] insn;
+    bit is_mem;
+    longint accept_cycle;
+    longint offer_cycle;
+  } answer_time_t;
+  answer_time_t answer_log[$];
+  bit record_answers = 0;
 
   // Program as accepted, scalar accesses included, so that runs of one seed can be compared
   longint unsigned program_checksum = 0;
@@ -152,8 +165,18 @@ module ev_issue_bfm
       resp_q.elem <= resp_elem;
       resp_q.tval <= resp_tval;
 
-      if (resp_valid && pending_q.size() > 0 && pending_q[0].is_mem && !resp_pending)
-        last_answer_latency = longint'(cycle) - pending_q[0].accept_cycle;
+      if (resp_valid && pending_q.size() > 0 && !resp_pending) begin
+        if (pending_q[0].is_mem) last_answer_latency = longint'(cycle) - pending_q[0].accept_cycle;
+        if (record_answers) begin
+          answer_time_t a;
+          a.number = pending_q[0].number;
+          a.insn = pending_q[0].insn;
+          a.is_mem = pending_q[0].is_mem;
+          a.accept_cycle = pending_q[0].accept_cycle;
+          a.offer_cycle = longint'(cycle);
+          answer_log.push_back(a);
+        end
+      end
 
       if (resp_valid && resp_ready) check_response();
 
@@ -214,6 +237,18 @@ module ev_issue_bfm
       end
     end
   end
+
+  // A memory instruction accepted before the given cycle still waits for its response, so its
+  // page check may still be under way
+  function automatic bit mem_open_before(longint start);
+    foreach (pending_q[k]) if (pending_q[k].is_mem && pending_q[k].accept_cycle < start) return 1;
+    return 0;
+  endfunction
+
+  // Number of the oldest instruction without its response, -1 when there is none
+  function automatic int oldest_unanswered();
+    return (pending_q.size() > 0) ? pending_q[0].number : -1;
+  endfunction
 
   function automatic bit trap_owed();
     return traps_taken < traps_seen || issue_trap_taken;
@@ -342,7 +377,7 @@ module ev_issue_bfm
     int waited = 0;
     int traps_at_offer;
     int number;
-    if (!offer_in_reset) begin
+    if (!offer_in_reset && !no_gap) begin
       @(negedge clk_i);
       while (!rst_ni) @(negedge clk_i);
     end
