@@ -134,9 +134,13 @@ must ignore. Every answer for a mapped page carries its real PPN and
 permissions, also when the requested access faults, because the micro-TLB may
 cache them. A page that faults for every access is answered with neither read
 nor write permission. A flush raises ``mmu_flush_req_i`` until the acknowledge and
-lowers it in the cycle after. A request that starts during a flush, an
-acknowledge without a request or with translations outstanding, and a request
-for a page that a test has marked as changed without a flush are errors.
+lowers it in the cycle after. A check that is under way at the flush request
+may still ask for its pages, but no check may start before the acknowledge. A
+request that starts between the flush request and the acknowledge is therefore
+an error when every memory instruction accepted before the flush request
+already has its response. An acknowledge without a request or with
+translations outstanding, and a request for a page that a test has marked as
+changed without a flush, are errors too.
 While a test asks for it, the MMU model counts requests per page, keyed by the
 page size and number of the table's answer.
 

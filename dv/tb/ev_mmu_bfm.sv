@@ -52,6 +52,11 @@ module ev_mmu_bfm
   logic req_store_q;
   logic flushing;
   int flush_cycles = 0;
+  longint last_ack_cycle = -1;
+
+  // First edge of the current flush request and first edge of the current translation request
+  longint flush_start = 0;
+  longint request_start = 0;
 
   initial begin
     req_ready = 0;
@@ -73,6 +78,8 @@ module ev_mmu_bfm
     end else begin
       if (req_pending && (!req_valid || req_vpn != req_vpn_q || req_store != req_store_q))
         tb_error("MMU: request dropped or changed before ready");
+      if (req_valid && !req_pending) request_start = longint'(cycle);
+      if (flush_req && flush_cycles == 0) flush_start = longint'(cycle);
       req_pending <= req_valid && !req_ready;
       req_vpn_q <= req_vpn;
       req_store_q <= req_store;
@@ -95,13 +102,19 @@ module ev_mmu_bfm
         if (stale_vpn.exists(64'(req_vpn)))
           tb_error($sformatf("MMU: page 0x%0h asked again after its check, without a flush",
                              64'(req_vpn) << 12));
-        if (flush_cycles > 0 && !req_pending) begin
+        // A check under way at the flush request may still ask. A request that starts after
+        // the flush request is an error unless a memory instruction accepted before it is still
+        // unanswered, because no check may start until the acknowledge.
+        if (flush_req && flush_cycles > 0 && request_start > flush_start) begin
           requests_during_flush++;
-          tb_error($sformatf("MMU: request for page 0x%0h between flush request and acknowledge",
-                             64'(req_vpn) << 12));
+          if (!ev_tb_top.u_issue.mem_open_before(flush_start))
+            tb_error($sformatf({"MMU: request for page 0x%0h between flush request and",
+                                " acknowledge, from a check that started after the request"},
+                               64'(req_vpn) << 12));
         end
       end
       if (flush_ack && !flush_req) tb_error("MMU: flush acknowledge without a request");
+      if (flush_ack) last_ack_cycle = longint'(cycle);
       flush_cycles <= (flush_req && !flush_ack) ? flush_cycles + 1 : 0;
     end
   end
@@ -137,10 +150,12 @@ module ev_mmu_bfm
     end
   end
 
-  // Flush the micro-TLB; change_table runs in the cycle of the acknowledge
-  task automatic flush(input int timeout = 20000);
+  // Flush the micro-TLB. The request rises at the next falling edge, or at once with now set
+  // (called on a falling edge). The task returns on the falling edge after the acknowledge, in
+  // the cycle the request is lowered, so a test may change the page table from there.
+  task automatic flush(input int timeout = 20000, input bit now = 0);
     int waited = 0;
-    @(negedge clk_i);
+    if (!now) @(negedge clk_i);
     flush_req = 1;
     flushing = 1;
     do begin
