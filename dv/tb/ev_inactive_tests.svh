@@ -58,6 +58,7 @@
     int outside = 0;
     foreach (port_log[k]) begin
       longint unsigned page = port_log[k].addr & ~64'hFFF;
+      string beats = (port_log[k].beats == 1) ? "beat" : "beats";
       bit allowed = 0;
       foreach (pages[p]) if (pages[p] == page) allowed = 1;
       if (port_log[k].channel == "AR") count_ar++;
@@ -70,12 +71,13 @@
         tb_error($sformatf("%s: W beat at 0x%0h with WSTRB 0x%08h, on a page no active element touches",
                            where, port_log[k].addr, port_log[k].strobe));
       else
-        tb_error($sformatf("%s: %s burst at 0x%0h of %0d beats, on a page no active element touches",
-                           where, port_log[k].channel, port_log[k].addr, port_log[k].beats));
+        tb_error($sformatf("%s: %s burst at 0x%0h of %0d %s, on a page no active element touches",
+                           where, port_log[k].channel, port_log[k].addr, port_log[k].beats,
+                           beats));
     end
     if (outside > 4)
       tb_error($sformatf("%s: %0d transfers on pages no active element touches", where, outside));
-    tb_info($sformatf("%s: %0d AR, %0d AW, %0d W beats, %0d of them off the active pages", where,
+    tb_info($sformatf("%s: AR %0d, AW %0d, W beats %0d, off the active pages %0d", where,
                       count_ar, count_aw, count_w, outside));
   endfunction
 

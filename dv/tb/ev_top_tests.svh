@@ -1097,7 +1097,8 @@
   // Power-up reset of +RESET_CYCLES edges from random flop values, idle inputs for 100 cycles,
   // then the smoke program
   task automatic test_reset_start();
-    tb_info($sformatf("reset_start: rst_ni low for %0d rising edges", reset_cycles));
+    string edges = (reset_cycles == 1) ? "rising edge" : "rising edges";
+    tb_info($sformatf("reset_start: rst_ni low for %0d %s", reset_cycles, edges));
     repeat (100) @(negedge clk);
     test_smoke();
   endtask
