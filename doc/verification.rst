@@ -77,15 +77,18 @@ seed can be found. Both are for diagnosis only.
 Verilator's own random
 initialization (``+verilator+rand+reset+2``) starts the vector register file
 and all uninitialized state at random values, so a test that depends on the
-register contents before it writes them fails. The last line of a run is
-``PASS <test>`` or ``FAIL <test>: <first error>``, and a failing run exits with
-a nonzero code. An RTL assertion stops the simulator, and the run script then
-prints the ``FAIL`` line. Assertions are off for the first two clock edges,
-because the first edge samples the random power-up state before the synchronous
-reset has acted on it. No property of a bound checker looks back past a reset.
-A checker whose properties read k cycles back (``$past`` or a shadow pipeline
-that is not reset) keeps ``reset_free``, a shift register cleared by the reset,
-and reads back only while ``reset_free[k]`` is set.
+register contents before it writes them fails. ``rst_ni`` is low for the first
+five rising edges, or for n with ``+RESET_CYCLES=<n>`` (at least 1). The last
+line of a run is ``PASS <test>`` or ``FAIL <test>: <first error>``, and a
+failing run exits with a nonzero code. An RTL assertion stops the simulator,
+and the run script then prints the ``FAIL`` line. Assertions are off for the
+first two clock edges, because the first edge samples the random power-up state
+before the synchronous reset has acted on it. After a one-cycle reset they are
+on from the second edge, the first with ``rst_ni`` high. No property of a bound
+checker looks back past a reset. A checker whose properties read k cycles back
+(``$past`` or a shadow pipeline that is not reset) keeps ``reset_free``, a shift
+register cleared by the reset, and reads back only while ``reset_free[k]`` is
+set.
 
 Issue side
 ~~~~~~~~~~
@@ -404,16 +407,27 @@ masked_unmapped         ``v0`` loaded with 16 bits, elements 0 to 7 active and 8
                         the inactive page is only reported
 masked_unmapped_segidx  the same with ``vlseg2e32``, ``vsseg3e32``, ``vlsseg2e32``,
                         ``vluxei32``, ``vsoxei32`` and ``vloxseg2ei32``
+mask_noaccess           masked unit-stride, segment, fault-only-first, strided and
+                        indexed loads and stores with v0 = 0, with the one active
+                        element on the page before or after the inactive ones, and
+                        beside an unmapped and a page-faulting page. No AR, AW or W
+                        may reach a page that only inactive elements touch, and the
+                        answers, registers and memory are compared with the model
 stale_translation       a 64-element strided store over 64 pages; its first page is
                         unmapped right after the answer and must not be asked again
 strided_in_beat         8-byte strided elements at offset 4 and 12 inside one beat
 answer_latency          unit-stride answers at most 3 cycles after acceptance on
                         micro-TLB hits
 mem_busy                ``mem_busy_o`` from a store's acceptance to its last B
-fma_loop_64/16          throughput of vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8, 40
-                        cycles latency, no backpressure, memory answers awaited, with
-                        64-byte and 16-byte aligned arrays; fails below 3.6 FMAs per
-                        cycle in steady state
+fma_loop_64/16          throughput of the loop ``vle64.v v8``,
+                        ``vfmacc.vf v16, f, v8``, ``vse64.v v16`` with the same
+                        registers in every iteration, 64 iterations 512 bytes apart
+                        at SEW 64 and LMUL 8, with 64-byte and 16-byte aligned
+                        arrays, 40 cycles memory latency, the MMU answering after 4
+                        cycles, no backpressure and memory answers awaited. It
+                        fails below 3.6 FMAs per cycle executed in the lanes from
+                        the end of iteration 8 to the end of iteration 56, and
+                        prints the same figure on the bytes stored on W
 reset                   reset with all 32 reads outstanding (a strided load asks for
                         64 single-beat reads at 300 cycles latency), a two-beat
                         write burst with one beat sent and the translation of the
@@ -424,6 +438,9 @@ reset                   reset with all 32 reads outstanding (a strided load asks
                         image the bus holds at reset. From then on only stores
                         accepted after the reset may write, and a byte that only
                         an older store writes is reported as such
+reset_start             a power-up reset of ``+RESET_CYCLES`` rising edges (five unless
+                        given, 1, 2 and 3 in the test list) from random flop values,
+                        100 idle cycles and then the smoke program
 page_sizes              loads and stores on 2 MiB and 1 GiB pages
 large_page_faults       loads and stores, unit-stride and strided, on read-only,
                         access-faulting and page-faulting 2 MiB and 1 GiB pages, at
