@@ -413,6 +413,36 @@ mask_noaccess           masked unit-stride, segment, fault-only-first, strided a
                         beside an unmapped and a page-faulting page. No AR, AW or W
                         may reach a page that only inactive elements touch, and the
                         answers, registers and memory are compared with the model
+mask_v0_wait            a v0 writer (``vlm.v`` at 40 cycles latency, ``vmflt.vf`` at
+                        LMUL 8 or ``vmv1r.v``), then back to back a masked
+                        ``vle64.v``, an unmasked ``vle64.v``, a ``vse64.v`` and a
+                        masked ``vse64.v``, all on pages the micro-TLB holds, at
+                        SEW 64 and LMUL 8, with the masked accesses across two pages
+                        and the old v0 the complement of the new one. Every memory
+                        instruction must be answered at most 3 cycles after its
+                        acceptance, and no transfer may reach a page without an
+                        active element
+mask_v0_switch          ``vmseq.vv``, ``vmadc.vvm``, ``vmv1r.v``, ``vmv.v.v``, ``vlm.v``
+                        and ``vle8.v`` into v0, offered 1, 2 or 3 cycles before a
+                        masked ``vle`` or ``vse`` that hits, at SEW 8 and LMUL 1 and
+                        at SEW 64 and LMUL 8. The old v0 makes only the lower of the
+                        access's two pages active and the new v0 only the upper, or
+                        the other way round; no transfer may reach the page the new
+                        v0 leaves without an active element, answers take at most 3
+                        cycles, and the loaded group and memory are compared after
+                        each case. It fails when no access came within 3 cycles of
+                        its writer, or behind ``vlm.v`` and ``vle8.v`` in the first
+                        cycle after their answer, because entry stays closed until
+                        then
+mask_v0_flush           a masked ``vle64.v`` or ``vse64.v`` behind a ``vlm.v`` of its
+                        v0 at 20 cycles latency, with a micro-TLB flush requested in
+                        each cycle from the access's answer to its first burst (the
+                        window measured by a run without a flush) and both of its
+                        pages moved to other frames after the acknowledge. No AR or
+                        AW of the access may come from the cycle of the acknowledge
+                        on, the loaded group and memory must hold the data of the
+                        old frames, and a load of the moved pages must read the new
+                        ones
 stale_translation       a 64-element strided store over 64 pages; its first page is
                         unmapped right after the answer and must not be asked again
 strided_in_beat         8-byte strided elements at offset 4 and 12 inside one beat

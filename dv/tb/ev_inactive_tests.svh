@@ -7,6 +7,7 @@
     longint unsigned addr;
     int beats;
     logic [31:0] strobe;
+    longint at;
   } port_access_t;
 
   bit port_log_on = 0;
@@ -22,6 +23,7 @@
     a.addr = addr;
     a.beats = beats;
     a.strobe = strobe;
+    a.at = longint'(cycle);
     port_log.push_back(a);
   endfunction
 

@@ -1133,6 +1133,7 @@
   `include "ev_cov_tests.svh"
   `include "ev_dep_tests.svh"
   `include "ev_inactive_tests.svh"
+  `include "ev_mask_wait_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
