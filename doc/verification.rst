@@ -580,6 +580,12 @@ seg_rate                twelve unit-stride ``vlseg`` or ``vsseg`` back to back a
                         range, for these and for one misaligned load and store
                         per shape with vl one below VLMAX. The answer time is
                         printed
+seg_rate_one_group      the aligned accesses of ``seg_rate`` with v8 as the group of
+                        every access. It prints the bytes per cycle of each shape
+                        over the same window and checks no rate, because the
+                        interface specification gives a target for two groups in
+                        turn only. The port checks of ``seg_rate`` apply, and the
+                        registers are compared after each shape
 seg_fault_page          unit-stride segments at nf 2, 3, 5 and 8 and every EEW that
                         straddle a page boundary by one byte, half and all but one
                         byte of the segment, the upper page unmapped or with an
@@ -980,7 +986,10 @@ Of the ``seg_*`` tests, all pass on the design with the burst paths for
 segment loads and stores. ``seg_rate`` measures 32.00 bytes per cycle for the
 segment loads and the segment stores of every shape it runs (the stores
 measured 0.71 bytes per cycle while they moved one field per single-beat
-transfer).
+transfer). With every access on v8, ``seg_rate_one_group`` measures 21.33 to
+24.38 bytes per cycle for the loads (21.33 at nf 5, 24.38 at nf 2, 4 and 8, the
+same at EEW 8 and 64) and 32.00 for the stores, with every byte crossing the
+port once and the registers matching the model.
 ``seg_reset`` used to fail in its second round with v24 bytes that the model
 did not expect. They were the bytes of v8 that the design had stored and
 loaded back, and v8 is undefined after the reset. The model compared them

@@ -167,11 +167,14 @@
   endfunction
 
   // Steady-state rate of one shape: twelve accesses back to back, 1 KiB apart and 64-byte
-  // aligned, with the figure taken between the last beats of accesses 2 and 9
+  // aligned, with the figure taken between the last beats of accesses 2 and 9. They name v8
+  // and v16 in turn, or v8 alone with one_group set. The interface specification gives a
+  // target for the two groups only.
   localparam int SEG_RATE_ACCESSES = 12;
   localparam real SEG_RATE_TARGET = 16.0;
 
-  task automatic seg_rate_case(input bit store, input int nf, input int eew, output real steady);
+  task automatic seg_rate_case(input bit store, input int nf, input int eew, output real steady,
+                               input bit one_group = 0);
     int lcode = seg_lmul_code(nf);
     int eb = eew / 8;
     int count = 64 * lmul_eighths(lcode) / eew;
@@ -180,7 +183,8 @@
     int missing = 0;
     int bad = 0;
     longint unsigned area = VA_DATA + 64'(52 * 4096);
-    string where = $sformatf("%s %s", seg_name(store, nf, eew), lmul_name(lcode));
+    string group = one_group ? " one group" : "";
+    string where = $sformatf("%s %s%s", seg_name(store, nf, eew), lmul_name(lcode), group);
     steady = 0.0;
     u_issue.mode = MODE_STEP;
     vsetvli(eew, lcode, -1);
@@ -190,7 +194,8 @@
     seg_mon_on = 1;
     u_issue.mode = MODE_B2B;
     for (int k = 0; k < SEG_RATE_ACCESSES; k++)
-    u_issue.issue(enc_segment(store, nf, eew, (k % 2) ? 16 : 8), area + 64'(k * 1024));
+    u_issue.issue(enc_segment(store, nf, eew, (k % 2 && !one_group) ? 16 : 8),
+                  area + 64'(k * 1024));
     wait_drained();
     seg_mon_on = 0;
     u_issue.mode = MODE_STEP;
@@ -205,12 +210,17 @@
     end else begin
       steady = real'((SEG_RATE_ACCESSES - 5) * bytes) /
           real'(seg_last_beat[SEG_RATE_ACCESSES-3] - seg_last_beat[2]);
-      tb_info($sformatf(
-              "seg_rate %s: %0d bytes per access, %.2f bytes per cycle in steady state (target %.2f)",
-              where, bytes, steady, SEG_RATE_TARGET));
-      if (steady < SEG_RATE_TARGET)
-        tb_error($sformatf("seg_rate %s: %.2f bytes per cycle, below %.2f", where, steady,
-                           SEG_RATE_TARGET));
+      if (one_group) begin
+        tb_info($sformatf("seg_rate %s: %0d bytes per access, %.2f bytes per cycle in steady state",
+                          where, bytes, steady));
+      end else begin
+        tb_info($sformatf(
+                "seg_rate %s: %0d bytes per access, %.2f bytes per cycle in steady state (target %.2f)",
+                where, bytes, steady, SEG_RATE_TARGET));
+        if (steady < SEG_RATE_TARGET)
+          tb_error($sformatf("seg_rate %s: %.2f bytes per cycle, below %.2f", where, steady,
+                             SEG_RATE_TARGET));
+      end
     end
     tb_info($sformatf(
             "seg_rate %s: of %0d bytes, %0d crossed the port more than once and %0d never, %0d bursts off the unit-stride rule",
@@ -276,6 +286,32 @@
         seg_port_case(1, nf, eew, 37 + nf);
       end
     end
+    seg_clear();
+  endtask
+
+  // The shapes of seg_rate with every access on v8. Only the figures are printed, besides the
+  // port and data checks, because the interface specification gives no target for one group.
+  task automatic test_seg_rate_one_group();
+    real steady;
+    real lowest[2] = '{1000.0, 1000.0};
+    real highest[2] = '{0.0, 0.0};
+    init_registers();
+    bus_quiet();
+    u_axi.latency_min = 40;
+    u_axi.latency_max = 40;
+    for (int eew = 8; eew <= 64; eew += 56) begin
+      for (int nf = 2; nf <= 8; nf++) begin
+        for (int store = 0; store < 2; store++) begin
+          seg_rate_case(store, nf, eew, steady, 1);
+          if (steady < lowest[store]) lowest[store] = steady;
+          if (steady > highest[store]) highest[store] = steady;
+        end
+        dump_and_check($sformatf("seg_rate_one_group nf %0d EEW %0d", nf, eew));
+      end
+    end
+    tb_info($sformatf({"seg_rate_one_group: loads %.2f to %.2f bytes per cycle, stores %.2f to",
+                       " %.2f, no target in the interface specification"}, lowest[0], highest[0],
+                      lowest[1], highest[1]));
     seg_clear();
   endtask
 
@@ -694,6 +730,7 @@
   endtask
 
   `EV_TEST("seg_rate", test_seg_rate())
+  `EV_TEST("seg_rate_one_group", test_seg_rate_one_group())
   `EV_TEST("seg_fault_page", test_seg_fault_page())
   `EV_TEST("seg_ff_burst", test_seg_ff_burst())
   `EV_TEST("seg_masked_store", test_seg_masked_store())
