@@ -77,15 +77,18 @@ seed can be found. Both are for diagnosis only.
 Verilator's own random
 initialization (``+verilator+rand+reset+2``) starts the vector register file
 and all uninitialized state at random values, so a test that depends on the
-register contents before it writes them fails. The last line of a run is
-``PASS <test>`` or ``FAIL <test>: <first error>``, and a failing run exits with
-a nonzero code. An RTL assertion stops the simulator, and the run script then
-prints the ``FAIL`` line. Assertions are off for the first two clock edges,
-because the first edge samples the random power-up state before the synchronous
-reset has acted on it. No property of a bound checker looks back past a reset.
-A checker whose properties read k cycles back (``$past`` or a shadow pipeline
-that is not reset) keeps ``reset_free``, a shift register cleared by the reset,
-and reads back only while ``reset_free[k]`` is set.
+register contents before it writes them fails. ``rst_ni`` is low for the first
+five rising edges, or for n with ``+RESET_CYCLES=<n>`` (at least 1). The last
+line of a run is ``PASS <test>`` or ``FAIL <test>: <first error>``, and a
+failing run exits with a nonzero code. An RTL assertion stops the simulator,
+and the run script then prints the ``FAIL`` line. Assertions are off for the
+first two clock edges, because the first edge samples the random power-up state
+before the synchronous reset has acted on it. After a one-cycle reset they are
+on from the second edge, the first with ``rst_ni`` high. No property of a bound
+checker looks back past a reset. A checker whose properties read k cycles back
+(``$past`` or a shadow pipeline that is not reset) keeps ``reset_free``, a shift
+register cleared by the reset, and reads back only while ``reset_free[k]`` is
+set.
 
 Issue side
 ~~~~~~~~~~
@@ -98,8 +101,10 @@ instruction only). It takes every response, checks it against the model's
 prediction in program order, and pulses ``issue_trap_taken_i`` a random 0 to 2
 cycles after a fault or illegal response. An instruction offered behind a trap is
 withdrawn at random and offered again after the trap. Any instruction accepted
-between a fault or illegal acceptance and the trap pulse is an error. The model
-executes an instruction in the cycle the port accepts it, so its state is
+between a fault or illegal acceptance and the trap pulse is an error. With the
+``no_gap`` switch the next instruction is offered in the cycle after an
+acceptance, so two instructions can be accepted in consecutive cycles. The
+model executes an instruction in the cycle the port accepts it, so its state is
 always the architectural state behind the last accepted instruction.
 
 The issue model also plays the core's scalar loads and stores, in program order
@@ -132,9 +137,13 @@ must ignore. Every answer for a mapped page carries its real PPN and
 permissions, also when the requested access faults, because the micro-TLB may
 cache them. A page that faults for every access is answered with neither read
 nor write permission. A flush raises ``mmu_flush_req_i`` until the acknowledge and
-lowers it in the cycle after. A request that starts during a flush, an
-acknowledge without a request or with translations outstanding, and a request
-for a page that a test has marked as changed without a flush are errors.
+lowers it in the cycle after. A check that is under way at the flush request
+may still ask for its pages, but no check may start before the acknowledge. A
+request that starts between the flush request and the acknowledge is therefore
+an error when every memory instruction accepted before the flush request
+already has its response. An acknowledge without a request or with
+translations outstanding, and a request for a page that a test has marked as
+changed without a flush, are errors too.
 While a test asks for it, the MMU model counts requests per page, keyed by the
 page size and number of the table's answer.
 
@@ -398,16 +407,57 @@ masked_unmapped         ``v0`` loaded with 16 bits, elements 0 to 7 active and 8
                         the inactive page is only reported
 masked_unmapped_segidx  the same with ``vlseg2e32``, ``vsseg3e32``, ``vlsseg2e32``,
                         ``vluxei32``, ``vsoxei32`` and ``vloxseg2ei32``
+mask_noaccess           masked unit-stride, segment, fault-only-first, strided and
+                        indexed loads and stores with v0 = 0, with the one active
+                        element on the page before or after the inactive ones, and
+                        beside an unmapped and a page-faulting page. No AR, AW or W
+                        may reach a page that only inactive elements touch, and the
+                        answers, registers and memory are compared with the model
+mask_v0_wait            a v0 writer (``vlm.v`` at 40 cycles latency, ``vmflt.vf`` at
+                        LMUL 8 or ``vmv1r.v``), then back to back a masked
+                        ``vle64.v``, an unmasked ``vle64.v``, a ``vse64.v`` and a
+                        masked ``vse64.v``, all on pages the micro-TLB holds, at
+                        SEW 64 and LMUL 8, with the masked accesses across two pages
+                        and the old v0 the complement of the new one. Every memory
+                        instruction must be answered at most 3 cycles after its
+                        acceptance, and no transfer may reach a page without an
+                        active element
+mask_v0_switch          ``vmseq.vv``, ``vmadc.vvm``, ``vmv1r.v``, ``vmv.v.v``, ``vlm.v``
+                        and ``vle8.v`` into v0, offered 1, 2 or 3 cycles before a
+                        masked ``vle`` or ``vse`` that hits, at SEW 8 and LMUL 1 and
+                        at SEW 64 and LMUL 8. The old v0 makes only the lower of the
+                        access's two pages active and the new v0 only the upper, or
+                        the other way round; no transfer may reach the page the new
+                        v0 leaves without an active element, answers take at most 3
+                        cycles, and the loaded group and memory are compared after
+                        each case. It fails when no access came within 3 cycles of
+                        its writer, or behind ``vlm.v`` and ``vle8.v`` in the first
+                        cycle after their answer, because entry stays closed until
+                        then
+mask_v0_flush           a masked ``vle64.v`` or ``vse64.v`` behind a ``vlm.v`` of its
+                        v0 at 20 cycles latency, with a micro-TLB flush requested in
+                        each cycle from the access's answer to its first burst (the
+                        window measured by a run without a flush) and both of its
+                        pages moved to other frames after the acknowledge. No AR or
+                        AW of the access may come from the cycle of the acknowledge
+                        on, the loaded group and memory must hold the data of the
+                        old frames, and a load of the moved pages must read the new
+                        ones
 stale_translation       a 64-element strided store over 64 pages; its first page is
                         unmapped right after the answer and must not be asked again
 strided_in_beat         8-byte strided elements at offset 4 and 12 inside one beat
 answer_latency          unit-stride answers at most 3 cycles after acceptance on
                         micro-TLB hits
 mem_busy                ``mem_busy_o`` from a store's acceptance to its last B
-fma_loop_64/16          throughput of vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8, 40
-                        cycles latency, no backpressure, memory answers awaited, with
-                        64-byte and 16-byte aligned arrays; fails below 3.6 FMAs per
-                        cycle in steady state
+fma_loop_64/16          throughput of the loop ``vle64.v v8``,
+                        ``vfmacc.vf v16, f, v8``, ``vse64.v v16`` with the same
+                        registers in every iteration, 64 iterations 512 bytes apart
+                        at SEW 64 and LMUL 8, with 64-byte and 16-byte aligned
+                        arrays, 40 cycles memory latency, the MMU answering after 4
+                        cycles, no backpressure and memory answers awaited. It
+                        fails below 3.6 FMAs per cycle executed in the lanes from
+                        the end of iteration 8 to the end of iteration 56, and
+                        prints the same figure on the bytes stored on W
 reset                   reset with all 32 reads outstanding (a strided load asks for
                         64 single-beat reads at 300 cycles latency), a two-beat
                         write burst with one beat sent and the translation of the
@@ -418,6 +468,9 @@ reset                   reset with all 32 reads outstanding (a strided load asks
                         image the bus holds at reset. From then on only stores
                         accepted after the reset may write, and a byte that only
                         an older store writes is reported as such
+reset_start             a power-up reset of ``+RESET_CYCLES`` rising edges (five unless
+                        given, 1, 2 and 3 in the test list) from random flop values,
+                        100 idle cycles and then the smoke program
 page_sizes              loads and stores on 2 MiB and 1 GiB pages
 large_page_faults       loads and stores, unit-stride and strided, on read-only,
                         access-faulting and page-faulting 2 MiB and 1 GiB pages, at
@@ -527,6 +580,12 @@ seg_rate                twelve unit-stride ``vlseg`` or ``vsseg`` back to back a
                         range, for these and for one misaligned load and store
                         per shape with vl one below VLMAX. The answer time is
                         printed
+seg_rate_one_group      the aligned accesses of ``seg_rate`` with v8 as the group of
+                        every access. It prints the bytes per cycle of each shape
+                        over the same window and checks no rate, because the
+                        interface specification gives a target for two groups in
+                        turn only. The port checks of ``seg_rate`` apply, and the
+                        registers are compared after each shape
 seg_fault_page          unit-stride segments at nf 2, 3, 5 and 8 and every EEW that
                         straddle a page boundary by one byte, half and all but one
                         byte of the segment, the upper page unmapped or with an
@@ -927,7 +986,10 @@ Of the ``seg_*`` tests, all pass on the design with the burst paths for
 segment loads and stores. ``seg_rate`` measures 32.00 bytes per cycle for the
 segment loads and the segment stores of every shape it runs (the stores
 measured 0.71 bytes per cycle while they moved one field per single-beat
-transfer).
+transfer). With every access on v8, ``seg_rate_one_group`` measures 21.33 to
+24.38 bytes per cycle for the loads (21.33 at nf 5, 24.38 at nf 2, 4 and 8, the
+same at EEW 8 and 64) and 32.00 for the stores, with every byte crossing the
+port once and the registers matching the model.
 ``seg_reset`` used to fail in its second round with v24 bytes that the model
 did not expect. They were the bytes of v8 that the design had stored and
 loaded back, and v8 is undefined after the reset. The model compared them
