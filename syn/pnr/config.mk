@@ -135,7 +135,7 @@ ifneq ($(filter $(BLOCK),$(CHILD_BLOCKS)),)
   ifneq ($(MACROS),)
     $(error block '$(BLOCK)' is placed as a macro and has macros of its own)
   endif
-  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+  export PDN_TCL = $(PROJECT_ROOT)/syn/pnr/block_pdn.tcl
 else ifneq ($(MACROS),)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 endif
