@@ -565,18 +565,20 @@ checker waits until ``v0_busy`` is low, then reads its v0 copy and ignores
 faults of inactive elements. Entry stays closed until the answer, so
 ``v0_busy`` then counts only older writers of v0.
 
-The answer of a check without a fault never waits for v0, but the page visits
-of a masked unit-stride access (also a segment or fault-only-first one) do,
-because they mark the pages without an active element. If ``v0_busy`` was low
-at some cycle between the ``chk`` handshake and the answer, the checker reads
-the copy at once. Otherwise it waits until the instruction heads its pipe's
-dispatch queue with every earlier check result of that pipe taken, which gives
-its ID, and the scoreboard has shown no older v0 writer for that ID for three
-cycles, as the pipes do. After the answer a younger writer of v0 can enter and
-keep ``v0_busy`` high until this instruction is done, so the checker never
-waits on ``v0_busy`` then. For example, ``vmseq.vv v0, ...`` followed by a
-masked ``vle8.v`` that hits is answered two cycles after its handshake, and its
-visits follow a few cycles after the compare has written v0.
+The answer of a check without a fault never waits for v0, and neither do its
+page visits. Each visit carries the element bounds of its page (``elem_lo`` and
+``elem_hi`` of ``xlat_t``): the first and the last element, or segment for a
+segment access, with a byte on that page, from vstart up to the element limit.
+The first element of the second page is the one that holds the boundary, so an
+element that straddles it belongs to both pages. The pipes' address generators
+use these bounds for a masked unit-stride access (also a segment or
+fault-only-first one). An address generator starts a masked access only once
+v0 is final for it, and when a transfer takes a new translation it ANDs v0
+with a thermometer mask from each bound. A page whose bounds hold no set bit
+is treated as ``no_access`` from then on. For example, ``vmseq.vv v0, ...``
+followed by a masked ``vle8.v`` that hits is answered two cycles after its
+handshake, and the load's read pipe skips the pages without an active element
+once the compare has written v0.
 
 A strided or segment walk touches a page only in consecutive steps, because
 its addresses move in one direction. The step stage therefore takes the
@@ -599,10 +601,11 @@ instruction's pipe every translation in visit order (``ev_xlat_if``) and then
 the element limit (``ev_chkres_if``). The pipes never translate again, so a
 store that was answered no-fault always finds its pages. A page of a masked
 unit-stride access that holds no active element (for a segment access, no
-active segment) is passed with ``no_access``, with or without a fault in the
-check, and is never accessed. A strided or indexed walk marks its pages only
-from its first fault on, because its pipe reads v0 itself and makes no
-transfer for an inactive element.
+active segment) is never accessed. The checker marks it ``no_access`` only when
+it has read v0 for a fault, and otherwise the address generator finds it from
+the element bounds. A strided or indexed walk marks its pages only from its
+first fault on, because its pipe reads v0 itself and makes no transfer for an
+inactive element.
 
 A micro-TLB flush request is acknowledged once no checked memory instruction
 is still moving data (``ld_retire_i`` and ``st_retire_i`` count them down) and

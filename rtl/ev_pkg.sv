@@ -473,11 +473,15 @@ package ev_pkg;
     logic [VADDR_W-1:0]  vaddr;
   } mem_ans_t;
 
-  // Checker to pipe: one translation per page visit, in visit order
+  // Checker to pipe: one translation per page visit, in visit order. elem_lo
+  // and elem_hi bound the elements (segments) below the limit with bytes on the
+  // page, so a pipe can find the pages of a masked access without an active one.
   typedef struct packed {
     logic [PPN_W-1:0]    ppn;
     logic [PGSIZE_W-1:0] size;
     logic                no_access;
+    logic [VSTART_W-1:0] elem_lo;
+    logic [VSTART_W-1:0] elem_hi;
   } xlat_t;
 
   // Checker to pipe: one result per instruction

@@ -5,7 +5,8 @@
 // translation, pops the next translation when a transfer leaves it and forms the
 // physical address. Inactive strided elements only walk their pages. Indexed
 // accesses walk like strided ones and take each element address from the
-// page checker's address queue.
+// page checker's address queue. A masked unit-stride access moves no beat on a
+// page whose elements (taken from the checker's visit) are all inactive in v0.
 module ev_lsu_ag
   import ev_pkg::*;
   import ev_lsu_pkg::*;
@@ -72,6 +73,7 @@ module ev_lsu_ag
 
   logic s1_valid_q;
   xfer_t s1_q;
+  logic s1_masked_q;
   logic s1_ready;
 
   logic emit;
@@ -276,18 +278,40 @@ module ev_lsu_ag
   // Translate
   logic page_valid_q;
   logic [VADDR_W-1:PAGE_OFFSET_W] page_va_q;
+  // the element bounds of a page are used only in the cycle it is taken
+  /* verilator lint_off UNUSEDSIGNAL */
   xlat_t page_q;
+  xlat_t use_xlat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic page_idle_q;
 
   logic [VADDR_W-1:PAGE_OFFSET_W] size_mask;
   logic same_page;
   logic need_xlat;
-  xlat_t use_xlat;
   logic s1_go;
   logic s2_valid_q;
   xfer_t s2_q;
   logic s2_free;
   xfer_t s1_out;
   logic [PADDR_W-1:0] paddr;
+
+  // Active elements of a new page. v0 is final while a masked access walks,
+  // because it starts only once v0_ok is seen and keeps v0 until it is freed.
+  logic [VLEN-1:0] from_lo;
+  logic [VLEN-1:0] to_hi;
+  logic xlat_idle;
+  logic page_idle;
+  logic no_access;
+  logic s1_skip;
+
+  always_comb begin
+    for (int i = 0; i < VLEN; i++) begin
+      from_lo[i] = VSTART_W'(i) >= xlat.xlat.elem_lo;
+      to_hi[i]   = VSTART_W'(i) <= xlat.xlat.elem_hi;
+    end
+  end
+
+  assign xlat_idle = !(|(v0_i & from_lo & to_hi));
 
   always_comb begin
     size_mask = '1;
@@ -302,16 +326,20 @@ module ev_lsu_ag
     if (use_xlat.size == PGSIZE_2M) paddr[20:PAGE_OFFSET_W] = s1_q.addr[20:PAGE_OFFSET_W];
     if (use_xlat.size == PGSIZE_1G) paddr[29:PAGE_OFFSET_W] = s1_q.addr[29:PAGE_OFFSET_W];
 
+    // a masked unit-stride page without an active element is never accessed
+    page_idle = same_page ? page_idle_q : xlat_idle;
+    no_access = use_xlat.no_access || (s1_masked_q && page_idle);
+    s1_skip = (s1_q.kind == XFER_SKIP) ||
+        ((s1_q.kind == XFER_DATA) && s1_q.strided && use_xlat.no_access);
+
     s1_out = s1_q;
     s1_out.addr = VADDR_W'(paddr);
-    if ((s1_q.kind == XFER_DATA) && use_xlat.no_access) begin
-      s1_out.kind = s1_q.strided ? XFER_SKIP : XFER_PHANTOM;
-    end
+    if (s1_skip) s1_out.kind = XFER_SKIP;
+    else if ((s1_q.kind == XFER_DATA) && !s1_q.strided && no_access) s1_out.kind = XFER_PHANTOM;
   end
 
   assign s2_free = !s2_valid_q || out_ready_i;
-  assign s1_go = s1_valid_q && (!need_xlat || xlat.valid) &&
-      (s2_free || (s1_out.kind == XFER_SKIP));
+  assign s1_go = s1_valid_q && (!need_xlat || xlat.valid) && (s2_free || s1_skip);
   assign s1_ready = !s1_valid_q || s1_go;
   assign xlat.ready = s1_go && need_xlat && rst_ni;
 
@@ -319,9 +347,13 @@ module ev_lsu_ag
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s1_q <= '0;
+      s1_masked_q <= 1'b0;
     end else if (s1_ready) begin
       s1_valid_q <= emit;
-      if (emit) s1_q <= piece;
+      if (emit) begin
+        s1_q <= piece;
+        s1_masked_q <= !cur.vm && !cur.strided;
+      end
     end
   end
 
@@ -330,6 +362,7 @@ module ev_lsu_ag
       page_valid_q <= 1'b0;
       page_va_q <= '0;
       page_q <= '0;
+      page_idle_q <= 1'b0;
     end else if (s1_go) begin
       if ((s1_q.kind == XFER_MARKER) || s1_q.last) begin
         page_valid_q <= 1'b0;
@@ -337,6 +370,7 @@ module ev_lsu_ag
         page_valid_q <= 1'b1;
         page_va_q <= s1_q.addr[VADDR_W-1:PAGE_OFFSET_W];
         page_q <= xlat.xlat;
+        page_idle_q <= xlat_idle;
       end
     end
   end
@@ -345,7 +379,7 @@ module ev_lsu_ag
   assign frame_valid_o = s1_go && !s1_q.strided && (s1_q.kind == XFER_DATA);
   assign frame_tab_o = s1_q.tab;
   assign frame_seg_o = s1_q.seg;
-  assign frame_unused_o = use_xlat.no_access;
+  assign frame_unused_o = no_access;
   assign frame_o = paddr[PADDR_W-1:PAGE_OFFSET_W];
 
   // Issue
@@ -354,7 +388,7 @@ module ev_lsu_ag
       s2_valid_q <= 1'b0;
       s2_q <= '0;
     end else if (s2_free) begin
-      s2_valid_q <= s1_go && (s1_out.kind != XFER_SKIP);
+      s2_valid_q <= s1_go && !s1_skip;
       if (s1_go) s2_q <= s1_out;
     end
   end

@@ -4,9 +4,8 @@
 // up in the micro-TLB in one cycle, with the MMU asked on a miss. The first
 // faulting element in element order gives the answer, which for a masked
 // instruction with a fault waits for v0. Page visits below the fault go to the
-// buffer of the instruction's pipe, followed by the element limit, and those of
-// a masked unit-stride access wait for v0 to mark the pages without an active
-// element.
+// buffer of the instruction's pipe with the element bounds of their page,
+// followed by the element limit.
 module ev_lsu_chk
   import ev_pkg::*;
   import ev_lsu_chk_pkg::*;
@@ -64,7 +63,6 @@ module ev_lsu_chk
   ctx_t                   s1_ctx;
   logic                   s1_first;
   logic                   s1_last;
-  logic                   s1_one_element;
   logic                   s1_answered;
   logic     [VADDR_W-1:0] s1_lo;
   logic                   s1_advance;
@@ -164,7 +162,6 @@ module ev_lsu_chk
   ctx_t                                    s2_ctx_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                    s2_last_q;
-  logic                                    s2_unit_q;
   logic                                    s2_answered_q;
   logic   [   VADDR_W-1:0]                 s2_lo_q;
   logic   [           1:0][    PAGE_W-1:0] s2_page_q;
@@ -229,7 +226,6 @@ module ev_lsu_chk
       .ctx_o         (s1_ctx),
       .first_o       (s1_first),
       .last_o        (s1_last),
-      .one_element_o (s1_one_element),
       .answered_o    (s1_answered),
       .lo_o          (s1_lo),
       .advance_o     (s1_advance),
@@ -281,41 +277,6 @@ module ev_lsu_chk
   assign masked_known = !s2_ctx_q.vm & v0_known_q;
   assign limit = faulted_q ? VL_W'(fault_elem_q) : s2_ctx_q.evl;
 
-  // v0 of the instruction in the resolve stage. Entry is closed behind an
-  // unanswered instruction, so v0_busy then counts only older writers of v0,
-  // and once it is seen low the copy holds the mask. After the answer younger
-  // writers enter, and one of them may wait for this instruction to finish
-  // (its v0 is read whole), so v0_busy is not used any more. The instruction
-  // then takes its ID at the head of its pipe's dispatch queue and waits until
-  // the scoreboard has shown no older v0 writer for three cycles, as the pipes do.
-  logic            v0_clear_q;
-  logic            v0_clear_next;
-  logic            s2_newest_q;
-  logic            s2_clear_q;
-  logic            s2_clear;
-  logic            mask_wait;
-  logic            mask_head;
-  logic            mask_capture;
-  logic            mask_id_valid_q;
-  logic [ID_W-1:0] mask_id_q;
-  logic            mask_free;
-  logic [     1:0] mask_free_q;
-  logic            v0_ready;
-  logic            v0_read;
-
-  assign v0_clear_next = chk_fire ? !chk.v0_busy : v0_clear_q | (pending_q & !chk.v0_busy);
-  assign s2_clear = s2_clear_q | (s2_newest_q & pending_q & !chk.v0_busy);
-
-  assign mask_wait = !s2_ctx_q.vm & s2_unit_q;
-  assign mask_head = s2_ctx_q.store ? (st_head_valid_i & st_res_taken) :
-      (ld_head_valid_i & ld_res_taken);
-  assign mask_capture = s2_valid_q & (phase_q == PH_CHECK) & !s2_ctx_q.vm & !mask_id_valid_q &
-      mask_head;
-  assign mask_free = mask_id_valid_q & (sb.src_lim[mask_id_q][SRC_V0] == ROW_LIM_W'(NUM_ROWS));
-  assign v0_ready = s2_clear | (mask_free & (mask_free_q == 2'd2));
-  assign v0_read = s2_valid_q & (phase_q == PH_CHECK) & !s2_ctx_q.vm & !v0_known_q &
-      ((|fault_q) | s2_unit_q) & v0_ready;
-
   // MMU requests, one at a time, page A before page B
   logic req_fire;
   logic resp_fire;
@@ -342,14 +303,15 @@ module ev_lsu_chk
   assign tlb_fill_vpn = s2_page_q[req_page_q][VPN_W-1:0];
 
   // Page visits and the end of an instruction
-  logic        visit;
-  logic        visit_page;
-  xlat_t       visit_xlat;
-  logic        emit_stall;
-  logic        out_idle;
-  logic  [1:0] visit_need;
-  logic        end_need;
-  logic  [1:0] noacc;
+  logic               visit;
+  logic               visit_page;
+  xlat_t              visit_xlat;
+  logic               emit_stall;
+  logic               out_idle;
+  logic  [       1:0] visit_need;
+  logic               end_need;
+  logic  [       1:0] noacc;
+  logic  [ELEM_W-1:0] page_hi;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
@@ -369,6 +331,11 @@ module ev_lsu_chk
     visit_xlat.ppn = ppn_q[visit_page];
     visit_xlat.size = size_q[visit_page];
     visit_xlat.no_access = noacc[visit_page];
+
+    // element bounds of the page below the limit
+    page_hi = (visit_page == 1'(PAGE_B)) ? s2_eb_hi_q : s2_ea_hi_q;
+    visit_xlat.elem_lo = (visit_page == 1'(PAGE_B)) ? s2_eb_lo_q : s2_ea_lo_q;
+    visit_xlat.elem_hi = (VL_W'(page_hi) < limit) ? page_hi : ELEM_W'(limit - 1'b1);
   end
 
   // Phase sequence
@@ -407,9 +374,8 @@ module ev_lsu_chk
           if (masked_known) begin
             phase_next = PH_FFS_A;
           end else if (!(|fault_q)) begin
-            // a masked unit-stride access is answered now and visits its pages once v0 is read
-            if (!mask_wait) phase_next = PH_EMIT_A;
-            s2_answer = s2_last_q & !s2_answered_q;
+            phase_next = PH_EMIT_A;
+            s2_answer  = s2_last_q & !s2_answered_q;
           end else if (s2_ctx_q.vm) begin
             decide_fault = 1'b1;
             decide_page = fault_q[PAGE_A] ? 1'(PAGE_A) : 1'(PAGE_B);
@@ -500,8 +466,7 @@ module ev_lsu_chk
         s2_valid_q <= 1'b1;
         if (|s1_ask) phase_q <= PH_RESOLVE;
         else if ((|(s1_need & ~s1_canon)) || (|s1_known) ||
-                 (!s1_ctx.vm && v0_known_q && !s1_first) ||
-                 (!s1_ctx.vm && !s1_one_element && (|s1_need))) begin
+                 (!s1_ctx.vm && v0_known_q && !s1_first)) begin
           phase_q <= PH_CHECK;
         end else phase_q <= PH_EMIT_A;
       end else if (s2_done) begin
@@ -513,9 +478,11 @@ module ev_lsu_chk
       if (req_fire) req_wait_q <= 1'b1;
       else if (resp_fire) req_wait_q <= 1'b0;
 
-      // v0 is read from the cycle after it was found ready, which covers the
-      // registered broadcast of the last v0 write
-      if (v0_read) v0_known_q <= 1'b1;
+      // v0 is read from the cycle after v0_busy was seen low, which covers
+      // the registered broadcast of the last v0 write
+      if (s2_valid_q && phase_q == PH_CHECK && !s2_ctx_q.vm && (|fault_q) && !chk.v0_busy) begin
+        v0_known_q <= 1'b1;
+      end
       if (s2_valid_q && phase_q == PH_VADDR) faulted_q <= 1'b1;
       if (s2_done && end_need) begin
         faulted_q  <= 1'b0;
@@ -528,7 +495,6 @@ module ev_lsu_chk
     if (s1_advance) begin
       s2_ctx_q <= s1_ctx;
       s2_last_q <= s1_last;
-      s2_unit_q <= !s1_one_element;
       s2_answered_q <= s1_answered | s1_answer;
       s2_lo_q <= s1_lo;
       s2_page_q <= s1_page;
@@ -581,34 +547,8 @@ module ev_lsu_chk
         fault_page_q <= decide_page;
         fault_boundary_q <= decide_boundary;
       end
-      if (s2_answer) s2_answered_q <= 1'b1;
     end
     if (req_fire) req_page_q <= !pend_q[PAGE_A];
-  end
-
-  // v0 readiness
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      v0_clear_q <= 1'b0;
-      s2_newest_q <= 1'b0;
-      s2_clear_q <= 1'b0;
-      mask_id_valid_q <= 1'b0;
-      mask_free_q <= '0;
-    end else begin
-      v0_clear_q <= v0_clear_next;
-      if (chk_fire) s2_newest_q <= 1'b0;
-      else if (s1_advance) s2_newest_q <= 1'b1;
-      if (s1_advance || (s2_newest_q && !chk_fire)) s2_clear_q <= v0_clear_next;
-
-      if (s2_done && end_need) mask_id_valid_q <= 1'b0;
-      else if (mask_capture) mask_id_valid_q <= 1'b1;
-      if (!mask_free || (s2_done && end_need)) mask_free_q <= '0;
-      else if (mask_free_q != 2'd2) mask_free_q <= mask_free_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mask_capture) mask_id_q <= s2_ctx_q.store ? st_head_id_i : ld_head_id_i;
   end
 
   always_ff @(posedge clk_i) begin

@@ -33,25 +33,18 @@ module ev_lsu_chk_chk
     input logic                  s2_fault_answer,
 
     // v0 and the page visits of the resolve stage
-    input logic            chk_v0_busy,
-    input logic            pending,
-    input logic            v0_clear,
-    input logic            s2_valid,
-    input logic            s2_vm,
-    input logic            s2_unit,
-    input logic            s2_last,
-    input logic            s2_answered,
-    input logic            check_pass,
-    input logic            to_emit,
-    input logic            v0_known,
-    input logic            visit,
-    input logic            visit_no_access,
-    input logic            mask_waiting,
-    input logic            mask_id_valid,
-    input logic [ID_W-1:0] mask_id,
-    input logic            head_valid,
-    input logic [ID_W-1:0] head_id,
-    input logic            instr_end
+    input logic                s2_vm,
+    input logic                s2_last,
+    input logic                s2_answered,
+    input logic                check_pass,
+    input logic                check_fault,
+    input logic                to_emit,
+    input logic                v0_known,
+    input logic                visit,
+    input logic                visit_no_access,
+    input logic [    VL_W-1:0] visit_limit,
+    input logic [VSTART_W-1:0] visit_elem_lo,
+    input logic [VSTART_W-1:0] visit_elem_hi
 );
 
   logic       unanswered_q;
@@ -150,47 +143,31 @@ module ev_lsu_chk_chk
   a_no_entry_in_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_req |-> !chk_ready);
 
-  // v0_busy counts only older writers while the newest instruction is
-  // unanswered, so the checker takes it as final only in that window
-  a_v0_clear_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) past_ok_q && v0_clear && !$past(
-      v0_clear
-  ) |-> $past(
-      !chk_v0_busy && (chk_fire || pending)
-  ));
-
-  // An unmasked check without a fault never waits for v0, and the answer of a
-  // check without a fault waits for it only behind an earlier fault of a walk
-  a_unmasked_no_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) check_pass && s2_vm |-> to_emit);
+  // A check without a fault never waits for v0. Its v0 copy is read only
+  // when a check of the instruction has found a fault.
+  a_pass_no_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_pass && !v0_known |-> to_emit);
 
   a_answer_no_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      check_pass && s2_last && !s2_answered && (s2_vm || !v0_known) |-> s2_answer);
+      check_pass && s2_last && !s2_answered && !v0_known |-> s2_answer);
 
-  // Pages of a masked unit-stride access are visited only once v0 is read,
-  // and only a masked access marks a page no_access
-  a_masked_visit_v0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) visit && !s2_vm && s2_unit |-> v0_known);
+  a_v0_after_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_ok_q && v0_known && !$past(
+      v0_known
+  ) |-> $past(
+      check_fault && !s2_vm
+  ));
 
+  // Only a masked access with v0 read marks a page no_access, and every visit
+  // carries the bounds of its elements below the limit
   a_no_access_masked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) visit && visit_no_access |->
       !s2_vm && v0_known);
 
-  // The instruction table takes an instruction only with its check result, so
-  // a waiting masked access stays at the head of its dispatch queue
-  a_mask_id_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_waiting && mask_id_valid |->
-      head_valid && head_id == mask_id);
-
-  a_mask_id_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_id_valid && !instr_end |=>
-      mask_id_valid && $stable(
-      mask_id
-  ));
-
-  a_mask_only_in_s2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_id_valid |-> s2_valid && !s2_vm);
+  a_visit_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) visit |->
+      visit_elem_lo <= visit_elem_hi && VL_W'(visit_elem_hi) < visit_limit);
 
   a_retire_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -228,23 +205,16 @@ bind ev_lsu_chk ev_lsu_chk_chk u_ev_lsu_chk_chk (
     .s1_answer      (s1_answer),
     .s2_answer      (s2_answer),
     .s2_fault_answer(s2_fault_answer),
-    .chk_v0_busy    (chk.v0_busy),
-    .pending        (pending_q),
-    .v0_clear       (v0_clear_q),
-    .s2_valid       (s2_valid_q),
     .s2_vm          (s2_ctx_q.vm),
-    .s2_unit        (s2_unit_q),
     .s2_last        (s2_last_q),
     .s2_answered    (s2_answered_q),
     .check_pass     (s2_valid_q && phase_q == PH_CHECK && !(|fault_q)),
+    .check_fault    (s2_valid_q && phase_q == PH_CHECK && (|fault_q)),
     .to_emit        (phase_next == PH_EMIT_A),
     .v0_known       (v0_known_q),
     .visit          (visit),
     .visit_no_access(visit_xlat.no_access),
-    .mask_waiting   (s2_valid_q && phase_q == PH_CHECK && !s2_ctx_q.vm && !v0_known_q),
-    .mask_id_valid  (mask_id_valid_q),
-    .mask_id        (mask_id_q),
-    .head_valid     (s2_ctx_q.store ? st_head_valid_i : ld_head_valid_i),
-    .head_id        (s2_ctx_q.store ? st_head_id_i : ld_head_id_i),
-    .instr_end      (s2_done && end_need)
+    .visit_limit    (limit),
+    .visit_elem_lo  (visit_xlat.elem_lo),
+    .visit_elem_hi  (visit_xlat.elem_hi)
 );

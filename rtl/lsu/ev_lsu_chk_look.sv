@@ -19,7 +19,6 @@ module ev_lsu_chk_look
     output ctx_t ctx_o,
     output logic first_o,
     output logic last_o,
-    output logic one_element_o,
     output logic answered_o,
     output logic [VADDR_W-1:0] lo_o,
     output logic advance_o,
@@ -199,7 +198,6 @@ module ev_lsu_chk_look
   assign ctx_o = step_q.ctx;
   assign first_o = step_q.first;
   assign last_o = step_q.last;
-  assign one_element_o = step_q.one_element;
   assign answered_o = step_q.answered;
   assign lo_o = step_q.lo;
 

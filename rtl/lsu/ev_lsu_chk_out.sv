@@ -118,6 +118,7 @@ module ev_lsu_chk_out
     if (take_visit) begin
       if (merge) begin
         cur_xlat_q.no_access <= cur_xlat_q.no_access & visit_xlat_i.no_access;
+        cur_xlat_q.elem_hi   <= visit_xlat_i.elem_hi;
       end else begin
         cur_page_q  <= visit_page_i;
         cur_xlat_q  <= visit_xlat_i;

@@ -1,4 +1,5 @@
 rtl/lsu/ev_lsu_axi_chk.sv
+rtl/lsu/ev_lsu_ag_chk.sv
 rtl/lsu/ev_lsu_rd_req_chk.sv
 rtl/lsu/ev_lsu_rd_asm_chk.sv
 rtl/lsu/ev_lsu_rd_row_chk.sv

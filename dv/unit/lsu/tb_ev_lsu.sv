@@ -350,6 +350,8 @@ module tb_ev_lsu;
   logic [PADDR_W-1:0] first_err_addr;
   int ar_count = 0;
   int aw_count = 0;
+  // frames that the access under test must not touch (pages of inactive elements only)
+  bit quiet_frame[longint unsigned];
 
   function automatic logic [1:0] resp_of(longint unsigned pa);
     return err_frame.exists(pa >> 12) ? 2'(err_frame[pa>>12]) : AXI_RESP_OKAY;
@@ -413,6 +415,8 @@ module tb_ev_lsu;
       if (axi.ar_valid && axi.ar_ready) begin
         rd_burst_t r;
         check_addr("AR", axi.ar_addr, axi.ar_len, axi.ar_size, axi.ar_burst);
+        if (quiet_frame.exists(longint'(axi.ar_addr) >> 12))
+          fail($sformatf("AR %h on a page without an active element", axi.ar_addr));
         r.due   = cycle + $urandom_range(min_lat, max_lat);
         r.addr  = longint'(axi.ar_addr);
         r.beats = int'(axi.ar_len) + 1;
@@ -429,6 +433,9 @@ module tb_ev_lsu;
       if (axi.aw_valid && axi.aw_ready) begin
         wr_burst_t w;
         check_addr("AW", axi.aw_addr, axi.aw_len, axi.aw_size, axi.aw_burst);
+        // W beats follow their AW, so this covers W as well
+        if (quiet_frame.exists(longint'(axi.aw_addr) >> 12))
+          fail($sformatf("AW %h on a page without an active element", axi.aw_addr));
         w.addr  = longint'(axi.aw_addr);
         w.beats = int'(axi.aw_len) + 1;
         w.got   = 0;
@@ -1070,6 +1077,55 @@ module tb_ev_lsu;
     set_v0('1);
   endtask
 
+  // Masked unit-stride and segment accesses over the boundary of virtual pages
+  // 2 and 3 (4 and 5 for a straddling element or segment 0). Cases: v0 = 0,
+  // only element 0 active with the rest on the next page, only the last element
+  // (on the second page) active, and only element 1 active behind a straddling
+  // inactive element 0. No AR or AW may reach a page without an active element.
+  task automatic test_masked_pages();
+    for (int n = 0; n < 32; n++) begin
+      ins_t ins;
+      automatic bit store = n % 2;
+      automatic int nf = (n / 2) % 2 == 0 ? 0 : 2;
+      automatic vsew_e e = ((n / 4) % 2 == 0) ? SEW_32 : SEW_8;
+      automatic int shape = n / 8;
+      automatic int seg = (nf + 1) * (1 << int'(e));
+      automatic int lo_page = (shape == 3) ? 4 : 2;
+      automatic longint unsigned boundary = VBASE + 64'h1000 * (lo_page + 1);
+      // shape 3 puts element (segment) 0 across the boundary, or just below it for one byte
+      automatic int below = (shape != 3) ? seg : (seg > 1) ? seg / 2 : 1;
+      logic [VLEN-1:0] bits;
+      drain();
+      ins = mk(store, MEM_UNIT, e, 1, 8, boundary - 64'(below), 0, 0, 1'b0);
+      ins.nf = nf;
+      bits = '0;
+      quiet_frame.delete();
+      unique case (shape)
+        0: begin
+          quiet_frame[pt4k[(VBASE>>12)+lo_page].frame] = 1;
+          quiet_frame[pt4k[(VBASE>>12)+lo_page+1].frame] = 1;
+        end
+        1: begin
+          bits[0] = 1'b1;
+          quiet_frame[pt4k[(VBASE>>12)+lo_page+1].frame] = 1;
+        end
+        2: begin
+          bits[ins.evl-1] = 1'b1;
+          quiet_frame[pt4k[(VBASE>>12)+lo_page].frame] = 1;
+        end
+        default: begin
+          bits[1] = 1'b1;
+          quiet_frame[pt4k[(VBASE>>12)+lo_page].frame] = 1;
+        end
+      endcase
+      set_v0(bits);
+      issue(ins);
+      drain();
+      quiet_frame.delete();
+    end
+    set_v0('1);
+  endtask
+
   // more stores than the write pipe holds, then a load of the last store's
   // bytes: the load must wait for a store that is not in the pipe yet
   task automatic test_table_full();
@@ -1433,6 +1489,10 @@ module tb_ev_lsu;
     if (only == "all" || only == "masktail") begin
       test_masked_tail();
       compare("masked tail on an unmapped page");
+    end
+    if (only == "all" || only == "maskpage") begin
+      test_masked_pages();
+      compare("masked pages without an active element");
     end
     if (only == "all" || only == "tabfull") begin
       test_table_full();

@@ -322,16 +322,18 @@ module tb_ev_lsu_chk;
 
     // page visits below the limit
     for (int e = int'(in.vstart); e < int'(limit); e++) begin
-      // A masked contiguous access reads v0 for its page visits. A walk element
-      // by element reads it from the first element touching a fault on, and
-      // its pipe skips inactive elements by itself.
-      logic known = !in.vm && (!per_element || (v0_read && e >= first_touch));
+      // v0 is read only for a check that touches a fault: for the whole of a
+      // contiguous access, and from the first element touching the fault on in a
+      // walk element by element. Otherwise the pipes find the inactive pages
+      // from the element bounds of each visit.
+      logic known = v0_read && (!per_element || e >= first_touch);
       logic noacc = known && !mask[e];
       for (int k = 0; k < int'(bytes); k++) begin
         logic [VADDR_W-1:0] va = elem_addr(in, e) + VADDR_W'(k);
         logic [ PAGE_W-1:0] pg = va[VADDR_W-1:PAGE_OFFSET_W];
         if (cur_valid && same_page(cur_page, pg, cur.size)) begin
           cur.no_access = cur.no_access & noacc;
+          cur.elem_hi = VSTART_W'(e);
         end else begin
           int   r = find_region(pg);
           logic ok = page_fault_kind(pg, in.store) == 0;
@@ -344,6 +346,8 @@ module tb_ev_lsu_chk;
           cur.ppn = ok ? region_ppn(r, pg) : '0;
           cur.size = ok ? regions[r].size : PGSIZE_4K;
           cur.no_access = noacc;
+          cur.elem_lo = VSTART_W'(e);
+          cur.elem_hi = VSTART_W'(e);
         end
       end
     end
@@ -443,6 +447,7 @@ module tb_ev_lsu_chk;
             exp_xlat_t e;
             e = exp_xlat[p].pop_front();
             if (xd.no_access !== e.xlat.no_access || xd.size !== e.xlat.size ||
+                xd.elem_lo !== e.xlat.elem_lo || xd.elem_hi !== e.xlat.elem_hi ||
                 (e.check_ppn && xd.ppn !== e.xlat.ppn)) begin
               fail($sformatf(
                    "pipe %0d translation %0d of check %0d: got %p expected %p",
@@ -690,17 +695,17 @@ module tb_ev_lsu_chk;
   // ---------------------------------------------------------------------------
   // Directed cases
 
-  // A page of a masked contiguous access that holds no active element (no
-  // active segment) is passed with no_access, with or without a fault in the
-  // check. The reference model gives every visit, so these cases only set up
-  // the access. The pipes are drained first, so the writer of each mask writes
+  // Every visit of a masked contiguous access carries the element (segment)
+  // bounds of its page, and a page is passed with no_access only when the check
+  // touches a fault. The reference model gives every visit with its bounds, so
+  // these cases only set up the access. The pipes are drained first, so the writer of each mask writes
   // at once and v0_busy is low at entry, unless a case says otherwise.
   task automatic masked_pages();
     logic [VLEN-1:0] m;
     mem_instr_t in;
     int unsigned start;
     int unsigned target;
-    logic early;
+    logic visited;
 
     // no active element on a mapped page, load and store
     drain();
@@ -790,8 +795,7 @@ module tb_ev_lsu_chk;
 
     // The writer of v0 is still busy well after the answer, and a younger writer
     // enters behind the access and waits for it. The answer comes at once from
-    // the micro-TLB, the visits wait until v0 is written, and v0_busy stays high
-    // all the while, so the checker has to take its ID from the dispatch queue.
+    // the micro-TLB, and so do the visits, before v0 is written.
     for (int st = 0; st < 2; st++) begin
       m = '0;
       m[0] = 1'b1;
@@ -805,17 +809,17 @@ module tb_ev_lsu_chk;
         fail($sformatf("masked hit with v0 busy answered after %0d cycles", last_latency));
       start_writer(ones, 0);
       last_mask = ones;
-      early = 1'b0;
       start = cycle;
       while (writers_written < target) begin
         @(posedge clk);
-        if (ld_xlat.valid || st_xlat.valid) early = 1'b1;
         if (cycle - start > TIMEOUT) begin
           fail("v0 writer never wrote");
           break;
         end
       end
-      if (early) fail("masked page visits left before v0 was written");
+      // the pipe model takes every visit well within the 40 cycles
+      visited = xlat_popped[st] == xlat_pushed[st];
+      if (!visited) fail("masked page visits waited for v0");
       drain();
       repeat (2) @(posedge clk);
       if (writers.size() != 0) fail("younger v0 writer still waiting after the drain");
