@@ -566,17 +566,28 @@ faults of inactive elements. Entry stays closed until the answer, so
 ``v0_busy`` then counts only older writers of v0.
 
 The answer of a check without a fault never waits for v0, and neither do its
-page visits. Each visit carries the element bounds of its page (``elem_lo`` and
-``elem_hi`` of ``xlat_t``): the first and the last element, or segment for a
-segment access, with a byte on that page, from vstart up to the element limit.
-The first element of the second page is the one that holds the boundary, so an
-element that straddles it belongs to both pages. The pipes' address generators
-use these bounds for a masked unit-stride access (also a segment or
-fault-only-first one). An address generator starts a masked access only once
-v0 is final for it, and when a transfer takes a new translation it ANDs v0
-with a thermometer mask from each bound. A page whose bounds hold no set bit
-is treated as ``no_access`` from then on. For example, ``vmseq.vv v0, ...``
-followed by a masked ``vle8.v`` that hits is answered two cycles after its
+page visits. A unit-stride range (also a segment one) spans at most 512 bytes
+and so at most two pages. When its elements below the limit take two
+translations, the check result gives the first element, or segment for a
+segment access, that lies wholly on the second page (``split_elem`` of
+``chk_res_t``) and whether the one below it straddles the boundary
+(``split_straddle``). Otherwise ``split_elem`` is the limit. The first page then
+holds the elements from vstart to ``split_elem`` - 1 and the second those from
+``split_elem`` (or the straddling one) to the limit - 1, so a straddling
+element belongs to both pages. For example, a ``vle32.v`` from 8 bytes below a
+4 KiB boundary with vstart 0 and vl 8 has ``split_elem`` 2 and no straddle, so
+its pages hold elements 0 to 1 and 2 to 7.
+
+The pipes' address generators use these bounds for a masked unit-stride access
+(also a segment or fault-only-first one). A pipe takes an instruction only with
+its check result, and an address generator starts a masked access only once
+v0 is final for it. Each instruction takes its first translation with its
+first block, and a later translation is its second page. The block carries
+the bounds of the page it would take into the translate stage, and when it
+takes a new translation the address generator ANDs v0 with a thermometer mask
+from each bound. A page whose bounds hold no set bit is treated as
+``no_access`` for every block on it. For example, ``vmseq.vv v0,
+...`` followed by a masked ``vle8.v`` that hits is answered two cycles after its
 handshake, and the load's read pipe skips the pages without an active element
 once the compare has written v0.
 
@@ -598,14 +609,14 @@ most two cycles after the ``chk`` handshake, and ``ev_cmt`` may put it on the
 response port in the cycle it arrives, so the core sees it at most three
 cycles after the instruction was accepted. It answers on ``ev_ans_if`` and passes to the
 instruction's pipe every translation in visit order (``ev_xlat_if``) and then
-the element limit (``ev_chkres_if``). The pipes never translate again, so a
+the check result (``ev_chkres_if``). The pipes never translate again, so a
 store that was answered no-fault always finds its pages. A page of a masked
 unit-stride access that holds no active element (for a segment access, no
 active segment) is never accessed. The checker marks it ``no_access`` only when
 it has read v0 for a fault, and otherwise the address generator finds it from
-the element bounds. A strided or indexed walk marks its pages only from its
-first fault on, because its pipe reads v0 itself and makes no transfer for an
-inactive element.
+the split in the check result. A strided or indexed walk marks its pages only
+from its first fault on, because its pipe reads v0 itself and makes no
+transfer for an inactive element.
 
 A micro-TLB flush request is acknowledged once no checked memory instruction
 is still moving data (``ld_retire_i`` and ``st_retire_i`` count them down) and

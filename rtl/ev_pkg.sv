@@ -473,19 +473,23 @@ package ev_pkg;
     logic [VADDR_W-1:0]  vaddr;
   } mem_ans_t;
 
-  // Checker to pipe: one translation per page visit, in visit order. elem_lo
-  // and elem_hi bound the elements (segments) below the limit with bytes on the
-  // page, so a pipe can find the pages of a masked access without an active one.
+  // Checker to pipe: one translation per page visit, in visit order
   typedef struct packed {
     logic [PPN_W-1:0]    ppn;
     logic [PGSIZE_W-1:0] size;
     logic                no_access;
-    logic [VSTART_W-1:0] elem_lo;
-    logic [VSTART_W-1:0] elem_hi;
   } xlat_t;
 
-  // Checker to pipe: one result per instruction
-  typedef struct packed {logic [VL_W-1:0] elem_limit;} chk_res_t;
+  // Checker to pipe: one result per instruction. For a contiguous access whose
+  // elements below the limit have two translations, split_elem is the first
+  // element (segment) wholly on the second page and split_straddle says that
+  // the element below it has bytes on both pages. Otherwise split_elem is the
+  // limit. A pipe takes the element bounds of each page from these.
+  typedef struct packed {
+    logic [VL_W-1:0] elem_limit;
+    logic [VL_W-1:0] split_elem;
+    logic            split_straddle;
+  } chk_res_t;
 
   // Instruction of ev_perm as it leaves the PERM unit queue. scalar holds the
   // slide offset, the gather index or the scalar element, already truncated or

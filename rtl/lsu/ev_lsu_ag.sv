@@ -6,7 +6,8 @@
 // physical address. Inactive strided elements only walk their pages. Indexed
 // accesses walk like strided ones and take each element address from the
 // page checker's address queue. A masked unit-stride access moves no beat on a
-// page whose elements (taken from the checker's visit) are all inactive in v0.
+// page whose elements (bounded by the split of its check result) are all
+// inactive in v0.
 module ev_lsu_ag
   import ev_pkg::*;
   import ev_lsu_pkg::*;
@@ -74,6 +75,8 @@ module ev_lsu_ag
   logic s1_valid_q;
   xfer_t s1_q;
   logic s1_masked_q;
+  logic [VSTART_W-1:0] s1_lo_q;
+  logic [VSTART_W-1:0] s1_hi_q;
   logic s1_ready;
 
   logic emit;
@@ -152,6 +155,24 @@ module ev_lsu_ag
       piece.pop_after = (piece_q || !elem_split) &&
           (cur.seg || ((grp_byte[BEAT_OFF_W-1:0] + BEAT_OFF_W'(elem_bytes)) == '0));
       piece_last = (piece_q || !elem_split) && field_last && (elem_q + 1'b1 == cur.limit);
+    end
+  end
+
+  // Element bounds of the page a unit-stride block takes if it needs a new
+  // translation. Every instruction takes its first translation with its first
+  // block, and a later one can only be its second page.
+  logic [VL_W-1:0] split_end;
+  logic [VSTART_W-1:0] piece_lo;
+  logic [VSTART_W-1:0] piece_hi;
+
+  always_comb begin
+    split_end = (cur.split_elem < cur.limit) ? cur.split_elem : cur.limit;
+    if (first_q) begin
+      piece_lo = cur.vstart;
+      piece_hi = VSTART_W'(split_end - 1'b1);
+    end else begin
+      piece_lo = VSTART_W'(cur.split_elem - VL_W'(cur.split_straddle));
+      piece_hi = VSTART_W'(cur.limit - 1'b1);
     end
   end
 
@@ -278,11 +299,8 @@ module ev_lsu_ag
   // Translate
   logic page_valid_q;
   logic [VADDR_W-1:PAGE_OFFSET_W] page_va_q;
-  // the element bounds of a page are used only in the cycle it is taken
-  /* verilator lint_off UNUSEDSIGNAL */
   xlat_t page_q;
   xlat_t use_xlat;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic page_idle_q;
 
   logic [VADDR_W-1:PAGE_OFFSET_W] size_mask;
@@ -306,8 +324,8 @@ module ev_lsu_ag
 
   always_comb begin
     for (int i = 0; i < VLEN; i++) begin
-      from_lo[i] = VSTART_W'(i) >= xlat.xlat.elem_lo;
-      to_hi[i]   = VSTART_W'(i) <= xlat.xlat.elem_hi;
+      from_lo[i] = VSTART_W'(i) >= s1_lo_q;
+      to_hi[i]   = VSTART_W'(i) <= s1_hi_q;
     end
   end
 
@@ -348,11 +366,15 @@ module ev_lsu_ag
       s1_valid_q <= 1'b0;
       s1_q <= '0;
       s1_masked_q <= 1'b0;
+      s1_lo_q <= '0;
+      s1_hi_q <= '0;
     end else if (s1_ready) begin
       s1_valid_q <= emit;
       if (emit) begin
         s1_q <= piece;
         s1_masked_q <= !cur.vm && !cur.strided;
+        s1_lo_q <= piece_lo;
+        s1_hi_q <= piece_hi;
       end
     end
   end

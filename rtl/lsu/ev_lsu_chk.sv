@@ -4,8 +4,8 @@
 // up in the micro-TLB in one cycle, with the MMU asked on a miss. The first
 // faulting element in element order gives the answer, which for a masked
 // instruction with a fault waits for v0. Page visits below the fault go to the
-// buffer of the instruction's pipe with the element bounds of their page,
-// followed by the element limit.
+// buffer of the instruction's pipe, followed by the check result (the element
+// limit and, for a contiguous access, where its elements move to the second page).
 module ev_lsu_chk
   import ev_pkg::*;
   import ev_lsu_chk_pkg::*;
@@ -303,15 +303,14 @@ module ev_lsu_chk
   assign tlb_fill_vpn = s2_page_q[req_page_q][VPN_W-1:0];
 
   // Page visits and the end of an instruction
-  logic               visit;
-  logic               visit_page;
-  xlat_t              visit_xlat;
-  logic               emit_stall;
-  logic               out_idle;
-  logic  [       1:0] visit_need;
-  logic               end_need;
-  logic  [       1:0] noacc;
-  logic  [ELEM_W-1:0] page_hi;
+  logic        visit;
+  logic        visit_page;
+  xlat_t       visit_xlat;
+  logic        emit_stall;
+  logic        out_idle;
+  logic  [1:0] visit_need;
+  logic        end_need;
+  logic  [1:0] noacc;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
@@ -331,12 +330,15 @@ module ev_lsu_chk
     visit_xlat.ppn = ppn_q[visit_page];
     visit_xlat.size = size_q[visit_page];
     visit_xlat.no_access = noacc[visit_page];
-
-    // element bounds of the page below the limit
-    page_hi = (visit_page == 1'(PAGE_B)) ? s2_eb_hi_q : s2_ea_hi_q;
-    visit_xlat.elem_lo = (visit_page == 1'(PAGE_B)) ? s2_eb_lo_q : s2_ea_lo_q;
-    visit_xlat.elem_hi = (VL_W'(page_hi) < limit) ? page_hi : ELEM_W'(limit - 1'b1);
   end
+
+  // First element wholly on page B of a contiguous access. The output stage
+  // passes it only when page B got a translation of its own.
+  logic [VL_W-1:0] split_elem;
+  logic            split_straddle;
+
+  assign split_elem = VL_W'(s2_ea_hi_q) + 1'b1;
+  assign split_straddle = s2_ea_hi_q == s2_eb_lo_q;
 
   // Phase sequence
   phase_e phase_next;
@@ -617,6 +619,8 @@ module ev_lsu_chk
       .end_valid_i    (s2_valid_q && phase_q == PH_END),
       .end_store_i    (s2_ctx_q.store),
       .end_limit_i    (limit),
+      .end_split_i    (split_elem),
+      .end_straddle_i (split_straddle),
       .stall_o        (emit_stall),
       .idle_o         (out_idle),
       .ld_xlat        (ld_xlat),

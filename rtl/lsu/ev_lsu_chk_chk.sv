@@ -33,18 +33,22 @@ module ev_lsu_chk_chk
     input logic                  s2_fault_answer,
 
     // v0 and the page visits of the resolve stage
-    input logic                s2_vm,
-    input logic                s2_last,
-    input logic                s2_answered,
-    input logic                check_pass,
-    input logic                check_fault,
-    input logic                to_emit,
-    input logic                v0_known,
-    input logic                visit,
-    input logic                visit_no_access,
-    input logic [    VL_W-1:0] visit_limit,
-    input logic [VSTART_W-1:0] visit_elem_lo,
-    input logic [VSTART_W-1:0] visit_elem_hi
+    input logic s2_vm,
+    input logic s2_last,
+    input logic s2_answered,
+    input logic check_pass,
+    input logic check_fault,
+    input logic to_emit,
+    input logic v0_known,
+    input logic visit,
+    input logic visit_no_access,
+
+    // check result of a contiguous access with two translations
+    input logic                    s1_advance,
+    input logic                    s1_one_element,
+    input logic     [VSTART_W-1:0] s2_vstart,
+    input logic                    res_split,
+    input chk_res_t                res
 );
 
   logic       unanswered_q;
@@ -159,15 +163,27 @@ module ev_lsu_chk_chk
       check_fault && !s2_vm
   ));
 
-  // Only a masked access with v0 read marks a page no_access, and every visit
-  // carries the bounds of its elements below the limit
+  // Only a masked access with v0 read marks a page no_access
   a_no_access_masked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) visit && visit_no_access |->
       !s2_vm && v0_known);
 
-  a_visit_bounds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) visit |->
-      visit_elem_lo <= visit_elem_hi && VL_W'(visit_elem_hi) < visit_limit);
+  // Both pages of a contiguous access hold an element below the limit
+  logic s2_contiguous_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) s2_contiguous_q <= 1'b0;
+    else if (s1_advance) s2_contiguous_q <= !s1_one_element;
+  end
+
+  a_split_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_push && s2_contiguous_q && res_split |->
+      VL_W'(s2_vstart) < res.split_elem && res.split_elem <= res.elem_limit &&
+      res.split_elem - VL_W'(res.split_straddle) < res.elem_limit);
+
+  a_split_none :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_push && !res_split |->
+      res.split_elem == res.elem_limit && !res.split_straddle);
 
   a_retire_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -214,7 +230,9 @@ bind ev_lsu_chk ev_lsu_chk_chk u_ev_lsu_chk_chk (
     .v0_known       (v0_known_q),
     .visit          (visit),
     .visit_no_access(visit_xlat.no_access),
-    .visit_limit    (limit),
-    .visit_elem_lo  (visit_xlat.elem_lo),
-    .visit_elem_hi  (visit_xlat.elem_hi)
+    .s1_advance     (s1_advance),
+    .s1_one_element (u_look.step_q.one_element),
+    .s2_vstart      (s2_ctx_q.vstart),
+    .res_split      (u_out.split_q),
+    .res            (u_out.res_data)
 );

@@ -20,6 +20,8 @@ module ev_lsu_chk_out
     input  logic                          end_valid_i,
     input  logic                          end_store_i,
     input  logic            [   VL_W-1:0] end_limit_i,
+    input  logic            [   VL_W-1:0] end_split_i,
+    input  logic                          end_straddle_i,
     output logic                          stall_o,
     output logic                          idle_o,
            ev_xlat_if.src                 ld_xlat,
@@ -103,14 +105,19 @@ module ev_lsu_chk_out
   assign take_visit = visit_valid_i & !stall_o;
   assign addr_push  = take_visit & visit_addr_i;
 
-  // Open entry
+  // Open entry, and whether the instruction has moved on to a second one
+  logic split_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
+      split_q <= 1'b0;
     end else if (take_visit) begin
       cur_valid_q <= 1'b1;
+      if (cur_valid_q && !merge) split_q <= 1'b1;
     end else if (res_push) begin
       cur_valid_q <= 1'b0;
+      split_q <= 1'b0;
     end
   end
 
@@ -118,7 +125,6 @@ module ev_lsu_chk_out
     if (take_visit) begin
       if (merge) begin
         cur_xlat_q.no_access <= cur_xlat_q.no_access & visit_xlat_i.no_access;
-        cur_xlat_q.elem_hi   <= visit_xlat_i.elem_hi;
       end else begin
         cur_page_q  <= visit_page_i;
         cur_xlat_q  <= visit_xlat_i;
@@ -138,7 +144,10 @@ module ev_lsu_chk_out
   logic     [RES_CNT_W-1:0] st_res_count;
   chk_res_t                 res_data;
 
+  // a contiguous access on one translation runs up to its limit
   assign res_data.elem_limit = end_limit_i;
+  assign res_data.split_elem = split_q ? end_split_i : end_limit_i;
+  assign res_data.split_straddle = split_q & end_straddle_i;
 
   ev_lsu_chk_buf #(
       .DEPTH (XLAT_DEPTH),

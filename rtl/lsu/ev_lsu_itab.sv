@@ -44,6 +44,8 @@ module ev_lsu_itab
   mem_instr_t prep_instr_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [VL_W-1:0] prep_limit_q;
+  logic [VL_W-1:0] prep_split_q;
+  logic prep_straddle_q;
   logic [ORD_W-1:0] prep_other_q;
   logic [TAB_PTR_W-1:0] head_q;
   logic [TAB_PTR_W-1:0] tail_q;
@@ -63,6 +65,8 @@ module ev_lsu_itab
       prep_valid_q <= 1'b0;
       prep_instr_q <= '0;
       prep_limit_q <= '0;
+      prep_split_q <= '0;
+      prep_straddle_q <= 1'b0;
       prep_other_q <= '0;
     end else begin
       prep_valid_q <= take;
@@ -70,6 +74,8 @@ module ev_lsu_itab
       if (take) begin
         prep_instr_q <= mem.instr;
         prep_limit_q <= res.res.elem_limit;
+        prep_split_q <= res.res.split_elem;
+        prep_straddle_q <= res.res.split_straddle;
         prep_other_q <= ord_other_i;
       end
     end
@@ -105,6 +111,8 @@ module ev_lsu_itab
     prep.vm = prep_instr_q.vm;
     prep.vstart = prep_instr_q.vstart;
     prep.limit = prep_limit_q;
+    prep.split_elem = prep_split_q;
+    prep.split_straddle = prep_straddle_q;
     prep.vd = prep_instr_q.vd;
     prep.stride = (prep_instr_q.mode == MEM_STRIDED) ? prep_instr_q.stride :
         XLEN'({1'b0, prep.nf} + 4'd1) << prep.eew;

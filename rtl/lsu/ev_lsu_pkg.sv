@@ -62,6 +62,10 @@ package ev_lsu_pkg;
     logic                     vm;
     logic [VSTART_W-1:0]      vstart;
     logic [VL_W-1:0]          limit;
+    // first element (segment) wholly on the second page of a contiguous access
+    // and whether the one below it straddles the boundary, from the check result
+    logic [VL_W-1:0]          split_elem;
+    logic                     split_straddle;
     logic [REG_IDX_W-1:0]     vd;
     logic [REL_ROW_W-1:0]     rows;
     logic [GRP_BYTE_W-1:0]    lo_byte;

@@ -123,7 +123,6 @@ package ev_lsu_tb_pkg;
         mask = (cur_size == int'(PGSIZE_2M)) ? ~64'h1f_ffff : ~64'hfff;
         if (have && ((pva & mask) == (cur_va & mask))) begin
           if (active(ins, e)) list[$].no_access = 1'b0;
-          list[$].elem_hi = VSTART_W'(e);
           continue;
         end
         ok = lookup(pva, p, pa);
@@ -131,8 +130,7 @@ package ev_lsu_tb_pkg;
         cur_va = pva;
         cur_size = ok ? p.size : int'(PGSIZE_4K);
         list.push_back('{ppn: PPN_W'(pa >> 12), size: PGSIZE_W'(cur_size),
-                       no_access: !(ok && active(ins, e)), elem_lo: VSTART_W'(e),
-                       elem_hi: VSTART_W'(e)});
+                       no_access: !(ok && active(ins, e))});
       end
     end
   endfunction

@@ -246,6 +246,10 @@ module tb_ev_lsu_chk;
   typedef struct {
     int unsigned xlat_end;
     logic [VL_W-1:0] limit;
+    // first element wholly on the second page, checked for a contiguous access
+    logic check_split;
+    logic [VL_W-1:0] split_elem;
+    logic split_straddle;
   } exp_res_t;
 
   exp_xlat_t exp_xlat[2][$];
@@ -286,6 +290,9 @@ module tb_ev_lsu_chk;
     logic cur_valid = 1'b0;
     logic [PAGE_W-1:0] cur_page = '0;
     xlat_t cur = '0;
+    int unsigned pages = 0;
+    int unsigned split_elem;
+    logic split_straddle = 1'b0;
 
     // first faulting active element, and the first element touching a fault
     for (int e = int'(in.vstart); e < int'(in.evl); e++) begin
@@ -305,6 +312,7 @@ module tb_ev_lsu_chk;
     end
     v0_read = !in.vm && first_touch >= 0;
     limit = (fe >= 0) ? fe : in.evl;
+    split_elem = limit;
 
     a = '0;
     if (fe < 0) begin
@@ -325,7 +333,7 @@ module tb_ev_lsu_chk;
       // v0 is read only for a check that touches a fault: for the whole of a
       // contiguous access, and from the first element touching the fault on in a
       // walk element by element. Otherwise the pipes find the inactive pages
-      // from the element bounds of each visit.
+      // of a contiguous access from the split in its check result.
       logic known = v0_read && (!per_element || e >= first_touch);
       logic noacc = known && !mask[e];
       for (int k = 0; k < int'(bytes); k++) begin
@@ -333,7 +341,6 @@ module tb_ev_lsu_chk;
         logic [ PAGE_W-1:0] pg = va[VADDR_W-1:PAGE_OFFSET_W];
         if (cur_valid && same_page(cur_page, pg, cur.size)) begin
           cur.no_access = cur.no_access & noacc;
-          cur.elem_hi = VSTART_W'(e);
         end else begin
           int   r = find_region(pg);
           logic ok = page_fault_kind(pg, in.store) == 0;
@@ -346,8 +353,12 @@ module tb_ev_lsu_chk;
           cur.ppn = ok ? region_ppn(r, pg) : '0;
           cur.size = ok ? regions[r].size : PGSIZE_4K;
           cur.no_access = noacc;
-          cur.elem_lo = VSTART_W'(e);
-          cur.elem_hi = VSTART_W'(e);
+          // an element that opens the second page with a later byte straddles
+          pages++;
+          if (pages == 2) begin
+            split_straddle = k != 0;
+            split_elem = (k != 0) ? e + 1 : e;
+          end
         end
       end
     end
@@ -355,7 +366,9 @@ module tb_ev_lsu_chk;
       exp_xlat[pipe].push_back('{xlat: cur, check_ppn: !cur.no_access, instr_no: checks});
       xlat_pushed[pipe]++;
     end
-    exp_res[pipe].push_back('{xlat_end: xlat_pushed[pipe], limit: VL_W'(limit)});
+    exp_res[pipe].push_back('{xlat_end: xlat_pushed[pipe], limit: VL_W'(limit),
+                              check_split: !per_element, split_elem: VL_W'(split_elem),
+                              split_straddle: split_straddle});
     return a;
   endfunction
 
@@ -447,7 +460,6 @@ module tb_ev_lsu_chk;
             exp_xlat_t e;
             e = exp_xlat[p].pop_front();
             if (xd.no_access !== e.xlat.no_access || xd.size !== e.xlat.size ||
-                xd.elem_lo !== e.xlat.elem_lo || xd.elem_hi !== e.xlat.elem_hi ||
                 (e.check_ppn && xd.ppn !== e.xlat.ppn)) begin
               fail($sformatf(
                    "pipe %0d translation %0d of check %0d: got %p expected %p",
@@ -470,6 +482,17 @@ module tb_ev_lsu_chk;
             e = exp_res[p].pop_front();
             if (rd.elem_limit !== e.limit) begin
               fail($sformatf("pipe %0d: limit %0d expected %0d", p, rd.elem_limit, e.limit));
+            end
+            if (e.check_split && (rd.split_elem !== e.split_elem ||
+                                  rd.split_straddle !== e.split_straddle)) begin
+              fail($sformatf(
+                   "pipe %0d: split %0d straddle %0d expected %0d %0d",
+                   p,
+                   rd.split_elem,
+                   rd.split_straddle,
+                   e.split_elem,
+                   e.split_straddle
+                   ));
             end
             res_xlat_end[p].push_back(e.xlat_end);
           end
@@ -695,11 +718,12 @@ module tb_ev_lsu_chk;
   // ---------------------------------------------------------------------------
   // Directed cases
 
-  // Every visit of a masked contiguous access carries the element (segment)
-  // bounds of its page, and a page is passed with no_access only when the check
-  // touches a fault. The reference model gives every visit with its bounds, so
-  // these cases only set up the access. The pipes are drained first, so the writer of each mask writes
-  // at once and v0_busy is low at entry, unless a case says otherwise.
+  // A page of a masked contiguous access is passed with no_access only when the
+  // check touches a fault, and the check result tells where the elements
+  // (segments) move to the second page. The reference model gives every visit
+  // and result, so these cases only set up the access. The pipes are drained
+  // first, so the writer of each mask writes at once and v0_busy is low at
+  // entry, unless a case says otherwise.
   task automatic masked_pages();
     logic [VLEN-1:0] m;
     mem_instr_t in;
