@@ -480,8 +480,16 @@ package ev_pkg;
     logic                no_access;
   } xlat_t;
 
-  // Checker to pipe: one result per instruction
-  typedef struct packed {logic [VL_W-1:0] elem_limit;} chk_res_t;
+  // Checker to pipe: one result per instruction. For a contiguous access whose
+  // elements below the limit have two translations, split_elem is the first
+  // element (segment) wholly on the second page and split_straddle says that
+  // the element below it has bytes on both pages. Otherwise split_elem is the
+  // limit. A pipe takes the element bounds of each page from these.
+  typedef struct packed {
+    logic [VL_W-1:0] elem_limit;
+    logic [VL_W-1:0] split_elem;
+    logic            split_straddle;
+  } chk_res_t;
 
   // Instruction of ev_perm as it leaves the PERM unit queue. scalar holds the
   // slide offset, the gather index or the scalar element, already truncated or

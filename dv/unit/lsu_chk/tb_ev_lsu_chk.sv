@@ -246,6 +246,10 @@ module tb_ev_lsu_chk;
   typedef struct {
     int unsigned xlat_end;
     logic [VL_W-1:0] limit;
+    // first element wholly on the second page, checked for a contiguous access
+    logic check_split;
+    logic [VL_W-1:0] split_elem;
+    logic split_straddle;
   } exp_res_t;
 
   exp_xlat_t exp_xlat[2][$];
@@ -286,6 +290,9 @@ module tb_ev_lsu_chk;
     logic cur_valid = 1'b0;
     logic [PAGE_W-1:0] cur_page = '0;
     xlat_t cur = '0;
+    int unsigned pages = 0;
+    int unsigned split_elem;
+    logic split_straddle = 1'b0;
 
     // first faulting active element, and the first element touching a fault
     for (int e = int'(in.vstart); e < int'(in.evl); e++) begin
@@ -305,6 +312,7 @@ module tb_ev_lsu_chk;
     end
     v0_read = !in.vm && first_touch >= 0;
     limit = (fe >= 0) ? fe : in.evl;
+    split_elem = limit;
 
     a = '0;
     if (fe < 0) begin
@@ -322,10 +330,11 @@ module tb_ev_lsu_chk;
 
     // page visits below the limit
     for (int e = int'(in.vstart); e < int'(limit); e++) begin
-      // A masked contiguous access reads v0 for its page visits. A walk element
-      // by element reads it from the first element touching a fault on, and
-      // its pipe skips inactive elements by itself.
-      logic known = !in.vm && (!per_element || (v0_read && e >= first_touch));
+      // v0 is read only for a check that touches a fault: for the whole of a
+      // contiguous access, and from the first element touching the fault on in a
+      // walk element by element. Otherwise the pipes find the inactive pages
+      // of a contiguous access from the split in its check result.
+      logic known = v0_read && (!per_element || e >= first_touch);
       logic noacc = known && !mask[e];
       for (int k = 0; k < int'(bytes); k++) begin
         logic [VADDR_W-1:0] va = elem_addr(in, e) + VADDR_W'(k);
@@ -344,6 +353,12 @@ module tb_ev_lsu_chk;
           cur.ppn = ok ? region_ppn(r, pg) : '0;
           cur.size = ok ? regions[r].size : PGSIZE_4K;
           cur.no_access = noacc;
+          // an element that opens the second page with a later byte straddles
+          pages++;
+          if (pages == 2) begin
+            split_straddle = k != 0;
+            split_elem = (k != 0) ? e + 1 : e;
+          end
         end
       end
     end
@@ -351,7 +366,9 @@ module tb_ev_lsu_chk;
       exp_xlat[pipe].push_back('{xlat: cur, check_ppn: !cur.no_access, instr_no: checks});
       xlat_pushed[pipe]++;
     end
-    exp_res[pipe].push_back('{xlat_end: xlat_pushed[pipe], limit: VL_W'(limit)});
+    exp_res[pipe].push_back('{xlat_end: xlat_pushed[pipe], limit: VL_W'(limit),
+                              check_split: !per_element, split_elem: VL_W'(split_elem),
+                              split_straddle: split_straddle});
     return a;
   endfunction
 
@@ -465,6 +482,17 @@ module tb_ev_lsu_chk;
             e = exp_res[p].pop_front();
             if (rd.elem_limit !== e.limit) begin
               fail($sformatf("pipe %0d: limit %0d expected %0d", p, rd.elem_limit, e.limit));
+            end
+            if (e.check_split && (rd.split_elem !== e.split_elem ||
+                                  rd.split_straddle !== e.split_straddle)) begin
+              fail($sformatf(
+                   "pipe %0d: split %0d straddle %0d expected %0d %0d",
+                   p,
+                   rd.split_elem,
+                   rd.split_straddle,
+                   e.split_elem,
+                   e.split_straddle
+                   ));
             end
             res_xlat_end[p].push_back(e.xlat_end);
           end
@@ -690,17 +718,18 @@ module tb_ev_lsu_chk;
   // ---------------------------------------------------------------------------
   // Directed cases
 
-  // A page of a masked contiguous access that holds no active element (no
-  // active segment) is passed with no_access, with or without a fault in the
-  // check. The reference model gives every visit, so these cases only set up
-  // the access. The pipes are drained first, so the writer of each mask writes
-  // at once and v0_busy is low at entry, unless a case says otherwise.
+  // A page of a masked contiguous access is passed with no_access only when the
+  // check touches a fault, and the check result tells where the elements
+  // (segments) move to the second page. The reference model gives every visit
+  // and result, so these cases only set up the access. The pipes are drained
+  // first, so the writer of each mask writes at once and v0_busy is low at
+  // entry, unless a case says otherwise.
   task automatic masked_pages();
     logic [VLEN-1:0] m;
     mem_instr_t in;
     int unsigned start;
     int unsigned target;
-    logic early;
+    logic visited;
 
     // no active element on a mapped page, load and store
     drain();
@@ -790,8 +819,7 @@ module tb_ev_lsu_chk;
 
     // The writer of v0 is still busy well after the answer, and a younger writer
     // enters behind the access and waits for it. The answer comes at once from
-    // the micro-TLB, the visits wait until v0 is written, and v0_busy stays high
-    // all the while, so the checker has to take its ID from the dispatch queue.
+    // the micro-TLB, and so do the visits, before v0 is written.
     for (int st = 0; st < 2; st++) begin
       m = '0;
       m[0] = 1'b1;
@@ -805,17 +833,17 @@ module tb_ev_lsu_chk;
         fail($sformatf("masked hit with v0 busy answered after %0d cycles", last_latency));
       start_writer(ones, 0);
       last_mask = ones;
-      early = 1'b0;
       start = cycle;
       while (writers_written < target) begin
         @(posedge clk);
-        if (ld_xlat.valid || st_xlat.valid) early = 1'b1;
         if (cycle - start > TIMEOUT) begin
           fail("v0 writer never wrote");
           break;
         end
       end
-      if (early) fail("masked page visits left before v0 was written");
+      // the pipe model takes every visit well within the 40 cycles
+      visited = xlat_popped[st] == xlat_pushed[st];
+      if (!visited) fail("masked page visits waited for v0");
       drain();
       repeat (2) @(posedge clk);
       if (writers.size() != 0) fail("younger v0 writer still waiting after the drain");
