@@ -1,7 +1,10 @@
 // Chaining scoreboard: ev_sb_core at the package sizes behind the unit interfaces
 module ev_sb
   import ev_pkg::*;
-(
+#(
+    // FMA rows count as written from the FMA's read reports (see ev_sb_core)
+    parameter logic FMA_FIXED_WR = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     ev_sb_if.sb sb,
@@ -14,6 +17,13 @@ module ev_sb
     ev_prog_if.sb perm_prog,
     ev_prog_if.sb red_prog
 );
+
+  // An FMA step writes its row seven cycles after its read report, because the
+  // FMA never stalls. We count the row as written two cycles after that
+  // report, five cycles before the FMA's own write report. The fastest reader
+  // then still reads the bank after the write, and the LSU's v0 copy has the
+  // row when the LSU may use it.
+  localparam int unsigned FMA_WR_DELAY = 2;
 
   logic [NUM_SRC-1:0] src_valid;
   logic [NUM_SRC-1:0][ROW_IDX_W-1:0] src_base;
@@ -30,11 +40,13 @@ module ev_sb
   end
 
   ev_sb_core #(
-      .NUM_IDS  (NUM_IDS),
-      .NUM_SRC  (NUM_SRC),
-      .NUM_ROWS (NUM_ROWS),
+      .NUM_IDS(NUM_IDS),
+      .NUM_SRC(NUM_SRC),
+      .NUM_ROWS(NUM_ROWS),
       .MAX_STEPS(MAX_STEPS),
-      .NUM_PROG (NUM_UNIT_PORTS)
+      .NUM_PROG(NUM_UNIT_PORTS),
+      .FIXED_WR(NUM_UNIT_PORTS'(FMA_FIXED_WR)),
+      .FIXED_WR_DELAY(FMA_WR_DELAY)
   ) u_core (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

@@ -6,13 +6,19 @@
 // are minima over the masked fronts of the entries below it only, so the trees
 // hold one leaf per older pair, and they are turned from age order back to
 // IDs in front of the output registers. Every input is registered at its
-// port and reaches the table one cycle later.
+// port and reaches the table one cycle later. The write progress of a unit
+// that writes every step a fixed time after reading it can be taken from its
+// read reports instead, delayed, so that its consumers start earlier.
 module ev_sb_core #(
     parameter int unsigned NUM_IDS = 16,
     parameter int unsigned NUM_SRC = 4,
     parameter int unsigned NUM_ROWS = 64,
     parameter int unsigned MAX_STEPS = 16,
     parameter int unsigned NUM_PROG = 3,
+    // Ports whose write progress the table takes from their read progress,
+    // and the cycles from such a read report to the write report made of it
+    parameter logic [NUM_PROG-1:0] FIXED_WR = '0,
+    parameter int unsigned FIXED_WR_DELAY = 2,
     localparam int unsigned ID_W = $clog2(NUM_IDS),
     localparam int unsigned ROW_IDX_W = $clog2(NUM_ROWS),
     localparam int unsigned ROW_LIM_W = ROW_IDX_W + 1,
@@ -132,6 +138,41 @@ module ev_sb_core #(
   logic free_valid_q;
   logic [ID_W-1:0] free_id_q;
 
+  // Write progress of the fixed-latency ports, from their read reports. Stage
+  // 0 is the read port register, and the last stage feeds the write port
+  // register in place of the unit's own write report.
+  logic [FIXED_WR_DELAY-1:0][NUM_PROG-1:0] fixed_valid;
+  logic [FIXED_WR_DELAY-1:0][NUM_PROG-1:0][ID_W-1:0] fixed_id;
+  logic [FIXED_WR_DELAY-1:0][NUM_PROG-1:0][STEP_CNT_W-1:0] fixed_count;
+  logic [NUM_PROG-1:0] wr_valid_in;
+  logic [NUM_PROG-1:0][ID_W-1:0] wr_id_in;
+  logic [NUM_PROG-1:0][STEP_CNT_W-1:0] wr_count_in;
+
+  assign fixed_valid[0] = rd_valid_q;
+  assign fixed_id[0] = rd_id_q;
+  assign fixed_count[0] = rd_count_q;
+
+  for (genvar d = 1; d < FIXED_WR_DELAY; d++) begin : g_fixed
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        fixed_valid[d] <= '0;
+      end else begin
+        fixed_valid[d] <= fixed_valid[d-1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      fixed_id[d] <= fixed_id[d-1];
+      fixed_count[d] <= fixed_count[d-1];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PROG; p++) begin : g_wr_in
+    assign wr_valid_in[p] = FIXED_WR[p] ? fixed_valid[FIXED_WR_DELAY-1][p] : wr_valid_i[p];
+    assign wr_id_in[p] = FIXED_WR[p] ? fixed_id[FIXED_WR_DELAY-1][p] : wr_id_i[p];
+    assign wr_count_in[p] = FIXED_WR[p] ? fixed_count[FIXED_WR_DELAY-1][p] : wr_count_i[p];
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       alloc_valid_q <= 1'b0;
@@ -141,7 +182,7 @@ module ev_sb_core #(
     end else begin
       alloc_valid_q <= alloc_valid_i;
       rd_valid_q    <= rd_valid_i;
-      wr_valid_q    <= wr_valid_i;
+      wr_valid_q    <= wr_valid_in;
       free_valid_q  <= free_valid_i;
     end
   end
@@ -159,8 +200,8 @@ module ev_sb_core #(
     alloc_steps_q <= alloc_steps_i;
     rd_id_q <= rd_id_i;
     rd_count_q <= rd_count_i;
-    wr_id_q <= wr_id_i;
-    wr_count_q <= wr_count_i;
+    wr_id_q <= wr_id_in;
+    wr_count_q <= wr_count_in;
     free_id_q <= free_id_i;
   end
 
