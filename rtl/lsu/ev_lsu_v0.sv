@@ -1,6 +1,7 @@
 // LSU copy of v0, written by the v0 broadcast. A mask may be used once the
-// scoreboard has shown no older v0 writer for three cycles, because the
-// broadcast reaches this copy two cycles after the lane write.
+// scoreboard has shown no older v0 writer for four cycles. ev_sb counts an FMA
+// row as written ahead of the write, so the registered limit here can rise in
+// the cycle of the lane write, and the row reaches this copy three cycles later.
 module ev_lsu_v0
   import ev_pkg::*;
 (
@@ -33,6 +34,7 @@ module ev_lsu_v0
   logic [NUM_IDS-1:0] free_now;
   logic [NUM_IDS-1:0] free_d1_q;
   logic [NUM_IDS-1:0] free_d2_q;
+  logic [NUM_IDS-1:0] free_d3_q;
 
   for (genvar i = 0; i < NUM_IDS; i++) begin : g_free
     assign free_now[i] = sb.src_lim[i][SRC_V0] == ROW_LIM_W'(NUM_ROWS);
@@ -42,12 +44,14 @@ module ev_lsu_v0
     if (!rst_ni) begin
       free_d1_q <= '0;
       free_d2_q <= '0;
+      free_d3_q <= '0;
     end else begin
       free_d1_q <= free_now;
       free_d2_q <= free_now & free_d1_q;
+      free_d3_q <= free_now & free_d2_q;
     end
   end
 
-  assign v0_ok_o = free_now & free_d1_q & free_d2_q;
+  assign v0_ok_o = free_now & free_d1_q & free_d2_q & free_d3_q;
 
 endmodule

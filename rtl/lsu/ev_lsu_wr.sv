@@ -85,24 +85,27 @@ module ev_lsu_wr
   logic rb_valid;
   row_buf_t rb;
   logic rb_pop;
-  // only the table index and row of a returning row are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  row_tag_t pend_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic commit_valid;
+  logic [ID_W-1:0] commit_id;
+  logic [STEP_CNT_W-1:0] commit_count;
+  logic commit_final;
 
   ev_lsu_wr_rows u_rows (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .entry_i   (entry),
-      .tail_i    (tail),
-      .v0_i      (v0_i),
-      .v0_ok_i   (v0_ok_i),
-      .sb        (sb),
-      .vrf_rd    (vrf_rd),
-      .rb_valid_o(rb_valid),
-      .rb_o      (rb),
-      .rb_pop_i  (rb_pop),
-      .pend_tag_o(pend_tag)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .entry_i       (entry),
+      .tail_i        (tail),
+      .v0_i          (v0_i),
+      .v0_ok_i       (v0_ok_i),
+      .sb            (sb),
+      .vrf_rd        (vrf_rd),
+      .rb_valid_o    (rb_valid),
+      .rb_o          (rb),
+      .rb_pop_i      (rb_pop),
+      .commit_valid_o(commit_valid),
+      .commit_id_o   (commit_id),
+      .commit_count_o(commit_count),
+      .commit_final_o(commit_final)
   );
 
   // Address generator
@@ -346,14 +349,21 @@ module ev_lsu_wr
   assign err_valid_o = b_hs && axi.b_resp[1];
   assign err_addr_o = {bp.addr[PADDR_W-1:BEAT_OFF_W], BEAT_OFF_W'(0)};
 
-  // Progress: a final report wins over a pending read report
+  // Read progress. A store reports the rows it has requested, and its close
+  // reports them all again unless its last row was reported already, so that
+  // a close rarely takes the port from the next store's rows. A report that
+  // finds the port taken waits in a register, where a newer report of the
+  // same store replaces it. One that is lost this way only holds progress
+  // back, because the close then reports every row.
   logic rd_pend_q;
   logic [ID_W-1:0] rd_pend_id_q;
   logic [STEP_CNT_W-1:0] rd_pend_count_q;
-  // Transfers and table entries are whole structs; each stage reads only its own fields.
-  /* verilator lint_off UNUSEDSIGNAL */
-  lsu_instr_t resp_instr;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic rd_pend_final_q;
+  logic [NUM_IDS-1:0] rd_final_q;
+  logic close_rd;
+  logic pend_replaced;
+  logic send_pend;
+  logic send_commit;
   logic done_q;
   logic [ID_W-1:0] done_id_q;
   logic final_q;
@@ -361,7 +371,10 @@ module ev_lsu_wr
   logic bfin_q;
   logic bfree_q;
 
-  assign resp_instr = entry[pend_tag.tab];
+  assign close_rd = close && !rd_final_q[close_id];
+  assign pend_replaced = rd_pend_q && commit_valid && (commit_id == rd_pend_id_q);
+  assign send_pend = !close_rd && rd_pend_q && !pend_replaced;
+  assign send_commit = !close_rd && !send_pend && commit_valid;
 
   // Every data row of an instruction has been read when its last beat leaves
   // the beat stage, so its ID is released then and not at its B responses.
@@ -372,6 +385,8 @@ module ev_lsu_wr
       rd_pend_q <= 1'b0;
       rd_pend_id_q <= '0;
       rd_pend_count_q <= '0;
+      rd_pend_final_q <= 1'b0;
+      rd_final_q <= '0;
       prog.rd_valid <= 1'b0;
       prog.rd_id <= '0;
       prog.rd_count <= '0;
@@ -385,25 +400,34 @@ module ev_lsu_wr
       bfin_q <= 1'b0;
       bfree_q <= 1'b0;
     end else begin
-      prog.rd_valid <= close || rd_pend_q;
+      prog.rd_valid <= close_rd || send_pend || send_commit;
       prog.wr_valid <= close;
       if (close) begin
-        prog.rd_id <= close_id;
-        prog.rd_count <= STEP_CNT_W'(close_rows);
         prog.wr_id <= close_id;
         prog.wr_count <= STEP_CNT_W'(close_rows);
-      end else if (rd_pend_q) begin
+      end
+      if (close_rd) begin
+        prog.rd_id <= close_id;
+        prog.rd_count <= STEP_CNT_W'(close_rows);
+      end else if (send_pend) begin
         prog.rd_id <= rd_pend_id_q;
         prog.rd_count <= rd_pend_count_q;
+      end else if (send_commit) begin
+        prog.rd_id <= commit_id;
+        prog.rd_count <= commit_count;
       end
-      // a segment store reads its rows out of order and reports only when it closes
-      if (vrf_rd.resp_valid && !resp_instr.seg) begin
-        rd_pend_q <= 1'b1;
-        rd_pend_id_q <= resp_instr.id;
-        rd_pend_count_q <= STEP_CNT_W'(pend_tag.row + 1'b1);
-      end else if (!close || (rd_pend_id_q == close_id)) begin
+      if (commit_valid && !send_commit) begin
+        rd_pend_q <= !close || (commit_id != close_id);
+        rd_pend_id_q <= commit_id;
+        rd_pend_count_q <= commit_count;
+        rd_pend_final_q <= commit_final;
+      end else if (send_pend || pend_replaced || (close && (rd_pend_id_q == close_id))) begin
         rd_pend_q <= 1'b0;
       end
+      // the last row of a store was reported, which its close then need not repeat
+      if (send_pend && rd_pend_final_q) rd_final_q[rd_pend_id_q] <= 1'b1;
+      if (send_commit && commit_final) rd_final_q[commit_id] <= 1'b1;
+      if (close) rd_final_q[close_id] <= 1'b0;
       // done follows the final progress report by one cycle
       final_q <= close;
       done_q  <= final_q;

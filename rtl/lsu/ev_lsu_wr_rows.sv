@@ -18,11 +18,17 @@ module ev_lsu_wr_rows
     ev_sb_if.unit    sb,
     ev_vrf_rd_if.src vrf_rd,
 
-    // head of the row buffer, and the tag of the next row to return
+    // head of the row buffer
     output logic     rb_valid_o,
     output row_buf_t rb_o,
     input  logic     rb_pop_i,
-    output row_tag_t pend_tag_o
+
+    // read progress of a store whose row read was just requested, final with
+    // its last row
+    output logic                  commit_valid_o,
+    output logic [      ID_W-1:0] commit_id_o,
+    output logic [STEP_CNT_W-1:0] commit_count_o,
+    output logic                  commit_final_o
 );
 
   // Row reader
@@ -84,6 +90,16 @@ module ev_lsu_wr_rows
   assign vrf_rd.req_id = rr_instr.id;
   assign vrf_rd.req_row = rr_abs;
   assign rr_hs = vrf_rd.req_valid && vrf_rd.req_ready;
+
+  // A requested row is read from its bank within five cycles (see
+  // ev_top_lat_chk), far sooner than a younger writer can follow the progress
+  // report through ev_sb, so the read counts from its request. The last row
+  // counts every row of the group, because rows above it are never read. A
+  // segment store reads its rows out of order and reports only when it closes.
+  assign commit_valid_o = rr_hs && !rr_instr.seg;
+  assign commit_id_o = rr_instr.id;
+  assign commit_count_o = rr_end ? STEP_CNT_W'(rr_instr.rows) : STEP_CNT_W'(rr_row) + 1'b1;
+  assign commit_final_o = rr_end;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -160,7 +176,6 @@ module ev_lsu_wr_rows
   assign pend_push_ready = reserved_q < ROWBUF_CNT_W'(ROWBUF_DEPTH);
   assign pend_valid = reserved_q != arrived_q;
   assign rb_push_ready = arrived_q < ROWBUF_CNT_W'(ROWBUF_DEPTH);
-  assign pend_tag_o = rb_tag_q[resp_ptr_q];
   assign rb_valid_o = arrived_q != '0;
   assign rb_o.tag = rb_tag_q[head_ptr_q];
   assign rb_o.data = rb_data_q[head_ptr_q];
