@@ -211,6 +211,32 @@ after its next registration. The limits of an ID that is not live read zero,
 and they stay zero in the two cycles after its ``alloc_valid``, so a unit can
 never run ahead of its own registration.
 
+The FMA is the one producer whose write progress ``ev_sb`` does not take from
+its write reports. The FMA never stalls, so the row of a step granted in cycle
+``t`` is written in ``t + 8``, and lane 0 reports the step's reads in
+``t + 2`` and its write in ``t + 9``. ``ev_sb`` counts the row as written from
+the read report instead, as if the write had been reported in ``t + 4``, five
+cycles early (``FMA_FIXED_WR`` of ``ev_sb``). Its limits then rise in
+``t + 7`` and the copies of the other units in ``t + 8``, the cycle of the
+write. That is still early enough for every consumer:
+
+* ``ev_lsu``, ``ev_perm`` and ``ev_red`` send a read request through a queue
+  of their own, so the lanes take it in ``t + 9`` at the earliest and read the
+  bank in ``t + 10``.
+* A sequencer lets the micro-op go in ``t + 8``, and the lanes grant its reads
+  in ``t + 11`` at the earliest.
+* A younger writer of the row sees ``dst_lim`` one cycle later and writes
+  through a port register or queue, in ``t + 10`` at the earliest.
+* The LSU's v0 copy gets a v0 row three cycles after the write, in ``t + 11``.
+  The LSU therefore uses its copy only once its limit copy has shown no older
+  v0 writer for four cycles, which is ``t + 11`` at the earliest. The lanes
+  read their own v0 copies two cycles after the grant.
+
+So a consumer can read an FMA result two cycles after the write, five cycles
+sooner than the result of any other producer. ``ev_top_lat_chk`` asserts that
+every FMA write report follows its read report by seven cycles, which is what
+the early count rests on.
+
 Inside ``ev_sb_core`` the live IDs are kept in age order. Entry 0 holds the
 oldest ID (``head``), and every entry moves down by one when the oldest is
 freed. An entry holds the ranges of its ID, its fronts (the lowest row it has
@@ -306,9 +332,25 @@ response.
 The shared readers keep a tag for every read in flight and take responses by
 ``resp_valid`` in request order (``ev_lsu``'s owner queue of four, ``ev_perm``'s
 tag queue of eight, ``ev_red``'s of four), so the response two or three cycles
-after the take needs no change in them. Their read progress is reported from
-responses, after the bank read, so a later writer of the row can never overtake
-the read.
+after the take needs no change in them. ``ev_perm`` and ``ev_red`` report
+their read progress from responses, after the bank read, so a later writer of
+the row can never overtake the read. ``ev_lsu`` reports a store data row as
+read in the cycle after its row reader puts the request into the read port
+queue (``ev_lsu_rdarb``). The request waits there behind at most one other,
+the lanes take each within two cycles because the grant is never closed for two
+cycles in a row, and a taken read reads its bank within two cycles, so the row
+is read at most five cycles after the request (``ev_top_lat_chk`` asserts the
+bound). A younger writer sees the report only through the port register, the
+fronts and the two limit stages of ``ev_sb`` and its own limit copy, and writes
+seven cycles after the request at the earliest. Reporting from the request
+saves four cycles on every store that waits for its data, and a writer that
+waits for the store, such as the next ``vfmacc`` into the same register, starts
+four cycles earlier. The request of a store's last row reports every row of
+the group, because the rows above it are never read. The store's close, when
+its last beat leaves, reports the rows again only if that report did not go
+out, which keeps the close off the progress port while the next store's rows
+are being requested. A read report that finds the port taken waits in a
+register, where a newer report of the same store replaces it.
 
 The words the micro-op reads (vs1, vs2, vd) go to the operand exchange
 (``xchg_word_o``), which registers them and shows every lane's words to every

@@ -1,5 +1,6 @@
 rtl/common/ev_fifo_chk.sv
 rtl/top/ev_top_chk.sv
+rtl/top/ev_top_lat_chk.sv
 rtl/top/ev_top_war_chk.sv
 rtl/top/ev_top_raw_chk.sv
 rtl/top/ev_top_rows_if.sv

@@ -61,10 +61,10 @@ synth-lsu:
 	python3 syn/summary.py $(LSU_SYN_DIR)
 	$(call unit_budget,ev_lsu,$(LSU_SYN_DIR))
 
-# ev_sb_core alone with the eight progress ports of ev_sb
+# ev_sb_core alone with the eight progress ports of ev_sb, the FMA port as in ev_top
 synth-sb:
 	mkdir -p $(SB_SYN_DIR)
-	TMPDIR=/tmp SYN_TOP=ev_sb_core SYN_F=syn/sb.f SYN_PARAMS="NUM_PROG=8" SYN_DIR=$(SB_SYN_DIR) \
+	TMPDIR=/tmp SYN_TOP=ev_sb_core SYN_F=syn/sb.f SYN_PARAMS="NUM_PROG=8 FIXED_WR=1" SYN_DIR=$(SB_SYN_DIR) \
 	  yosys -q -l $(SB_SYN_DIR)/synth.log -c syn/synth.tcl
 	SYN_TOP=ev_sb_core SYN_DIR=$(SB_SYN_DIR) sta -no_splash -exit syn/sta.tcl > $(SB_SYN_DIR)/timing.rpt
 	python3 syn/summary.py $(SB_SYN_DIR)

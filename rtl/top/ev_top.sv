@@ -214,7 +214,9 @@ module ev_top
   );
 
   // Scoreboard
-  ev_sb u_sb (
+  ev_sb #(
+      .FMA_FIXED_WR(1'b1)
+  ) u_sb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .sb       (sb),
