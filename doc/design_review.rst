@@ -76,6 +76,14 @@ by unit, before the units were merged. On the merged design all 131 lines of
 the top-level list passed (``make test-top``), with the rates of the README. The
 whole-design budget check that several rows name then ran once (``make
 synth``, 21 failing port bits, listed in the verification plan).
+R113 records a masked unit-stride access that moved data on pages where no
+element was active. Its first fix held the page checker until v0 was final,
+and a review of that fix, worked from the specification and the
+microarchitecture, added R114, which moved the decision into the pipes'
+address generators. R115 records bound checkers that looked back past a short
+reset. R116 records the load, ``vfmacc`` and store loop with the same
+registers every iteration, and a review of its fix, worked from the same
+documents, added R117 and R118.
 
 .. list-table::
    :header-rows: 1
@@ -1540,3 +1548,72 @@ synth``, 21 failing port bits, listed in the verification plan).
        delay of 400 ps, and 600 ps are left for the wire.
      - ``make synth-seq`` budget check; ``make synth`` budget check and
        ``make synth-lsu`` not yet run with the pair
+   * - R113
+     - A masked unit-stride access without a fault moved every beat of its
+       range. With v0 = 0 and vl 2, ``vle16.v v8, (a0), v0.t`` on a mapped
+       page sent an AR and its R beat, ``vse16.v`` an AW and a W beat with
+       WSTRB off, and ``vlseg2e16.v`` and ``vsseg3e16.v`` the same. The page
+       checker read v0 only for a check that found a fault.
+     - major
+     - Every masked unit-stride, segment and fault-only-first access skips the
+       pages that hold no active element (R114 gives where this is decided).
+     - ``mask_noaccess``; ``test-lsu`` (``maskpage``); ``test-lsu-chk``
+   * - R114
+     - The first fix of R113 held the page checker after its answer until
+       v0 was final. After ``vlm.v v0`` and a masked ``vle64.v`` that hit,
+       an unmasked ``vle64.v`` and then a ``vse64.v``, all hits, the store was
+       answered 63 cycles after acceptance against three.
+     - major
+     - The checker answers and passes its translations at once again, and
+       the check result carries the first element of the second page and
+       whether the element below it straddles. The address generator, which
+       starts a masked access only once v0 is final, turns the transfers of a
+       page without an active element into phantoms (``ev_lsu_ag_chk``).
+     - ``mask_v0_wait``, ``mask_v0_switch``, ``mask_v0_flush``,
+       ``answer_latency``
+   * - R115
+     - After a power-up reset of one to three cycles from random state,
+       ``a_products`` of ``ev_ialu_chk`` compared the product of operands
+       sampled before the reset, and ``a_no_result_after_reset`` of
+       ``ev_fdiv_chk`` read the power-up sample of ``rst_ni``.
+     - minor
+     - The checkers of the lane units keep a reset history and look back only
+       over cycles with ``rst_ni`` high. The other checkers were read for the
+       same fault and look no further back than their own start.
+     - ``reset_start`` (``+RESET_CYCLES`` of 1, 2 and 3); ``test-ialu``
+       (its reset bench)
+   * - R116
+     - In the loop ``vle64.v v8``, ``vfmacc.vf v16, f, v8``, ``vse64.v v16``
+       at LMUL 8 with the same registers every iteration, the next
+       ``vfmacc`` waited for the store of v16 (WAR). A row took 26 cycles from
+       the FMA's write through the store's read report, ``ev_sb`` and the
+       sequencer to the next write, so the loop ran at 2.46 FMAs per cycle.
+     - major
+     - ``ev_sb`` counts an FMA row as written from the FMA's read report two
+       cycles later, because the FMA writes every step seven cycles after that
+       report. The write pipe reports a store row as read when it is
+       requested, because the bank is read within five cycles. Both bounds are
+       asserted in ``ev_top_lat_chk``. A row now takes 17 cycles.
+     - ``fma_loop_64``, ``fma_loop_16``
+   * - R117
+     - Reporting a store row as read at its request would be wrong for a
+       store whose rows are read out of order. ``vssseg2e8.v v16`` requests
+       its last row before most of its other reads, so a younger ``vadd`` of
+       v17 could write before them.
+     - none
+     - Segment stores report read progress only when they close, and every
+       other store requests its rows in ascending order.
+     - ``seg_access``, ``seg_overlap_b2b``, ``random_segidx_b2b``; a test
+       with a younger writer right behind a strided segment store is not
+       written yet
+   * - R118
+     - The LSU's v0 copy takes the last v0 row of an FMA writer in the same
+       cycle as its fourth cycle of a free v0 limit, with no cycle to spare,
+       and the hazard proof runs with the early FMA count off.
+     - minor
+     - None in the design. The tests of masked accesses behind a v0 writer
+       use loads, compares and moves, not the FMA, and ``sb_hazard_*`` do not
+       cover the early count. Both are listed as gaps in the verification
+       plan.
+     - ``ev_top_lat_chk`` in every top-level test; a test with an FMA writer
+       of v0 is not written yet

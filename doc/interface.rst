@@ -136,13 +136,17 @@ cycles after the cycle it was accepted (measured by ``make test``, test
 
 Throughput is measured by ``make test`` with the memory model at 40-cycle
 latency and no backpressure, over a steady-state window that leaves out the
-first and last iterations.
+first and last iterations (iterations 8 to 56 of the FMA loop). The MMU model
+answers 4 cycles after a request.
 
 ============================================ ========== =============================== ==============
 loop                                         target     measured                        test
 ============================================ ========== =============================== ==============
-vle64, vfmacc.vf, vse64 at SEW 64, LMUL 8,   3.6 FMAs   4.00 FMAs per cycle executed    ``fma_loop_64``
-64-byte aligned arrays                       per cycle  in the lanes
+64 iterations of vle64.v v8, (x);            3.6 FMAs   3.76 FMAs per cycle executed    ``fma_loop_64``
+vfmacc.vf v16, f, v8; vse64.v v16, (y) at    per cycle  in the lanes
+SEW 64, LMUL 8 and vl 64, with the same
+registers every iteration and x and y
+advancing 512 bytes, 64-byte aligned
 the same loop, 16-byte aligned arrays        3.6 FMAs   3.76 FMAs per cycle executed    ``fma_loop_16``
                                              per cycle  in the lanes
 vluxei64 gather, random indices over a       0.75       0.780 elements per cycle        ``gather``

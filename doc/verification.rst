@@ -2552,6 +2552,18 @@ With these assertions ``make formal`` (``JOBS=2``) passed all three proofs
 not been run with ``a_lop_top_zero``, ``a_raw_row``, ``a_waw_row`` and
 ``a_war_row`` in them.
 
+The proofs run ``ev_sb_core`` with ``FIXED_WR`` off. At the top level the FMA
+port takes its write progress from the FMA's read reports two cycles later,
+and the write pipe reports a store row as read at its request. Neither is in
+a proof. Both rest on two latency bounds that ``ev_top_lat_chk`` asserts in
+every top-level test (an FMA write exactly seven cycles after its read report,
+and an LSU register read at its bank within five cycles of its request) and on
+the top-level checkers ``ev_sb_chk``, ``ev_top_raw_chk`` and
+``ev_top_war_chk``. No test yet puts an FMA writer of v0 right in front of a
+masked memory access, which is the case where the LSU's v0 copy has no cycle
+to spare (design review R118), or a younger writer right behind a strided
+segment store (R117).
+
 Synthesis and layout
 --------------------
 

@@ -97,7 +97,7 @@ every vector FP instruction illegal, and a nonzero vstart resumes at that elemen
 | 48 compares in a row at SEW 32, LMUL 1 and vl 16, `vmfeq.vv`, `vmslt.vx` and `vmadc.vv` in turn, from the first acceptance to drained | 0.180 per cycle into six mask registers, 0.037 into one | `make test` (`rev_compare_rate`) |
 | shared register-file read (ev_lsu, ev_perm, ev_red), from the cycle the lanes take it to the response | 2 cycles, 3 when a micro-op that was turned away reads its bank first | `make test`, held by the assertions `a_rd_resp` and `a_rd_resp_req` of `ev_lane_chk` in every test |
 | unit-stride segment loads and stores, nf 2 to 8, EEW 8 and 64, at the largest LMUL with nf·LMUL at most 8, consecutive accesses on two register groups in turn | 32.0 bytes per cycle in the LSU unit testbench, 32.00 at the top level | `make -f dv/unit/lsu/lsu.mk lsu-perf`, `make test` (`seg_rate`) |
-| the same at the top level with one register group for every access | loads 21.3 to 24.4 bytes per cycle, stores 32.00 | the method of `seg_rate` on this shape, which no test of `make test` runs |
+| the same at the top level with one register group for every access | loads 21.3 to 24.4 bytes per cycle, stores 32.00 | `make test` (`seg_rate_one_group`) |
 
 ## Targets and measured results
 
@@ -112,7 +112,7 @@ figures use the memory model at 40-cycle latency and no backpressure.
 | FMA accuracy, 39 format and operation combinations | 0 mismatches in 1,000,000 triples each | 0 in 39,000,000 | `make accuracy` |
 | ev_cvt accuracy, 96 combinations | 0 mismatches in 1,000,000 inputs each | 0 in 96,000,000 | `make accuracy` (`accuracy-cvt`) |
 | ev_fdiv accuracy, `vfdiv`, `vfrdiv`, `vfsqrt` at FP16, FP32, FP64 | 0 mismatches in 1,000,000 inputs each | 0 in 9,000,000. `vfrec7` and `vfrsqrt7` 0 in 200,000 each at FP32 and FP64 and over every FP16 input | `make accuracy` (`accuracy-fdiv`), `make test` (`fdiv_unit`) |
-| load, `vfmacc`, store loop at SEW 64 and LMUL 8, 64-byte aligned | 3.6 FMAs per cycle | 3.76 in steady state (iterations 8 to 56 of 64), 3.36 over the whole run | `make test` (`fma_loop_64`) |
+| 64 iterations of `vle64.v v8`, `vfmacc.vf v16, f, v8`, `vse64.v v16` at SEW 64, LMUL 8 and vl 64, the same registers every iteration, 64-byte aligned | 3.6 FMAs per cycle | 3.76 in steady state (iterations 8 to 56 of 64), 3.36 over the whole run | `make test` (`fma_loop_64`) |
 | the same loop, 16-byte aligned | 3.6 FMAs per cycle | 3.76 in steady state, 3.36 over the whole run | `make test` (`fma_loop_16`) |
 | gather, `vluxei64` with random indices over a 64 KiB table | 0.75 elements per cycle | 0.780 | `make test` (`gather`) |
 | `vrgather.vv`, SEW 64, LMUL 8, indices inside their own row (target of the interface specification) | 0.75 elements per cycle | 1.04 at the ports of ev_perm, 1.01 at the top level (512 elements in 505 cycles) | `make test` (`perm_unit`, `vrgather_rate`) |
@@ -225,9 +225,12 @@ ends with one `N passed, N failed` line:
 | `make test` | the unit tests of `dv/tests.list` and the top-level tests of `dv/tests/top.list` |
 | `make mutants-ci` | every row of `dv/mutants/mutants.tsv` on a copy of the tree, against its test (see `doc/mutants.rst`) |
 
-With `make ci CI_COVERAGE=1` every test runs once on a testbench built with
-line coverage and the run ends with the coverage report. The default is
-`CI_COVERAGE=0`. Outside CI run `make coverage`, `make accuracy`,
+`make test` runs on testbenches built with line coverage, so every test runs
+once, and the run ends with the coverage report, which fails below 90% of the
+RTL's lines or branches or on a test-plan cover bin neither hit nor listed as
+unreachable (`dv/coverage_exclusions.txt` gives every exclusion with its
+reason). `make ci CI_COVERAGE=0` runs the same tests on plain testbenches
+without the report. Outside CI run `make accuracy`,
 `make test-top-long`, `make traces`, `make synth` and `make synth-<unit>`,
 `make pnr` and `make pnr-<block>`, `make ready-cone`, and `make netlist-sim`
 and `make netlist-xreset` on the whole netlist or with `UNIT=<unit>`
