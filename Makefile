@@ -104,6 +104,7 @@ ELAB_UNIT_PARTS := ev_lsu lane0 lane1 lane2 lane3 ev_red ev_sb ev_perm ev_seq ev
   ev_v0_bcast ev_lane_join ev_lane_mask_join
 ELAB_PARTS := top_nets $(ELAB_UNIT_PARTS) top
 ELAB_PARAMS_ev_seq := MASK_CREDITS=ev_perm_pkg::MASK_CREDITS
+ELAB_PARAMS_ev_sb := FMA_FIXED_WR=1
 ELAB_JOBS ?= $(JOBS)
 
 elab:
