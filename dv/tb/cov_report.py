@@ -185,7 +185,11 @@ def main():
                                 f"{rule['line']}")
             continue
         for number in entry["lines"] or {line}:
-            if excluded(source, number):
+            rule = excluded(source, number)
+            if rule:
+                if entry["count"]:
+                    failures.append(f"excluded code hit: {source}:{number} (inside the point at "
+                                    f"line {line}), exclusion line {rule['line']}")
                 continue
             lines[(source, number)] = lines.get((source, number), False) or entry["count"] > 0
         if arm != "block":
