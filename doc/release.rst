@@ -74,7 +74,7 @@ these:
   −309.4 ps, after two rounds of fixes. The layouts of the blocks therefore do
   not show that the whole chip closes at 2.5 ns. The ports are in the README
   (Synthesis and layout).
-* ``make pnr`` has laid out fourteen blocks within the 40,000-cell limit,
+* ``make pnr`` has laid out fifteen blocks within the 40,000-cell limit,
   five of them on RTL that has changed since.
   ``lsu_rd_req`` and ``lsu_rd_pick`` have not passed, the other blocks and the
   parents have not been laid out, and the top level is not laid out.
@@ -82,10 +82,9 @@ these:
   netlist, which needs more memory than the machine has. On unit netlists the
   reset check passes on every unit and the netlist simulation has passed on
   ev_cmt and ev_cvt only.
-* The one whole ``make coverage`` run was made on commit 95f0908, and the RTL
-  has changed since.
-* CI on two cores finished 5.1 minutes inside its 90-minute budget, so a
-  slower machine may not.
+* CI with coverage took 40.7 minutes on eight cores, partly beside a layout,
+  against the half hour aimed at, and has not been run on two cores, where its
+  9,784 s of CPU exceed the 90-minute target.
 
 The other known issues are limits of rate or area that the specification
 allows, not faults of data or progress: the gather rate's margin,

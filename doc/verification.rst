@@ -1310,50 +1310,63 @@ tried hierarchically, so it stays flat.
 Whole run
 ^^^^^^^^^
 
-``make coverage`` has been run whole once, on commit 95f0908, and the RTL has
-changed since. The run took all 14 unit tests and the 122 top-level tests that
-``dv/tests/top.list`` then held, 183 simulation runs, in 75 minutes at four
-jobs (199 minutes of CPU) on a shared machine, and its instrumented top-level
-build took 1,067 s. Every test-plan cover bin was hit or is listed as
-unreachable, and the report passed. These are its figures (``make coverage``):
+``make ci`` runs the coverage report at the end of every run, on the data of
+its own tests. The figures below come from the ``.ci/run`` on this version's
+RTL (eight cores, 215 runs with a data file each, 40 min 42 s and 9,784 s of
+CPU for the whole CI run). Its report passed with 6,150 of 6,151 lines and
+2,830 of 2,831 branch arms, because the exclusion of the address generator's
+default arm still named the line the arm had before the masked page check
+moved it, which fell inside a block that was hit. The exclusion now names the
+arm's line, the report fails an excluded line inside a hit block, and the
+report run again on the same data gives these figures (``make ci``, coverage
+report). Every test-plan cover bin was hit or is listed as unreachable.
 
 ========== ====================== ======================
 unit       lines hit              branches hit
 ========== ====================== ======================
-ev_cmt     84 / 86 (97.7%)        40 / 41 (97.6%)
+ev_cmt     104 / 104 (100%)       43 / 43 (100%)
 common     17 / 17 (100%)         14 / 14 (100%)
 ev_cvt     307 / 307 (100%)       146 / 146 (100%)
-ev_fdiv    637 / 637 (100%)       227 / 227 (100%)
+ev_fdiv    642 / 642 (100%)       229 / 229 (100%)
 ev_fma     283 / 283 (100%)       95 / 95 (100%)
 ev_ialu    367 / 367 (100%)       167 / 167 (100%)
-lane       679 / 679 (100%)       266 / 266 (100%)
-ev_lsu     1,435 / 1,435 (100%)   641 / 644 (99.5%)
-ev_perm    523 / 523 (100%)       262 / 263 (99.6%)
-ev_red     310 / 310 (100%)       174 / 174 (100%)
-ev_sb      194 / 194 (100%)       57 / 57 (100%)
-ev_seq     981 / 981 (100%)       637 / 637 (100%)
+lane       730 / 730 (100%)       285 / 285 (100%)
+ev_lsu     1,506 / 1,506 (100%)   662 / 662 (100%)
+ev_perm    565 / 565 (100%)       275 / 275 (100%)
+ev_red     325 / 325 (100%)       178 / 178 (100%)
+ev_sb      235 / 235 (100%)       71 / 71 (100%)
+ev_seq     1,028 / 1,028 (100%)   661 / 661 (100%)
 top        42 / 42 (100%)         4 / 4 (100%)
-all RTL    5,859 / 5,861 (99.97%) 2,730 / 2,735 (99.8%)
+all RTL    6,151 / 6,151 (100%)   2,830 / 2,830 (100%)
 ========== ====================== ======================
 
-Misses of the whole run
-^^^^^^^^^^^^^^^^^^^^^^^
+In the coverage build ``red_unit`` is the longest line (1,454 s, its build
+833 s of it), and the instrumented top-level build peaks at 4.2 GB in
+Verilator's own pass and 6.5 GB over all its processes, which
+``dv/tests/top_build.list`` and ``dv/tests.list`` declare.
 
-The whole run missed two lines and five branch arms. Three of them got a
-directed case in their unit's testbench, which runs in every form of that
-test, and the other two cannot be reached. One is listed in
-``dv/coverage_exclusions.txt``, and the arm of the other has since been
-removed from ``ev_lsu_segbuf``. Line numbers are those of the current RTL,
-which did not change in these files since the run.
+Cases for arms the top level misses
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``rtl/cmt/ev_cmt.sv`` lines 89 and 90, the ``?:`` arm that applies a page
+The cases below were added to unit testbenches for arms that the tests of the
+top level do not reach, and they run in every form of those tests.
+
+``rtl/perm/ev_perm_eng.sv``, the value state waiting while the mask writer
+reports. A scalar answer and a lane mask job read through the one read port
+of ev_perm and answer a fixed number of cycles after their read, so with the
+write port open the report never falls in the cycle of the value. The
+value-collision case of ``perm_unit`` shuts the write port for 0 to 31 cycles
+from the first mask beat, which moves the report across that cycle, and fails
+if no value was held.
+
+``rtl/cmt/ev_cmt.sv``, the ``?:`` arm that applies a page
 check answer to the memory record entering in the same cycle when no record
 is pending. In the random traffic of ``cmt_unit`` entry stays closed while a
 memory record waits and answers come a cycle or more after entry, so the
 answer-at-entry case drives 12 memory records, each behind up to two plain
 records, with the answer in their entry cycle, and checks every response.
 
-``rtl/lsu/ev_lsu_chk.sv`` line 394, the wait of the second-page visit of a
+``rtl/lsu/ev_lsu_chk.sv``, the wait of the second-page visit of a
 unit-stride access on a full translation buffer. With the pipes held, the
 load buffer takes 515 entries (512 in its RAM and 3 read ahead). The new case
 of ``lsu_chk_unit`` fills it with a strided load over 510 or 511 pages and
@@ -1361,7 +1374,7 @@ then sends three unit-stride loads across a page boundary, each of which adds
 its first page at the visit of its second and its second page at its end. So
 after 511 pages the third load finds the buffer full at its second page.
 
-``rtl/perm/ev_perm_eng.sv`` line 524, the drain state waiting on a progress
+``rtl/perm/ev_perm_eng.sv``, the drain state waiting on a progress
 report that has not been sent. The engine's report waits while the mask
 writer reports, and a slide at a small vl ends with rows that have no enabled
 byte, which leave without the write port. The report-collision case of

@@ -102,9 +102,9 @@ every vector FP instruction illegal, and a nonzero vstart resumes at that elemen
 ## Targets and measured results
 
 Each figure was measured by the make target beside it. The rates, the
-proofs, the mutants, CI and `make synth` were measured on this version. The
-accuracy and coverage figures come from earlier trees, and none of the release
-runs of `doc/release.rst` has been made on a release commit yet. Memory
+proofs, the mutants, coverage and CI were measured on this version, `make
+synth` and the accuracy figures on earlier trees, and none of the release runs
+of `doc/release.rst` has been made on a release commit yet. Memory
 figures use the memory model at 40-cycle latency and no backpressure.
 
 | figure | required | measured | make target |
@@ -117,13 +117,13 @@ figures use the memory model at 40-cycle latency and no backpressure.
 | gather, `vluxei64` with random indices over a 64 KiB table | 0.75 elements per cycle | 0.780 | `make test` (`gather`) |
 | `vrgather.vv`, SEW 64, LMUL 8, indices inside their own row (target of the interface specification) | 0.75 elements per cycle | 1.04 at the ports of ev_perm, 1.01 at the top level (512 elements in 505 cycles) | `make test` (`perm_unit`, `vrgather_rate`) |
 | unit-stride segment accesses on two register groups in turn (target of the interface specification) | 16 bytes per cycle | 32.00 | `make test` (`seg_rate`) |
-| RTL line coverage | 90% | 99.97% (5,859 of 5,861) on commit 95f0908, whose RTL has changed since | `make coverage` |
-| RTL branch coverage | 90% | 99.8% (2,730 of 2,735), same run | `make coverage` |
+| RTL line coverage | 90% | 100% (6,151 of 6,151) | `make ci` (coverage report), `make coverage` |
+| RTL branch coverage | 90% | 100% (2,830 of 2,830), same run | `make ci` (coverage report), `make coverage` |
 | leading-one prediction bound and correction at 16 bits | proved | proved by k-induction | `make formal` (`lop_bound`) |
 | scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 | mutants | 30 rows drawn, every survivor killed or proved equivalent, at most two waived | 40 rows, 39 killed, M042 waived as equivalent (M019 left the table with its line, M002 moved to the new entry ready) | `make mutants-ci` (the mutant stage of `make ci`) |
-| CI on eight cores | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 12 min 28 s for the whole run (4,573 s of CPU), 150 checks passed, beside a whole-design `make synth` on the same machine | `.ci/run` |
-| CI on two cores, empty `HOME` | under 90 minutes | 84.9 minutes (8,202 s of CPU) on the previous version, not run on this one | `taskset -c 0,1 bash .ci/run` |
+| CI on eight cores, with coverage | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 40 min 42 s (9,784 s of CPU), its first 25 minutes beside the detailed routing of a layout; 160 checks passed and two failed, `make elab` and the mutant stage, which pass since (below) | `.ci/run` |
+| CI on two cores, empty `HOME` | under 90 minutes | not run with coverage; 84.9 minutes (8,202 s of CPU) on an earlier version without it | `taskset -c 0,1 bash .ci/run` |
 | whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | +642.3 ps, no failing endpoint | `make synth` |
 | port budgets of the units between blocks, 500 ps outside each port or a delay pair | no failing port | 21 ports fail (158 on the previous tree), worst −309.4 ps | `make synth` (`budget.rpt`) |
 
@@ -272,10 +272,20 @@ names tests that fail and do not fail CI, and holds none.
   wiring between units left as RTL. The reset check passes on every unit, some
   on netlists older than their RTL, and `make netlist-sim` only on ev_cmt and
   ev_cvt.
-- **Code coverage.** The one whole `make coverage` run (99.97% of lines, 99.8% of
-  branches) was made on commit 95f0908, and the RTL has changed since.
-- **CI time.** On two cores CI took 84.9 minutes on the previous version, 5.1
-  minutes inside its budget, and this version has not been run on two cores.
+- **Code coverage.** The figures come from the coverage report of the last
+  `.ci/run` on this version's RTL, with the exclusion of the address
+  generator's default arm moved to its current line afterwards and the report
+  run again on the same data. That run's own report passed with the exclusion
+  on a stale line, which the report now fails.
+- **CI time.** With coverage on, CI took 40.7 minutes on eight cores, partly
+  beside a layout, against the half hour aimed at, and 9,784 s of CPU, so two
+  cores would take well over the 90 minutes of the target (not run). That
+  `.ci/run` failed in `make elab` (ev_sb's new parameter had no elaboration
+  part) and in the mutant stage (M042's line could no longer be told apart).
+  Both are fixed, and `make elab` and `make mutants-ci` (40 of 40 rows as
+  expected, M042 surviving as waived and proved equivalent again by
+  `dv/mutants/equiv.py M042`) passed on the fixed tree. The whole `.ci/run`
+  was not repeated.
 - **Gather margin.** `gather` is only about 4% over its target. With 32 read
   slots, each held about 42 cycles, the ceiling is about 0.76 to 0.78 per cycle.
 - **Reductions.** ev_red reads its source rows through one register-file port,
