@@ -330,7 +330,7 @@ again before the response, which costs a buffer per lane and port and a longer
 response.
 
 The shared readers keep a tag for every read in flight and take responses by
-``resp_valid`` in request order (``ev_lsu``'s owner queue of four, ``ev_perm``'s
+``resp_valid`` in request order (``ev_lsu``'s owner queue of eight, ``ev_perm``'s
 tag queue of eight, ``ev_red``'s of four), so the response two or three cycles
 after the take needs no change in them. ``ev_perm`` and ``ev_red`` report
 their read progress from responses, after the bank read, so a later writer of
@@ -752,10 +752,10 @@ under the spread's byte enables. After the last field, the bank holds stream
 rows ``g * (nf+1)`` to ``g * (nf+1) + nf`` in memory order, and it closes. For
 example, ``vsseg3e16`` writes field 1 of group 0 into bytes 2, 3, 8, 9, 14, 15
 and so on of its bank, which is the read-out of the load run backwards. The
-spread is a fixed fan-out per nf and EEW, where every bank byte has at most one
-source per configuration (896 byte paths in all, spread over 256 bytes), so
-no byte of a stream row chooses among 32 positions. The shift after it has
-six stages over the 256 bytes of the bank.
+spread is a fixed fan-out per nf and EEW. A bank byte has at most one source
+per configuration and at most six over all of them (478 byte paths into 197 of
+the 256 bank bytes), so no byte chooses among 32 positions. The shift after it
+has six stages over the 256 bytes of the bank.
 
 The interleave has two banks of eight stream rows. One fills at one field row
 per cycle while the other is read out at one stream row per cycle. Only the
