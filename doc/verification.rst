@@ -2923,8 +2923,7 @@ agrees with the simulation, and bit 3 of ``resp_value_o``, a data bit that is
 not reset, was proved neither 0 nor 1 and failed the check.
 
 The ev_fma and ev_fdiv rows are of the RTL of commit f7e007c, synthesized
-and checked with the flow of this tree. ev_fma has since been split into its
-two layout halves, so its row is of the older RTL. The ev_ialu and ev_cvt rows
+and checked with the flow of this tree. The ev_ialu and ev_cvt rows
 are of the RTL of commit df1c675. The other netlists were
 synthesized from the RTL of commit d990599, one synthesis at a time on a
 machine shared with other builds, and the reset check was run on them. The
@@ -2937,11 +2936,34 @@ is lane 0, and lanes 1 to 3 stay RTL. The lane was synthesized again from
 the RTL of commit f1bb71f, beside a layout and a testbench build, and its
 row gives that run. The reset checks of the other units were not run again
 after the proofs were cut down, and of them only the sb check needed a
-proof. Since commit d990599 only the bound checkers of ev_cmt, ev_sb and
-ev_perm have changed, so their netlists stand for the current RTL. ev_seq
-and ev_lsu have changed since, and so has the ev_fma inside ev_red's sum
-engine, so their rows are of the older RTL. Since commit f1bb71f the lane
-has changed only in its ev_fma, which was split into two halves.
+proof.
+
+Only the ev_ialu and ev_cvt rows stand for the current RTL, because no logic
+that those two units use has changed since their netlists. Every other unit
+has changed since the commit of its row, so its row is of the older RTL:
+
+* ev_fma was split into its two layout halves.
+* ev_fdiv drives ``out_soon_o`` from a flip-flop of its own.
+* ev_cmt registers its done ports, entry readies and release, forms its status
+  outputs from registers, and sends the answer's element as the value of every
+  answered memory record.
+* ev_sb_core registers its registration, progress and release ports, and counts
+  FMA rows as written from their read reports.
+* ev_perm waits on registered scoreboard limits, registers its read responses
+  and sends its writes from a port register.
+* ev_red waits on registered scoreboard limits and sends its reads, write valid
+  and byte enables from registers, and the ev_fma of its sum engine is split
+  as above.
+* ev_seq buffers each sequencer's micro-ops, sends the micro-op channel from a
+  register, keeps the instruction queue's head in a register and registers the
+  scoreboard limits at its port.
+* ev_lsu picks each byte of a segment field row straight from its source
+  bytes, sends its register reads, register writes and bus beats from port
+  queues, reports store data as read from the request and finds the pages of
+  a masked unit-stride access without an active element.
+* The lane registers its shared reads, its divide permission and the reduction
+  rows of its lane tree, no longer drives the micro-op ``ready``, and contains
+  the changed ev_fma and ev_fdiv.
 
 .. list-table::
    :header-rows: 1
@@ -3108,9 +3130,8 @@ all.
 
 The reset checks of ev_cmt, ev_seq, ev_sb, ev_red, ev_perm and ev_lsu ran on
 netlists of commit d990599, before the proofs were cut to the bit's cone, and
-were not run again. The synthesized RTL of ev_seq, ev_lsu, ev_red and the lane
-(through ev_fma) has changed since, and so has that of ev_fma since its own
-netlist (commit f7e007c).
+were not run again. The RTL of all six units has changed since, as listed
+above.
 
 In the ev_sb_core netlist, bit 147 of ``src_lim_o`` (ID 5, source slot 1,
 bit 0) is X in Icarus after the one reset edge and known from the next edge
