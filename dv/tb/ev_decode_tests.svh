@@ -116,7 +116,7 @@
     u_issue.issue(insn, rs1);
     if ((u_issue.last_expected.kind != RESP_ILLEGAL) != legal)
       tb_error($sformatf("%s: 0x%08h the model answers %s, RVV 1.0 makes it %s", where, insn,
-                         resp_str(u_issue.last_expected), legal ? "legal" : "reserved"));
+                         resp_str(u_issue.last_expected), string'(legal ? "legal" : "reserved")));
   endtask
 
   function automatic logic [31:0] decode_op(logic [5:0] funct6, logic [2:0] funct3, int vd,

@@ -334,7 +334,7 @@ module ev_issue_bfm
       waited++;
       if (waited > issue_timeout) begin
         tb_error($sformatf("watchdog: scalar %s at 0x%0h held by mem_busy_o for %0d cycles",
-                           store ? "store" : "load", va, waited));
+                           string'(store ? "store" : "load"), va, waited));
         fatal_stop();
       end
     end
@@ -346,7 +346,7 @@ module ev_issue_bfm
       byte unsigned seen;
       if (cause != 0) begin
         tb_error($sformatf("scalar %s: byte 0x%0h faults (cause %0d), the test picks mapped bytes",
-                           store ? "store" : "load", va + 64'(k), cause));
+                           string'(store ? "store" : "load"), va + 64'(k), cause));
         continue;
       end
       if (store) begin
@@ -366,7 +366,8 @@ module ev_issue_bfm
     else scalar_loads++;
     if (verbose)
       tb_info($sformatf("scalar %s 0x%0h size %0d value 0x%0h after %0d cycles of mem_busy_o",
-                        store ? "store" : "load", va, size, store ? data : scalar_load_value,
+                        string'(store ? "store" : "load"), va, size,
+                        store ? data : scalar_load_value,
                         waited));
     program_checksum = checksum_add(program_checksum, {va[61:0], store, 1'b1});
     program_checksum = checksum_add(program_checksum, store ? data : 64'(size));

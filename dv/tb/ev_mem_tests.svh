@@ -304,9 +304,10 @@
       load_indices(16, lmul_code_for(count, 16), INDEX_GROUP, indices);
     end
     vsetvli(eew, lmul_code, count);
-    where = $sformatf("%s%0d %s EEW %0d %s%s", (kind == 0) ? "unit" : (kind == 1) ? "strided" :
-                      "indexed", nf, store ? "store" : "load", eew, lmul_name(lmul_code),
-                      faulting ? " faulting" : "");
+    where = $sformatf("%s%0d %s EEW %0d %s%s",
+                      string'((kind == 0) ? "unit" : (kind == 1) ? "strided" : "indexed"), nf,
+                      string'(store ? "store" : "load"), eew, lmul_name(lmul_code),
+                      string'(faulting ? " faulting" : ""));
     if (kind == 0) u_issue.issue(enc_segment(store, nf, eew, 8, vm), base);
     else if (kind == 1) u_issue.issue(enc_strided_segment(store, nf, eew, 8, vm), base, step);
     else u_issue.issue(enc_indexed(store, 1, 16, 8, INDEX_GROUP, nf, vm), base);
@@ -339,8 +340,10 @@
             segment_case(kind, shapes[k][0], shapes[k][1], shapes[k][2], faulting, store, 0);
           end
         end
-        dump_and_check($sformatf("segments kind %0d%s", kind, faulting ? " faulting" : ""));
-        compare_memory_now($sformatf("segments kind %0d%s", kind, faulting ? " faulting" : ""));
+        dump_and_check($sformatf("segments kind %0d%s", kind,
+                                 string'(faulting ? " faulting" : "")));
+        compare_memory_now($sformatf("segments kind %0d%s", kind,
+                                     string'(faulting ? " faulting" : "")));
       end
     end
     // fractional EMUL: nf 8 at EEW 8 and LMUL 1/2, one register per field

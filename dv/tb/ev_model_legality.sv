@@ -283,7 +283,7 @@ module ev_model_legality;
       if (differences <= 60)
         $display("%s 0x%08h at SEW %0d LMUL %s: the model answers %s, the specification %s",
                  what, insn, sew, lmul_name(lmul_code), resp_str(r),
-                 legal ? "legal" : "reserved");
+                 string'(legal ? "legal" : "reserved"));
     end
     vstart = 0;
     vtype = saved_vtype;

@@ -183,8 +183,8 @@
     longint retire;
     longint drained_at;
     string where = $sformatf("%s at SEW %0d %s, %s v%0d", own_form_name(form, top), sew,
-                             lmul_name(lcode), direct ? "divide into" : "divide and move into",
-                             outside);
+                             lmul_name(lcode),
+                             string'(direct ? "divide into" : "divide and move into"), outside);
     own_case_count++;
     u_issue.mode = MODE_STEP;
     own_divide_operands();
@@ -236,7 +236,8 @@
     longint form_accept;
     longint vd_w;
     string where = $sformatf("%s at SEW %0d %s, %s of v%0d", own_form_name(form, top), sew,
-                             lmul_name(lcode), war ? "younger writer" : "older writer", top);
+                             lmul_name(lcode), string'(war ? "younger writer" : "older writer"),
+                             top);
     own_case_count++;
     u_issue.mode = MODE_STEP;
     own_divide_operands();

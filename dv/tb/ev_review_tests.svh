@@ -52,7 +52,7 @@
       int length = (round % 8 == 5) ? 0 : (round % 8 == 6) ? rnd_range(1, vlmax) : vlmax;
       longint unsigned va = VA_DATA + 64'h2_0000 + 64'(round * 256);
       string where = $sformatf("round %0d: %s v%0d, v8, v%0d at SEW %0d vl %0d%s", round, name, vd,
-                               vs1, sew, length, masked ? " masked" : "");
+                               vs1, sew, length, string'(masked ? " masked" : ""));
       if (sew == 64 && name == "vfwredusum") name = "vfredusum";
       u_issue.mode = MODE_B2B;
       u_issue.frm = 3'(rnd_range(0, 4));
@@ -182,7 +182,8 @@
       bit ordered = round[0];
       logic [63:0] raw[$];
       string where = $sformatf("round %0d: index EEW %0d%s%s", round, ieew,
-                               ordered ? " ordered" : " unordered", masked ? " masked" : "");
+                               string'(ordered ? " ordered" : " unordered"),
+                               string'(masked ? " masked" : ""));
       // byte offsets times 7; the divide makes the offsets, a few repeat
       raw.delete();
       for (int i = 0; i < 32; i++) begin
@@ -293,8 +294,9 @@
       bit ordered = kind[0];
       int at = 5 + 7 * kind;
       logic [63:0] raw[$];
-      string where = $sformatf("%s %s faulting at element %0d", ordered ? "ordered" : "unordered",
-                               store ? "scatter" : "gather", at);
+      string where = $sformatf("%s %s faulting at element %0d",
+                               string'(ordered ? "ordered" : "unordered"),
+                               string'(store ? "scatter" : "gather"), at);
       u_issue.mode = MODE_STEP;
       raw.delete();
       for (int i = 0; i < 32; i++) raw.push_back(64'(((i * 5) % 32) * 8 * 7));
@@ -355,9 +357,9 @@
         rate = real'(count) / real'(longint'(cycle) - longint'(first));
         tb_info($sformatf("compare rate: %0d compares at SEW %0d %s into %s, %.3f per cycle from the first acceptance to drained",
                           count, sews[shape], lmul_name(lcodes[shape]),
-                          same ? "one mask register" : "six mask registers", rate));
+                          string'(same ? "one mask register" : "six mask registers"), rate));
         dump_and_check($sformatf("compares at SEW %0d %s, %s", sews[shape], lmul_name(lcodes[shape]),
-                                 same ? "one destination" : "six destinations"));
+                                 string'(same ? "one destination" : "six destinations")));
       end
     end
 
@@ -416,7 +418,7 @@
       int accepts[$];
       longint value_cycle;
       string where = $sformatf("%s behind vfdiv and vfsqrt%s", name,
-                               pressure ? ", response backpressure" : "");
+                               string'(pressure ? ", response backpressure" : ""));
       u_issue.mode = MODE_STEP;
       vsetvli(64, 3, -1);
       if (pressure) u_issue.resp_ready_pct = 40;

@@ -34,7 +34,7 @@
           logic [31:0] store = enc_segment(1, nf, eew, 16);
           string where = $sformatf("%s, segment %0d starts %0d bytes below a read-only page%s",
                                    seg_name(1, nf, eew), at, below,
-                                   cached ? " held in the micro-TLB" : "");
+                                   string'(cached ? " held in the micro-TLB" : ""));
           wait_drained();
           map_4k(boundary, upper_pa, 1, 0);
           u_mmu.flush();
@@ -109,8 +109,8 @@
               // from vstart at the trimming segment: vl becomes vstart
               if (variant == 3) start = at;
               where = $sformatf("%s%s trimmed at %0d, %0d bytes below the %s page, vstart %0d",
-                                seg_name(0, nf, eew, 1), vm ? "" : " masked", trim, below,
-                                how ? "access-faulting" : "unmapped", start);
+                                seg_name(0, nf, eew, 1), string'(vm ? "" : " masked"), trim,
+                                below, string'(how ? "access-faulting" : "unmapped"), start);
               vsetvli(eew, 0, -1);
               if (!vm) set_mask(0, mask);
               if (start > 0) csr_write_vstart(start);
@@ -189,7 +189,7 @@
     for (int round = 0; round < 2; round++) begin
       for (int set = 0; set < 7; set++) begin
         string where = $sformatf("seg_overlap_each set %0d, %s bus", set,
-                                 round ? "noisy" : "40-cycle");
+                                 string'(round ? "noisy" : "40-cycle"));
         u_issue.mode = MODE_STEP;
         if (round == 0) begin
           bus_quiet();

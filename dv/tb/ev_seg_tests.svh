@@ -156,7 +156,7 @@
   endfunction
 
   function automatic string seg_name(bit store, int nf, int eew, bit ff = 0);
-    return $sformatf("%sseg%0de%0d%s", store ? "vs" : "vl", nf, eew, ff ? "ff" : "");
+    return $sformatf("%sseg%0de%0d%s", store ? "vs" : "vl", nf, eew, string'(ff ? "ff" : ""));
   endfunction
 
   // The largest register groups with nf * LMUL of at most 8
@@ -340,8 +340,8 @@
     logic [511:0] mask = '1;
     logic [31:0] insn;
     string where = $sformatf("%s%s with segment %0d across the page by %0d bytes, %s",
-                             seg_name(store, nf, eew), masked ? " masked" : "", at, d,
-                             how == 0 ? "unmapped" : "access fault");
+                             seg_name(store, nf, eew), string'(masked ? " masked" : ""), at, d,
+                             string'(how == 0 ? "unmapped" : "access fault"));
     seg_set_page(boundary, 60, how);
     vsetvli(eew, 0, -1, 0, 0);
     if (masked) begin
@@ -390,7 +390,8 @@
             end
           end
         end
-        dump_and_check($sformatf("seg_fault_page nf %0d%s", nfs[n], how ? " access fault" : ""));
+        dump_and_check($sformatf("seg_fault_page nf %0d%s", nfs[n],
+                                 string'(how ? " access fault" : "")));
       end
     end
     seg_set_page(VA_DATA + 64'(60 * 4096), 60, 2);

@@ -367,7 +367,7 @@
                            pa));
       if (wild_store != ev_ref_model_pkg::wild_writes.exists(pa))
         tb_error($sformatf("model: byte 0x%0h %s an earlier store of an unknown byte", pa,
-                           wild_store ? "lost" : "gained"));
+                           string'(wild_store ? "lost" : "gained")));
     end
     // 0x000 to 0x03F and 0x200 to 0x21F stay wild
     if (wild != 96) tb_error($sformatf("model: %0d wild bytes, expected 96", wild));

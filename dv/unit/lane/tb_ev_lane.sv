@@ -764,7 +764,7 @@ module tb_ev_lane;
     instr_t batch[$];
     instr_t ins;
     int unsigned free_regs[$];
-    $display("batch at cycle %0d%s", cycle, v0_dest ? ", v0 destination" : "");
+    $display("batch at cycle %0d%s", cycle, string'(v0_dest ? ", v0 destination" : ""));
     used = '0;
     used[0] = 1'b1;
     uop_rate = 40 + $urandom % 61;

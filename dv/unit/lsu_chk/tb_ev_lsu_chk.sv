@@ -625,7 +625,7 @@ module tb_ev_lsu_chk;
   function automatic string show(mem_instr_t in);
     return $sformatf(
         "%s %s nf %0d eew %0d base %h evl %0d vstart %0d vm %0d stride %0d",
-        in.store ? "store" : "load",
+        string'(in.store ? "store" : "load"),
         in.mode.name(),
         in.nf,
         8 << in.eew,
