@@ -2938,11 +2938,12 @@ row gives that run. The reset checks of the other units were not run again
 after the proofs were cut down, and of them only the sb check needed a
 proof.
 
-Only the ev_ialu and ev_cvt rows stand for the current RTL, because no logic
-that those two units use has changed since their netlists. Every other unit
-has changed since the commit of its row, so its row is of the older RTL:
+The ev_ialu and ev_cvt rows stand for the current RTL, because no logic that
+those two units use has changed since their netlists. ev_fma has since moved
+its logic into its two layout halves, ev_fma_front and ev_fma_back, so its
+netlist has the current logic in the older hierarchy. Every other unit has
+changed since the commit of its row, so its row is of the older RTL:
 
-* ev_fma was split into its two layout halves.
 * ev_fdiv drives ``out_soon_o`` from a flip-flop of its own.
 * ev_cmt registers its done ports, entry readies and release, forms its status
   outputs from registers, and sends the answer's element as the value of every
@@ -2952,8 +2953,7 @@ has changed since the commit of its row, so its row is of the older RTL:
 * ev_perm waits on registered scoreboard limits, registers its read responses
   and sends its writes from a port register.
 * ev_red waits on registered scoreboard limits and sends its reads, write valid
-  and byte enables from registers, and the ev_fma of its sum engine is split
-  as above.
+  and byte enables from registers.
 * ev_seq buffers each sequencer's micro-ops, sends the micro-op channel from a
   register, keeps the instruction queue's head in a register and registers the
   scoreboard limits at its port.
@@ -2963,7 +2963,7 @@ has changed since the commit of its row, so its row is of the older RTL:
   a masked unit-stride access without an active element.
 * The lane registers its shared reads, its divide permission and the reduction
   rows of its lane tree, no longer drives the micro-op ``ready``, and contains
-  the changed ev_fma and ev_fdiv.
+  the changed ev_fdiv.
 
 .. list-table::
    :header-rows: 1
@@ -3115,8 +3115,9 @@ and 2.6 GB at a low priority on a loaded machine. With the ev_cvt netlist in
 every lane, ``smoke`` and ``fp_convert`` pass, and the build took 18 min 40 s
 and 4.52 GB. The builds of ev_fma, ev_ialu, ev_fdiv, ev_seq, ev_sb, ev_red,
 ev_perm, the lane and ev_lsu have not run. Each needs a testbench build of
-about 20 minutes on the shared machine, and every unit but ev_ialu a unit
-synthesis of the current RTL first. The generated wrappers of ev_ialu and
+about 20 minutes on the shared machine, and ev_fdiv, ev_sb and ev_lsu a unit
+synthesis of the current RTL first, because their latest unit syntheses in the
+README are of older RTL. The generated wrappers of ev_ialu and
 ev_cvt were elaborated in ev_top with slang without an error. The generated
 wrappers of ev_cmt and ev_seq were read, and the order in which the unpacked
 row limits are streamed into a netlist port was checked against Yosys in a
