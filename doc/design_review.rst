@@ -1577,9 +1577,13 @@ documents, added R117 and R118.
        sampled before the reset, and ``a_no_result_after_reset`` of
        ``ev_fdiv_chk`` read the power-up sample of ``rst_ni``.
      - minor
-     - The checkers of the lane units keep a reset history and look back only
-       over cycles with ``rst_ni`` high. The other checkers were read for the
-       same fault and look no further back than their own start.
+     - The checkers of ev_fma, ev_ialu and ev_cvt and the lane checker keep a
+       reset history and look back only over cycles with ``rst_ni`` high.
+       ``a_no_result_after_reset`` now asserts from the reset cycle forward
+       (``!rst_ni |=> !out_valid_o``). The other checkers were read for the
+       same fault. ``a_fma_write_read`` of ``ev_top_lat_chk`` looks seven
+       cycles back with no reset history, so after a short reset it could miss
+       an early FMA write but cannot fail a correct one.
      - ``reset_start`` (``+RESET_CYCLES`` of 1, 2 and 3); ``test-ialu``
        (its reset bench)
    * - R116
@@ -1587,7 +1591,8 @@ documents, added R117 and R118.
        at LMUL 8 with the same registers every iteration, the next
        ``vfmacc`` waited for the store of v16 (WAR). A row took 26 cycles from
        the FMA's write through the store's read report, ``ev_sb`` and the
-       sequencer to the next write, so the loop ran at 2.46 FMAs per cycle.
+       sequencer to the next write, so the loop ran at 2.46 FMAs per cycle
+       (``fma_loop_64`` and ``fma_loop_16`` of ``make test``).
      - major
      - ``ev_sb`` counts an FMA row as written from the FMA's read report two
        cycles later, because the FMA writes every step seven cycles after that

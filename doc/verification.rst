@@ -1041,7 +1041,8 @@ ceiling. A read slot is held about 42 cycles, and 32 slots give about 0.76 to
 The ``wrport_*``, ``random_wrport_*`` and ``wild_overwrite`` tests passed on
 the design with the registered write owners, in a ``.ci/run`` of that design.
 They were not run on the design with the combinational write readies before
-it, and ``random_wrport_long`` (``make test-top-long``) has not been run.
+it. ``random_wrport_long`` passed in the one whole run of ``make
+test-top-long``, which predates this version's last RTL changes.
 The bins of ``cg_wrport`` and ``cg_wrport_lane`` have not been measured, and
 some of them (an LSU write held off, which needs a lane's own result in its
 bank) may turn out to be unreachable and need an entry with its reason in the
@@ -1424,14 +1425,11 @@ COVERAGE=1``, 16 runs) passed with ``a_open_closed`` and
 ``ev_lsu_seg_pick_chk`` in place. The report, given the file list
 ``rtl/lsu/ev_lsu_pipe.f``, found both branch exclusions matched and neither
 arm hit, and counted 928 of 929 lines and 391 of 396 branches of the LSU pipe
-in these runs. That was before the arm of ``ev_lsu_segbuf`` was removed, and
-these runs have not been repeated with coverage since.
+in these runs. That was before the arm of ``ev_lsu_segbuf`` was removed.
 
-The data of the whole run, read again by the report with the two branch
-exclusions, count 2,730 of 2,733 branches (99.9%). That report also fails
-because the current file list names the two halves of ev_fma, which that run
-did not have. A whole ``make coverage`` has not been run since the new cases
-were added.
+These unit tests ran again with coverage in the ``.ci/run`` whose report is
+given under Whole run, and every line and branch arm of ev_cmt, ev_lsu and
+ev_perm was hit there.
 
 ev_seq's own unit test has 163 legality cases, with their answers from the RVV
 specification and the interface specification, and a random sweep of
@@ -2335,8 +2333,9 @@ four jobs on a loaded machine (2,457 s to build and 1,349 s for
 ``red_widen_limits``), that chain alone comes to about 64 minutes. Eight build
 jobs and a quieter machine would shorten it, but by how much was not measured.
 The instrumented ev_red unit build (57 minutes before it was stopped, in
-``make coverage``) runs in the second chain beside it. A ``.ci/run`` with coverage was not run, so it has
-not been shown to end within 60 minutes.
+``make coverage``) runs in the second chain beside it. The ``.ci/run`` with
+coverage of this version took 40 min 42 s on eight cores, its first 25
+minutes beside the detailed routing of a layout.
 
 The top-level tests are slow because the whole design simulates at about 250
 cycles per second. ``trace_int_fixed_full`` runs 130,283 cycles for 1,137
@@ -2561,9 +2560,8 @@ top level), and none of these faults touched it, so they were not fault-tested.
 With these assertions ``make formal`` (``JOBS=2``) passed all three proofs
 (``lop_bound`` 16.5 s, ``sb_hazard_bmc`` 105 s, ``sb_hazard_induction``
 107 s, 123 s in all), and ``test-sb`` (seeds 1 to 3), ``test-fma`` and
-``test-red`` passed. The top-level tests compile the same checkers but have
-not been run with ``a_lop_top_zero``, ``a_raw_row``, ``a_waw_row`` and
-``a_war_row`` in them.
+``test-red`` passed. The top-level tests compile the same checkers
+(``rtl/ev_top_chk.f``), so the twins run in every top-level test as well.
 
 The proofs run ``ev_sb_core`` with ``FIXED_WR`` off. At the top level the FMA
 port takes its write progress from the FMA's read reports two cycles later,

@@ -244,8 +244,9 @@ outside CI: the long streams `random_long`, `random_units_long`,
 instructions), and further seeds of tests that CI runs with fewer (the random
 streams, `hazards`, `fixed_point`, `perm` and the FMA tests), among them 20
 seeds of every random stream of the CI list, and the full dependency crosses
-(`dep_*_full`, `random_dep_long`). On this version all 350 of its lines passed
-(1,074 s on five jobs). Unit tests have no long form. `dv/known_failures.list`
+(`dep_*_full`, `random_dep_long`). All 350 of its lines passed (1,074 s on
+five jobs) on the previous version (6ecfe6e), and the list has not been run on
+this version. Unit tests have no long form. `dv/known_failures.list`
 names tests that fail and do not fail CI, and holds none.
 
 ## Known issues
@@ -256,7 +257,8 @@ names tests that fail and do not fail CI, and holds none.
   change), so the block layouts do not yet show that the chip closes. This is a
   miss after two runs with fixes. The ports left are the LSU's load write valid,
   ev_top's divide write agreement and micro-op ready pick, ev_seq's entry ready
-  from `resp_in.ready` and `spare`, and `chk.ready` after the MMU flush request.
+  from `resp_in.ready` and `spare`, `chk.ready` after the MMU flush request,
+  and the LSU's load write row against its delay pair (−20.1 ps).
   ev_seq alone also fails its own issue port and `sb.alloc_valid` (`make
   synth-seq`, 9 ports).
 - **Layout.** Fifteen blocks pass `make pnr`, five on RTL changed since.
@@ -269,9 +271,9 @@ names tests that fail and do not fail CI, and holds none.
   delay serves both corners.
 - **Netlist checks.** The whole netlist needs more memory than the 23 GB machine
   has, so `make netlist-sim` and `make netlist-xreset` run per unit, with the
-  wiring between units left as RTL. The reset check passes on every unit, some
-  on netlists older than their RTL, and `make netlist-sim` only on ev_cmt and
-  ev_cvt.
+  wiring between units left as RTL. The reset check passes on every unit, but
+  only the netlists of ev_ialu, ev_cvt and ev_fma have the logic of the current
+  RTL, and `make netlist-sim` has passed only on ev_cmt and ev_cvt.
 - **Code coverage.** The figures come from the coverage report of the last
   `.ci/run` on this version's RTL, with the exclusion of the address
   generator's default arm moved to its current line afterwards and the report
@@ -286,15 +288,17 @@ names tests that fail and do not fail CI, and holds none.
   expected, M042 surviving as waived and proved equivalent again by
   `dv/mutants/equiv.py M042`) passed on the fixed tree. The whole `.ci/run`
   was not repeated.
-- **Gather margin.** `gather` is only about 4% over its target. With 32 read
-  slots, each held about 42 cycles, the ceiling is about 0.76 to 0.78 per cycle.
+- **Gather margin.** `gather` is only about 4% over its target (0.780 elements
+  per cycle in `make test`). With 32 read slots, each held about 42 cycles, the
+  ceiling is about 0.76 to 0.78 per cycle.
 - **Reductions.** ev_red reads its source rows through one register-file port,
   so a lane steps through R rows in about R cycles rather than R/2. The ordered
   sums hold their sources for the length of their adds.
 - **Permutation unit.** It runs one instruction at a time and writes its first
   row after its last source row is read, so a chain through a slide or gather
   waits for the whole source group. Short compares issue at two per round trip
-  through the lane pipeline (0.037 per cycle into one mask register).
+  through the lane pipeline (0.037 per cycle into one mask register,
+  `rev_compare_rate`).
 - **Pending scalar answers.** A pending `vmv.x.s`, `vfmv.f.s`, `vcpop.m` or
   `vfirst.m` holds the responses of younger instructions, and the fourth younger
   instruction waits for the value (`rev_pending_value`).
@@ -303,10 +307,10 @@ names tests that fail and do not fail CI, and holds none.
   LMUL 4 was answered 335 cycles after acceptance (`rev_idx_window`, design
   review R26).
 - **Strided and indexed segment accesses** move one field per transfer, by design.
-- **Area.** ev_sb computes the limits of all 16 IDs every cycle (89,622 cells)
-  and cannot shrink until its interface changes. The shared ev_fdiv recurrence is
-  no smaller than the per-slot unit it replaced, and the ev_ialu multiplier is an
-  AND array without Booth recoding.
+- **Area.** ev_sb computes the limits of all 16 IDs every cycle (90,661 cells
+  in `make synth-sb`) and cannot shrink until its interface changes. The shared
+  ev_fdiv recurrence is no smaller than the per-slot unit it replaced, and the
+  ev_ialu multiplier is an AND array without Booth recoding.
 - **Wide extensions.** `vzext` and `vsext` by 4 and 8 register their source at
   whole-group rate, so a younger writer of that source waits until they retire.
 - **Reference model.** It cannot predict results that rest on bytes an unordered
