@@ -84,7 +84,7 @@ these:
   ev_cmt and ev_cvt only.
 * CI with coverage took 40.7 minutes on eight cores, partly beside a layout,
   against the half hour aimed at, and has not been run on two cores, where its
-  9,784 s of CPU exceed the 90-minute target.
+  9,784 s of CPU alone take 81.5 of the 90 minutes of the target.
 
 The other known issues are limits of rate or area that the specification
 allows, not faults of data or progress: the gather rate's margin,

@@ -280,10 +280,11 @@ names tests that fail and do not fail CI, and holds none.
   run again on the same data. That run's own report passed with the exclusion
   on a stale line, which the report now fails.
 - **CI time.** With coverage on, CI took 40.7 minutes on eight cores, partly
-  beside a layout, against the half hour aimed at, and 9,784 s of CPU, so two
-  cores would take well over the 90 minutes of the target (not run). That
-  `.ci/run` failed in `make elab` (ev_sb's new parameter had no elaboration
-  part) and in the mutant stage (M042's line could no longer be told apart).
+  beside a layout, against the half hour aimed at, and 9,784 s of CPU, which
+  on two cores is at least 81.5 of the 90 minutes of the target before any
+  wait between the chains (not run). That `.ci/run` failed in `make elab`
+  (ev_sb's new parameter had no elaboration part) and in the mutant stage
+  (M042's line could no longer be told apart).
   Both are fixed, and `make elab` and `make mutants-ci` (40 of 40 rows as
   expected, M042 surviving as waived and proved equivalent again by
   `dv/mutants/equiv.py M042`) passed on the fixed tree. The whole `.ci/run`
