@@ -34,8 +34,20 @@ module ev_top_lat_chk
       fma_rd_count, FMA_RD_TO_WR
   )));
 
+  // Cycles out of reset, so that the look-back never reads a cycle before it
+  logic [FMA_RD_TO_WR:1] reset_free;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_free <= '0;
+    end else begin
+      reset_free <= {reset_free[FMA_RD_TO_WR-1:1], 1'b1};
+    end
+  end
+
   a_fma_write_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fma_wr_valid |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fma_wr_valid |-> reset_free[FMA_RD_TO_WR] && $past(
       fma_rd_valid, FMA_RD_TO_WR
   ));
 
