@@ -1577,13 +1577,13 @@ documents, added R117 and R118.
        sampled before the reset, and ``a_no_result_after_reset`` of
        ``ev_fdiv_chk`` read the power-up sample of ``rst_ni``.
      - minor
-     - The checkers of ev_fma, ev_ialu and ev_cvt and the lane checker keep a
-       reset history and look back only over cycles with ``rst_ni`` high.
-       ``a_no_result_after_reset`` now asserts from the reset cycle forward
-       (``!rst_ni |=> !out_valid_o``). The other checkers were read for the
-       same fault. ``a_fma_write_read`` of ``ev_top_lat_chk`` looks seven
-       cycles back with no reset history, so after a short reset it could miss
-       an early FMA write but cannot fail a correct one.
+     - The checkers of ev_fma, ev_ialu and ev_cvt, the lane checker and
+       ``ev_top_lat_chk`` keep a reset history and look back only over cycles
+       with ``rst_ni`` high. ``a_fma_write_read`` therefore also fails an FMA
+       write in the first cycles after a reset, before any read report could
+       have led to it. ``a_no_result_after_reset`` now asserts from the reset
+       cycle forward (``!rst_ni |=> !out_valid_o``). The other checkers were
+       read for the same fault.
      - ``reset_start`` (``+RESET_CYCLES`` of 1, 2 and 3); ``test-ialu``
        (its reset bench)
    * - R116
