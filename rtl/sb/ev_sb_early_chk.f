@@ -1,0 +1,1 @@
+rtl/sb/ev_sb_early_chk.sv
