@@ -1,5 +1,9 @@
 // Unit testbench of ev_sb with model units that move only as the limits allow
-module ev_sb_tb;
+module ev_sb_tb #(
+    // The lane unit writes every step a fixed time after its read report, and
+    // ev_sb counts its rows from those reports
+    parameter bit FMA_FIXED_WR = 1'b0
+);
   import ev_pkg::*;
 
   localparam int unsigned NUM_INSTR = 4000;
@@ -17,7 +21,9 @@ module ev_sb_tb;
   ev_prog_if ld_prog ();
   ev_prog_if st_prog ();
 
-  ev_sb dut (
+  ev_sb #(
+      .FMA_FIXED_WR(FMA_FIXED_WR)
+  ) dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .sb       (sb),
@@ -53,7 +59,9 @@ module ev_sb_tb;
     sb_entry_t entry;
     int        rd_done;
     int        wr_done;
+    int        wr_told;
     int        seq;
+    int        alloc_cycle;
   } instr_t;
 
   instr_t instr[NUM_IDS];
@@ -71,6 +79,32 @@ module ev_sb_tb;
   int cycle;
   int last_progress;
   int seq_count;
+
+  // With FMA_FIXED_WR the units take the limits as late as the fastest
+  // consumers of ev_top do. A model unit already acts one cycle after the
+  // limit it sees, so a reader uses src_lim from two cycles before that (its
+  // bank read three cycles after the limit) and a writer dst_lim from one
+  // cycle before (its write two cycles after the limit).
+  localparam int unsigned SRC_LAG = FMA_FIXED_WR ? 2 : 0;
+  localparam int unsigned DST_LAG = FMA_FIXED_WR ? 1 : 0;
+  localparam int unsigned LIM_DEPTH = 3;
+
+  logic [LIM_DEPTH-1:0][NUM_IDS-1:0][NUM_SRC-1:0][ROW_LIM_W-1:0] src_lim_seen;
+  logic [LIM_DEPTH-1:0][NUM_IDS-1:0][ROW_LIM_W-1:0] dst_lim_seen;
+
+  // The lane's row of a step is written this many cycles after the step's
+  // read report and reported written one cycle later
+  localparam int unsigned FIXED_LAND = 6;
+  localparam int unsigned FIXED_REPORT = 7;
+
+  typedef struct {
+    int id;
+    int count;
+    int land_cycle;
+    int report_cycle;
+  } fixed_wr_t;
+
+  fixed_wr_t fixed_wr[$];
 
   // Cycle at which each row was last written, for the chaining distance
   int row_written_at[NUM_ROWS];
@@ -129,6 +163,19 @@ module ev_sb_tb;
     if (last > int'(opnd.base) + int'(opnd.rows) - 1) last = int'(opnd.base) + int'(opnd.rows) - 1;
   endfunction
 
+  // Limits as the unit of instruction i sees them. A copy from before the
+  // instruction's registration belongs to an earlier use of the ID and reads
+  // zero, as the limit copies of ev_top do after a release.
+  function automatic int src_limit(int i, int s);
+    if (cycle - int'(SRC_LAG) <= instr[i].alloc_cycle) return 0;
+    return int'(src_lim_seen[SRC_LAG][i][s]);
+  endfunction
+
+  function automatic int dst_limit(int i);
+    if (cycle - int'(DST_LAG) <= instr[i].alloc_cycle) return 0;
+    return int'(dst_lim_seen[DST_LAG][i]);
+  endfunction
+
   // Read step rd_done of instruction i if the limits allow it
   function automatic bit can_read(int i);
     int first;
@@ -138,18 +185,23 @@ module ev_sb_tb;
       if (!instr[i].entry.src[s].valid) continue;
       if (instr[i].entry.src[s].rate == RATE_WHOLE && instr[i].rd_done > 0) continue;
       step_rows(i, s, instr[i].rd_done, first, last);
-      if (last >= int'(sb.src_lim[i][s])) return 1'b0;
+      if (last >= src_limit(i, s)) return 1'b0;
+    end
+    // the lane's write follows its read without a stall
+    if (FMA_FIXED_WR && instr[i].unit == UNIT_LANE && instr[i].entry.dst.valid) begin
+      if (int'(instr[i].entry.dst.base) + instr[i].rd_done >= dst_limit(i)) return 1'b0;
     end
     return 1'b1;
   endfunction
 
   function automatic bit can_write(int i);
     int row;
+    if (FMA_FIXED_WR && instr[i].unit == UNIT_LANE) return 1'b0;
     if (!instr[i].entry.dst.valid) return 1'b0;
     if (instr[i].wr_done >= int'(instr[i].entry.dst.rows)) return 1'b0;
     if (instr[i].wr_done >= instr[i].rd_done) return 1'b0;
     row = int'(instr[i].entry.dst.base) + instr[i].wr_done;
-    return row < int'(sb.dst_lim[i]);
+    return row < dst_limit(i);
   endfunction
 
   task automatic check_read(int i);
@@ -326,6 +378,23 @@ module ev_sb_tb;
     rd_used = '{default: 1'b0};
     wr_used = '{default: 1'b0};
 
+    // lane writes that follow their reads
+    foreach (fixed_wr[k]) begin
+      if (fixed_wr[k].land_cycle == cycle) begin
+        i = fixed_wr[k].id;
+        check_write(i);
+        row_written_at[int'(instr[i].entry.dst.base)+instr[i].wr_done] = cycle;
+        instr[i].wr_done++;
+        last_progress = cycle;
+      end
+    end
+    if (fixed_wr.size() > 0 && fixed_wr[0].report_cycle == cycle) begin
+      report(UNIT_LANE, 1'b1, fixed_wr[0].id, fixed_wr[0].count);
+      instr[fixed_wr[0].id].wr_told = fixed_wr[0].count;
+      last_progress = cycle;
+      void'(fixed_wr.pop_front());
+    end
+
     // progress: each unit port moves at most one ID per cycle, oldest first
     for (int k = 0; k < NUM_IDS; k++) order[k] = (head + k) % NUM_IDS;
     for (int k = 0; k < num_ids; k++) begin
@@ -336,12 +405,16 @@ module ev_sb_tb;
         instr[i].rd_done++;
         rd_used[instr[i].unit] = 1'b1;
         report(instr[i].unit, 1'b0, i, instr[i].rd_done);
+        if (FMA_FIXED_WR && instr[i].unit == UNIT_LANE) begin
+          fixed_wr.push_back('{i, instr[i].rd_done, cycle + FIXED_LAND, cycle + FIXED_REPORT});
+        end
         last_progress = cycle;
       end
       if (!wr_used[instr[i].unit] && can_write(i) && $urandom_range(0, 99) < prog_pct) begin
         check_write(i);
         row_written_at[int'(instr[i].entry.dst.base)+instr[i].wr_done] = cycle;
         instr[i].wr_done++;
+        instr[i].wr_told = instr[i].wr_done;
         wr_used[instr[i].unit] = 1'b1;
         report(instr[i].unit, 1'b1, i, instr[i].wr_done);
         last_progress = cycle;
@@ -351,7 +424,7 @@ module ev_sb_tb;
     // release of the oldest once it has finished
     freeing = 1'b0;
     if (num_live > 0 && instr[head].rd_done == int'(instr[head].entry.steps) &&
-        (!instr[head].entry.dst.valid || instr[head].wr_done == int'(instr[head].entry.dst.rows)) &&
+        (!instr[head].entry.dst.valid || instr[head].wr_told == int'(instr[head].entry.dst.rows)) &&
         $urandom_range(
             0, 3
         ) != 0) begin
@@ -381,7 +454,9 @@ module ev_sb_tb;
       instr[tail].entry = entry;
       instr[tail].rd_done = 0;
       instr[tail].wr_done = 0;
+      instr[tail].wr_told = 0;
       instr[tail].seq = seq_count++;
+      instr[tail].alloc_cycle = cycle;
       tail = (tail + 1) % NUM_IDS;
       num_live++;
       issued++;
@@ -394,14 +469,27 @@ module ev_sb_tb;
   task automatic tick(int alloc_pct, int prog_pct);
     @(posedge clk);
     cycle++;
+    take_limits();
     step(alloc_pct, prog_pct);
+  endtask
+
+  task automatic take_limits();
+    for (int k = LIM_DEPTH - 1; k > 0; k--) begin
+      src_lim_seen[k] = src_lim_seen[k-1];
+      dst_lim_seen[k] = dst_lim_seen[k-1];
+    end
+    for (int i = 0; i < NUM_IDS; i++) begin
+      src_lim_seen[0][i] = sb.src_lim[i];
+      dst_lim_seen[0][i] = sb.dst_lim[i];
+    end
   endtask
 
   // Directed chain: a load, an add reading it and a store of the sum, all at
   // full speed. In hardware a row can be read three cycles after its write;
   // the model units act on the limits seen at a clock edge and report in the
-  // cycle after, which adds one.
-  localparam int unsigned CHAIN_CYCLES = 4;
+  // cycle after, which adds one. With FMA_FIXED_WR the store reads the lane's
+  // rows two cycles after their write.
+  localparam int unsigned CHAIN_CYCLES = FMA_FIXED_WR ? 2 : 4;
 
   task automatic chain_test();
     sb_entry_t entry;
@@ -432,6 +520,7 @@ module ev_sb_tb;
   task automatic instr_alloc(sb_entry_t entry, int unit);
     @(posedge clk);
     cycle++;
+    take_limits();
     drive_idle();
     sb.alloc_valid <= 1'b1;
     sb.alloc_id <= ID_W'(tail);
@@ -441,7 +530,9 @@ module ev_sb_tb;
     instr[tail].entry = entry;
     instr[tail].rd_done = 0;
     instr[tail].wr_done = 0;
+    instr[tail].wr_told = 0;
     instr[tail].seq = seq_count++;
+    instr[tail].alloc_cycle = cycle;
     tail = (tail + 1) % NUM_IDS;
     num_live++;
     last_progress = cycle;
@@ -453,6 +544,9 @@ module ev_sb_tb;
       instr[k].seq  = -1;
     end
     for (int r = 0; r < NUM_ROWS; r++) row_written_at[r] = -1;
+    fixed_wr.delete();
+    src_lim_seen = '0;
+    dst_lim_seen = '0;
     head = 0;
     tail = 0;
     num_live = 0;
