@@ -1594,7 +1594,8 @@ documents, added R117 and R118.
        report. The write pipe reports a store row as read when it is
        requested, because the bank is read within five cycles. Both bounds are
        asserted in ``ev_top_lat_chk``. A row now takes 17 cycles.
-     - ``fma_loop_64``, ``fma_loop_16``
+     - ``fma_loop_64``, ``fma_loop_16``; the FMA count also
+       ``sb_fixed_induction`` and ``test-sb-fixed``
    * - R117
      - Reporting a store row as read at its request would be wrong for a
        store whose rows are read out of order. ``vssseg2e8.v v16`` requests
@@ -1608,12 +1609,13 @@ documents, added R117 and R118.
        written yet
    * - R118
      - The LSU's v0 copy takes the last v0 row of an FMA writer in the same
-       cycle as its fourth cycle of a free v0 limit, with no cycle to spare,
-       and the hazard proof runs with the early FMA count off.
+       cycle as its fourth cycle of a free v0 limit, with no cycle to spare.
      - minor
-     - None in the design. The tests of masked accesses behind a v0 writer
-       use loads, compares and moves, not the FMA, and ``sb_hazard_*`` do not
-       cover the early count. Both are listed as gaps in the verification
-       plan.
-     - ``ev_top_lat_chk`` in every top-level test; a test with an FMA writer
-       of v0 is not written yet
+     - None in the design. ``sb_fixed_induction`` proves at the scoreboard
+       core, with the FMA counted early, that every row a limit allows in
+       cycle ``c`` is written by ``c + 1``, which is what the v0 copy needs,
+       and ``ev_sb_early_chk`` checks the same in ``test-sb-fixed``. The
+       tests of masked accesses behind a v0 writer use loads, compares and
+       moves, not the FMA, which the verification plan lists as a gap.
+     - ``ev_top_lat_chk`` in every top-level test, ``sb_fixed_induction``,
+       ``test-sb-fixed``; a test with an FMA writer of v0 is not written yet

@@ -2463,6 +2463,50 @@ masked minimum of the current fronts. ``sb_hazard_bmc`` is the bounded run of th
 properties to depth 9. Simulation checks the same invariants at the full size
 in the scoreboard unit test and in every top-level test.
 
+``sb_fixed_induction`` proves the same core with a second progress port whose
+write progress is taken from its read reports (``FIXED_WR``), as ``ev_sb``
+does for the FMA. The harness (``formal/sb/ev_sb_fixed_fv.sv``) plays the FMA
+on that port. Its write report follows every read report by seven cycles, the
+distance that ``ev_top_lat_chk`` asserts, and the row is written one cycle
+before that report, because both reports are registered once more. Every ID
+belongs to one of the two units, the FMA's read count stays within its
+destination rows, and an ID is released only after its last write report.
+These rules are assumed (``m_fixed_owner``, ``m_fixed_rows``,
+``m_fixed_hold``).
+
+Every property and invariant of ``ev_sb_chk`` is part of this proof. With the
+early count they hold against the write progress that the table counts, which
+runs ahead of the register file. The bound checker ``ev_sb_early_chk`` adds
+two properties against the real writes. A row that ``src_lim`` allows in cycle
+``c`` is written by every older writer of it no later than cycle ``c + 1``
+(``f_raw_landed``), and so is a row that ``dst_lim`` allows
+(``f_waw_landed``). The bound comes from the fastest consumers. The LSU uses
+its v0 copy four cycles after the limit, and the copy takes a row three cycles
+after its write. A younger writer writes two cycles after ``dst_lim`` at the
+earliest, and every bank reader reads later than both. The checker follows
+each unit's own write reports, and it counts an FMA row as written one cycle
+before its report and a row of any other unit at its report. When ``src_lim``
+rises in ``c`` on an FMA row, the row is written in exactly ``c + 1``, so the
+source side has no cycle to spare (design review R118) and ``dst_lim`` has
+one. WAR is not changed by the early count, because read progress is still
+taken from the read reports.
+
+The harness also proves ``f_early_count_rules``: an early count meets the
+progress rules (a live ID, a count that never falls and stays within the
+destination) one cycle before it enters the table's write port register, where
+``ev_sb_chk`` assumes them. Its invariants (``i_early_pipe``,
+``i_early_pending``, ``i_early_counts``) tie the core's delay stages and the
+early checker's report registers to the harness's reports in flight, and the
+shadow's read and write counts of every ID to its written rows and the newest
+report in flight. The induction runs six steps deep, and its base case runs
+from reset to depth 6. ``sb_fixed_cover`` shows that the early count is
+reached: at step 8 a row is allowed to a younger reader before the FMA has
+reported writing it. With ``FIXED_WR_DELAY`` set to 1 in the harness, a
+bounded run to depth 14 (not in the list) fails ``f_raw_landed`` at step 11,
+so the bound holds with the delay of ``ev_sb`` and no shorter one. That run
+took 6 minutes, most of it in steps 10 and 11, so this proof has no bounded
+task of its own.
+
 Every proved property also runs in simulation as a concurrent assertion of a
 bound checker. The table gives the twin of each and the tests whose
 testbenches compile that checker (``rtl/ev_top_chk.f`` for the top level).
@@ -2487,33 +2531,57 @@ because they sit outside the ``FORMAL`` guard. The input rules that the proof
 assumes (``m_*``) are asserted in simulation, so the proof's environment is
 checked too.
 
-=============== ========================= ========================= ============== ===========================
-proof           property                  twin                      checker        tests
-=============== ========================= ========================= ============== ===========================
-``lop_bound``   ``a_within_one``          ``a_lop_within_one``      ``ev_fma_chk`` ``fma_unit``, ``red_unit``,
-                                                                                   top level
-``lop_bound``   ``a_exact``               ``a_lop_exact``           ``ev_fma_chk`` ``fma_unit``, ``red_unit``,
-                                                                                   top level
-``lop_bound``   A and B with a zero top   ``a_lop_top_zero``        ``ev_fma_chk`` ``fma_unit``, ``red_unit``,
-                bit (assumed)                                                      top level
-``sb_hazard_*`` ``f_raw_row``             ``a_raw_row``             ``ev_sb_chk``  ``sb_unit``, top level
-``sb_hazard_*`` ``f_waw_row``             ``a_waw_row``             ``ev_sb_chk``  ``sb_unit``, top level
-``sb_hazard_*`` ``f_war_row``             ``a_war_row``             ``ev_sb_chk``  ``sb_unit``, top level
-``sb_hazard_*`` ``f_idle_zero``           ``a_idle_zero``           ``ev_sb_chk``  ``sb_unit``, top level
-``sb_hazard_*`` ``a_front_matches``,      the same assertions       ``ev_sb_chk``  ``sb_unit``, top level
+The twins of the early checker, ``a_raw_landed`` and ``a_waw_landed``, check
+every consumer, producer, slot and row in the same way. They run in
+``sb_unit``, where every port reports its own writes, and in
+``sb_fixed_unit``, the same testbench built with ``FMA_FIXED_WR``. There the
+lane unit writes every step six cycles after its read report and reports the
+write one cycle later, and every model unit takes the limits as late as the
+fastest consumer in ``ev_top``, reading three cycles and writing two cycles
+after the limit. The model checks each read and write against the rows the
+model units have written, and the store reads a row of the lane two cycles
+after its write. ``ev_sb_early_chk`` is not in ``rtl/ev_top_chk.f``, so no
+top-level test runs it.
+
+=============== ========================= ========================= =================== ===========================
+proof           property                  twin                      checker             tests
+=============== ========================= ========================= =================== ===========================
+``lop_bound``   ``a_within_one``          ``a_lop_within_one``      ``ev_fma_chk``      ``fma_unit``, ``red_unit``,
+                                                                                        top level
+``lop_bound``   ``a_exact``               ``a_lop_exact``           ``ev_fma_chk``      ``fma_unit``, ``red_unit``,
+                                                                                        top level
+``lop_bound``   A and B with a zero top   ``a_lop_top_zero``        ``ev_fma_chk``      ``fma_unit``, ``red_unit``,
+                bit (assumed)                                                           top level
+``sb_hazard_*`` ``f_raw_row``             ``a_raw_row``             ``ev_sb_chk``       ``sb_unit``, top level
+``sb_hazard_*`` ``f_waw_row``             ``a_waw_row``             ``ev_sb_chk``       ``sb_unit``, top level
+``sb_hazard_*`` ``f_war_row``             ``a_war_row``             ``ev_sb_chk``       ``sb_unit``, top level
+``sb_hazard_*`` ``f_idle_zero``           ``a_idle_zero``           ``ev_sb_chk``       ``sb_unit``, top level
+``sb_hazard_*`` ``a_front_matches``,      the same assertions       ``ev_sb_chk``       ``sb_unit``, top level
                 ``a_mask_matches``,
                 ``a_stage_below_fronts``,
                 ``a_live_contiguous``,
                 ``a_head_matches``
-``sb_hazard_*`` ``m_alloc_in_order``,     ``a_alloc_in_order``,     ``ev_sb_chk``  ``sb_unit``, top level
+``sb_hazard_*`` ``m_alloc_in_order``,     ``a_alloc_in_order``,     ``ev_sb_chk``       ``sb_unit``, top level
                 ``m_free_oldest``,        ``a_free_oldest``,
                 ``m_prog_live_monotonic`` ``a_prog_live_monotonic``
                 (assumed)
-=============== ========================= ========================= ============== ===========================
+``sb_fixed_*``  ``f_raw_landed``          ``a_raw_landed``          ``ev_sb_early_chk`` ``sb_unit``, ``sb_fixed_unit``
+``sb_fixed_*``  ``f_waw_landed``          ``a_waw_landed``          ``ev_sb_early_chk`` ``sb_unit``, ``sb_fixed_unit``
+``sb_fixed_*``  ``f_early_count_rules``   ``a_prog_live_monotonic`` ``ev_sb_chk``       ``sb_fixed_unit``, top level
+                                          on the early count
+``sb_fixed_*``  ``m_fixed_owner``,        none
+                ``m_fixed_rows``,
+                ``m_fixed_hold``
+                (assumed)
+=============== ========================= ========================= =================== ===========================
 
 The sb harness also assumes that the run starts in reset, which every
 testbench does. The ``prove`` task of ``ev_sb.sby`` (abc pdr) is not in
-``formal/formal.list`` and was not run.
+``formal/formal.list`` and was not run. The rules of the FMA's port in
+``ev_sb_fixed_fv`` have no twin. At the top level ``ev_top_lat_chk`` asserts
+the seven-cycle write they model, and ``sb_fixed_unit`` keeps them because of
+the way its lane unit writes and its releases wait. The harness's invariants
+name its own model of the port, so they run in the proof only.
 
 Each twin was shown to run by a one-line fault on a copy of the tree. The unit
 testbench was built from the copy and run with ``+verilator+error+limit`` so
@@ -2542,6 +2610,12 @@ stop the test first (``a_stage_below_fronts`` does for the RAW fault).
    * - ``ev_sb_core.sv``: ``front = dst_base_q[j] + EXT_W'(wr_count[j]);`` with ``-`` for ``+``
      - seeds 1 to 3
      - ``a_front_matches``, ``a_stage_below_fronts``
+   * - ``ev_sb.sv``: ``localparam int unsigned FMA_WR_DELAY = 2;`` made ``localparam int unsigned FMA_WR_DELAY = 1;``
+     - ``test-sb-fixed`` binary, seed 1
+     - ``a_raw_landed``, and the chaining distance of the testbench fell to one cycle
+   * - ``ev_sb_core.sv``: the ``waw_cand`` fault above
+     - ``test-sb-fixed`` binary, seed 1
+     - ``a_waw_landed``, ``a_waw_row``, ``a_limit_safe``, ``a_stage_below_fronts``, ``a_settled_exact``
    * - ``ev_fma_add3.sv``: ``lop_a_o    = a_fmt[f];`` made ``lop_a_o    = ~a_fmt[f];``
      - ``test-fma`` binary, ``fma_directed.vec``
      - ``a_lop_top_zero``
@@ -2558,24 +2632,27 @@ core can fire it. It fails only on an input order that ``a_alloc_in_order`` or
 whatever drives the core (the testbench in ``sb_unit``, the sequencer at the
 top level), and none of these faults touched it, so they were not fault-tested.
 
-With these assertions ``make formal`` (``JOBS=2``) passed all three proofs
-(``lop_bound`` 16.5 s, ``sb_hazard_bmc`` 105 s, ``sb_hazard_induction``
-107 s, 123 s in all), and ``test-sb`` (seeds 1 to 3), ``test-fma`` and
-``test-red`` passed. The top-level tests compile the same checkers but have
+With these assertions ``make formal`` (``JOBS=1``) passed all five tasks
+(``lop_bound`` 10.0 s, ``sb_hazard_bmc`` 39.1 s, ``sb_hazard_induction``
+71.2 s, ``sb_fixed_induction`` 219.9 s and ``sb_fixed_cover`` 6.0 s, 280 s in
+all, the last two started beside the others on idle cores), and ``test-sb``
+(seeds 1 to 3) and ``test-sb-fixed`` (seed 1) passed. ``test-fma`` and
+``test-red`` passed with the leading-one twins in an earlier run. The
+top-level tests compile the same checkers but have
 not been run with ``a_lop_top_zero``, ``a_raw_row``, ``a_waw_row`` and
 ``a_war_row`` in them.
 
-The proofs run ``ev_sb_core`` with ``FIXED_WR`` off. At the top level the FMA
-port takes its write progress from the FMA's read reports two cycles later,
-and the write pipe reports a store row as read at its request. Neither is in
-a proof. Both rest on two latency bounds that ``ev_top_lat_chk`` asserts in
-every top-level test (an FMA write exactly seven cycles after its read report,
-and an LSU register read at its bank within five cycles of its request) and on
-the top-level checkers ``ev_sb_chk``, ``ev_top_raw_chk`` and
-``ev_top_war_chk``. No test yet puts an FMA writer of v0 right in front of a
-masked memory access, which is the case where the LSU's v0 copy has no cycle
-to spare (design review R118), or a younger writer right behind a strided
-segment store (R117).
+The early FMA count is proved at the scoreboard core by
+``sb_fixed_induction``, with the FMA's write distance that ``ev_top_lat_chk``
+asserts in every top-level test. The consumer latencies behind the bound of
+``c + 1`` are taken from the microarchitecture and are not asserted at the top
+level. The write pipe's report of a store row as read at its request is in no
+proof. It rests on the LSU read bound of ``ev_top_lat_chk`` (a register read
+at its bank within five cycles of its request) and on the top-level checkers
+``ev_sb_chk``, ``ev_top_raw_chk`` and ``ev_top_war_chk``. No test yet puts an
+FMA writer of v0 right in front of a masked memory access, which is the case
+where the LSU's v0 copy has no cycle to spare (design review R118), or a
+younger writer right behind a strided segment store (R117).
 
 Synthesis and layout
 --------------------

@@ -121,6 +121,7 @@ figures use the memory model at 40-cycle latency and no backpressure.
 | RTL branch coverage | 90% | 100% (2,830 of 2,830), same run | `make ci` (coverage report), `make coverage` |
 | leading-one prediction bound and correction at 16 bits | proved | proved by k-induction | `make formal` (`lop_bound`) |
 | scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
+| the same with a second port counted from its read reports, as ev_sb counts the FMA, against the rows actually written | proved | proved by 6-step induction, an early release reached at step 8 | `make formal` (`sb_fixed_induction`, `sb_fixed_cover`) |
 | mutants | 30 rows drawn, every survivor killed or proved equivalent, at most two waived | 40 rows, 39 killed, M042 waived as equivalent (M019 left the table with its line, M002 moved to the new entry ready) | `make mutants-ci` (the mutant stage of `make ci`) |
 | CI on eight cores, with coverage | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 40 min 42 s (9,784 s of CPU), its first 25 minutes beside the detailed routing of a layout; 160 checks passed and two failed, `make elab` and the mutant stage, which pass since (below) | `.ci/run` |
 | CI on two cores, empty `HOME` | under 90 minutes | not run with coverage; 84.9 minutes (8,202 s of CPU) on an earlier version without it | `taskset -c 0,1 bash .ci/run` |
