@@ -1603,9 +1603,8 @@ documents, added R117 and R118.
      - none
      - Segment stores report read progress only when they close, and every
        other store requests its rows in ascending order.
-     - ``seg_access``, ``seg_overlap_b2b``, ``random_segidx_b2b``; a test
-       with a younger writer right behind a strided segment store is not
-       written yet
+     - ``seg_access``, ``seg_overlap_b2b``, ``random_segidx_b2b``,
+       ``seg_store_war``, ``random_store_war``
    * - R118
      - The LSU's v0 copy takes the last v0 row of an FMA writer in the same
        cycle as its fourth cycle of a free v0 limit, with no cycle to spare,

@@ -40,6 +40,8 @@ file                             contents
 ``dv/tb/ev_seg_check_tests.svh`` unit-stride segment cases with a check after every
                                  access (design review rows R46 to R52)
 ``dv/tb/ev_tlb_tests.svh``       MMU requests at the micro-TLB's 16-entry bound
+``dv/tb/ev_store_war_tests.svh`` younger writers right behind a store of their
+                                 registers (design review R117)
 ``dv/tb/ev_dep_tests.svh``       dependencies between units at the tightest issue
                                  spacing and the random dependency streams
 ``dv/tb/ev_trace_replay.svh``    the trace replay, checked against Spike and the
@@ -652,6 +654,24 @@ seg_misaligned_each     ``vlseg``/``vsseg`` at nf 2 to 8, EEW 8 and 64, from byt
                         every load, memory and no WSTRB around the range, in the
                         tail or below vstart after every store, and a store from
                         vstart at and above vl
+seg_store_war           a store followed, after 0 to 8 other instructions, by a
+                        writer of every register it reads (an integer add or xor,
+                        an FMA, a load, a move, a slide or gather, for the mask a
+                        compare, load or move, and for the index group a load), on
+                        a slow W channel, in half the cases with slow MMU answers
+                        after a micro-TLB flush, and memory compared after each
+                        store. The stores are ``vssseg2e8.v v16`` with v17
+                        rewritten first at every gap and at strides up, down and
+                        zero, then ``vssseg`` at nf 2 to 8, every EEW and every
+                        EMUL with nf times EMUL at most 8 (e8 also at SEW 16 and
+                        twice the LMUL, up to LMUL 8), some with strides across
+                        pages, ``vsseg`` at nf 2 to 8, ``vsoxseg`` and ``vsuxseg``,
+                        and plain unit-stride, strided and indexed stores
+random_store_war        the stores of ``seg_store_war`` with random vtype, vl, mask,
+                        register group, gap and writers, some of them at another
+                        vtype whose groups overlap the store's in part, and at times
+                        the same store again behind the writers; the cases run back
+                        to back and memory is compared after every sixth
 red_osum_nan            ``vfredosum`` and ``vfwredosum`` at SEW 16, 32 and 64, LMUL 1
                         and 8, with a quiet NaN and a signaling NaN in the middle of
                         the vector, the signaling NaN inactive and last, and vl of 0
@@ -1001,6 +1021,20 @@ now treats them as unknown (see the reference model above).
 while segment stores used single-beat transfers, because no round could cut a
 write burst between its beats. With the store bursts, two of its four rounds
 cut a burst after its first beat, and it passes (seed 95).
+
+``seg_store_war`` (seed 98) and ``random_store_war`` (seeds 181 to 183 in
+``dv/tests/top.list``, 401 to 420 in ``dv/tests/top_long.list``) pass. The
+directed test runs 121 stores and 1,449 instructions in all, in 81,585 cycles
+(84 s). The 23 listed seeds of the random test take 7,582 to 19,276 cycles
+each, and seeds 181 to 187 took 11 to 18 s. The younger instructions enter
+once the store has its answer, a median of 76 cycles after the store, and the
+next case, which starts only after the unit has drained, begins a median of
+467 cycles after the first of them. So the writers reach the design while the
+store is still moving its data on the slow W channel. In the first case the
+``vadd.vi`` of v17 is accepted 72 cycles after ``vssseg2e8.v v16``, and the
+next case begins 631 cycles after the store. No planted fault that lets a
+writer overtake a store has been run against these tests, so they have not
+yet been shown to catch one.
 
 ``owner_bubble`` measures the cycle that the registered write owners cost
 where a shared port writes a bank that another port owned last, on a quiet bus
@@ -2574,8 +2608,8 @@ and an LSU register read at its bank within five cycles of its request) and on
 the top-level checkers ``ev_sb_chk``, ``ev_top_raw_chk`` and
 ``ev_top_war_chk``. No test yet puts an FMA writer of v0 right in front of a
 masked memory access, which is the case where the LSU's v0 copy has no cycle
-to spare (design review R118), or a younger writer right behind a strided
-segment store (R117).
+to spare (design review R118). Younger writers right behind strided segment
+stores (R117) are the cases of ``seg_store_war`` and ``random_store_war``.
 
 Synthesis and layout
 --------------------

@@ -245,7 +245,8 @@ instructions), and further seeds of tests that CI runs with fewer (the random
 streams, `hazards`, `fixed_point`, `perm` and the FMA tests), among them 20
 seeds of every random stream of the CI list, and the full dependency crosses
 (`dep_*_full`, `random_dep_long`). On this version all 350 of its lines passed
-(1,074 s on five jobs). Unit tests have no long form. `dv/known_failures.list`
+(1,074 s on five jobs). The 20 seeds of `random_store_war`, which that run
+did not have, pass when run alone. Unit tests have no long form. `dv/known_failures.list`
 names tests that fail and do not fail CI, and holds none.
 
 ## Known issues
