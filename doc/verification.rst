@@ -1026,7 +1026,9 @@ cut a burst after its first beat, and it passes (seed 95).
 ``dv/tests/top.list``, 401 to 420 in ``dv/tests/top_long.list``) pass. The
 directed test runs 121 stores and 1,449 instructions in all, in 81,585 cycles
 (84 s). The 23 listed seeds of the random test take 7,582 to 19,276 cycles
-each, and seeds 181 to 187 took 11 to 18 s. The younger instructions enter
+each, and seeds 181 to 187 took 11 to 18 s. Under ``+BUS_SEED=7
++AXI_EXTRA_LATENCY=25`` the directed test and seeds 181 to 183 pass as well,
+with the program checksums of the default timing. The younger instructions enter
 once the store has its answer, a median of 76 cycles after the store, and the
 next case, which starts only after the unit has drained, begins a median of
 467 cycles after the first of them. So the writers reach the design while the
