@@ -247,7 +247,8 @@ streams, `hazards`, `fixed_point`, `perm` and the FMA tests), among them 20
 seeds of every random stream of the CI list, and the full dependency crosses
 (`dep_*_full`, `random_dep_long`). All 350 of its lines passed (1,074 s on
 five jobs) on the previous version (6ecfe6e), and the list has not been run on
-this version. Unit tests have no long form. `dv/known_failures.list`
+this version. The 20 seeds of `random_store_war`, which that run did not have,
+pass when run alone. Unit tests have no long form. `dv/known_failures.list`
 names tests that fail and do not fail CI, and holds none.
 
 ## Known issues
