@@ -1134,6 +1134,7 @@
   `include "ev_dep_tests.svh"
   `include "ev_inactive_tests.svh"
   `include "ev_mask_wait_tests.svh"
+  `include "ev_mask_fma_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
