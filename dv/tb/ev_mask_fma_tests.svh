@@ -504,7 +504,10 @@
   task automatic test_mask_fma_v0();
     int sews[3] = '{64, 32, 16};
     int group_codes[3] = '{1, 2, 3};
-    int combination = 0;
+    int only_sew;
+    // +SEW=<n> runs the cases of one SEW alone
+    if (!$value$plusargs("SEW=%d", only_sew)) only_sew = 0;
+    if (!(only_sew inside {0, 16, 32, 64})) tb_error($sformatf("mask_fma_v0: +SEW=%0d", only_sew));
     init_registers();
     bus_quiet();
     u_axi.latency_min = 8;
@@ -513,9 +516,11 @@
     mf_encodings();
     foreach (mf_closest[g]) mf_closest[g] = 1000;
     for (int s = 0; s < 3; s++) begin
+      if (only_sew != 0 && sews[s] != only_sew) continue;
       for (int grouped = 0; grouped < 2; grouped++) begin
         int lcode = grouped ? group_codes[s] : 0;
         for (int form = 0; form < MF_FORMS; form++) begin
+          int combination = (2 * s + grouped) * MF_FORMS + form;
           int gaps[4];
           gaps[0] = 0;
           gaps[1] = 1 + combination % 3;
@@ -523,7 +528,6 @@
           gaps[3] = 8 + combination % 5;
           foreach (gaps[k]) mf_case(sews[s], lcode, (combination + k) % 4, form, gaps[k],
                                     combination + k);
-          combination++;
         end
         dump_and_check($sformatf("mask_fma_v0, SEW %0d %s", sews[s], lmul_name(lcode)));
       end
@@ -538,6 +542,7 @@
       tb_error($sformatf("mask_fma_v0: no masked access came within 3 cycles of its FMA (closest %0d)",
                          mf_closest[0]));
     foreach (sews[s]) begin
+      if (only_sew != 0 && sews[s] != only_sew) continue;
       foreach (mf_form_names[f]) begin
         tb_info($sformatf("mask_fma_v0: SEW %0d, %s: a page turned off in %0d cases, on in %0d",
                           sews[s], mf_form_names[f], mf_turned_off[s][f], mf_turned_on[s][f]));
@@ -764,6 +769,7 @@
     if (vstart > 0) csr_write_vstart(vstart);
     bits = mp_model_v0();
     mp_active_pages(a, vstart, vl, bits, allowed);
+    if (writer == 2) mp_note_page(allowed, MR_MASK_VA, 0);
     u_issue.issue(mp_insn(a), a.base, 64'(a.stride));
     u_issue.no_gap = 0;
     wait_drained();
