@@ -1611,9 +1611,7 @@ documents, added R117 and R118.
        cycle as its fourth cycle of a free v0 limit, with no cycle to spare,
        and the hazard proof runs with the early FMA count off.
      - minor
-     - None in the design. The tests of masked accesses behind a v0 writer
-       use loads, compares and moves, not the FMA, and ``sb_hazard_*`` do not
-       cover the early count. Both are listed as gaps in the verification
-       plan.
-     - ``ev_top_lat_chk`` in every top-level test; a test with an FMA writer
-       of v0 is not written yet
+     - None in the design. ``mask_fma_v0`` puts FMA writers of v0 right in
+       front of masked accesses. ``sb_hazard_*`` do not cover the early
+       count, which the verification plan lists as a gap.
+     - ``ev_top_lat_chk`` in every top-level test; ``mask_fma_v0``

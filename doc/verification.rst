@@ -443,6 +443,38 @@ mask_v0_flush           a masked ``vle64.v`` or ``vse64.v`` behind a ``vlm.v`` o
                         on, the loaded group and memory must hold the data of the
                         old frames, and a load of the moved pages must read the new
                         ones
+mask_fma_v0             an FMA writer of v0 (``vfmacc`` or ``vfmadd``, ``.vv`` or
+                        ``.vf``, at SEW 64, 32 and 16, LMUL 1 and a group from v0 of
+                        LMUL 2, 4 or 8), then 0 to 12 independent instructions and a
+                        masked ``vle``, ``vse``, ``vlseg``, ``vsseg``, ``vleff``,
+                        ``vlse``, ``vsse``, ``vluxei`` or ``vsuxei``, 72 cases per
+                        SEW. ``+SEW=<n>`` runs one SEW alone, as the test list does,
+                        and without it all three run. The operands give a chosen
+                        new v0 whatever the old one held, so that at least one page
+                        of the access is active under the old v0 only, and that
+                        page is unmapped in every other case. With gap
+                        instructions, two cases in three run the access at SEW 8
+                        and LMUL 8 (vl 512), where the second row of v0, the last
+                        one the FMA writes, decides a page. No transfer may reach a
+                        page without an active element of the new v0, and the
+                        answer, the loaded group and memory are compared with the
+                        model. It fails when no access came within 3 cycles of its
+                        FMA, or when no case of a SEW and form lost a page to the
+                        new v0
+mask_noaccess_random    150 random masked accesses (``+ROUNDS=<n>`` for another
+                        count): unit-stride, fault-only-first, strided and indexed,
+                        with 1 to 8 fields, loads and stores, at random SEW, LMUL,
+                        vl and vstart, near page ends. The masks have long inactive
+                        runs, and some of the pages the access touches lose every
+                        active element. In half of the accesses 5 to 40% of the
+                        touched pages fault (unmapped, page fault, access fault or
+                        no permission), with or without active elements on them,
+                        and the bus timing is drawn for every access. v0 is loaded
+                        ahead or written right before the access by ``vmv1r.v``,
+                        ``vlm.v`` or ``vfmadd.vf``. No transfer may reach a page
+                        without an active element (the read of ``vlm.v`` aside), and
+                        the answers, registers and memory are compared with the
+                        model
 stale_translation       a 64-element strided store over 64 pages; its first page is
                         unmapped right after the answer and must not be asked again
 strided_in_beat         8-byte strided elements at offset 4 and 12 inside one beat
@@ -2572,10 +2604,10 @@ a proof. Both rest on two latency bounds that ``ev_top_lat_chk`` asserts in
 every top-level test (an FMA write exactly seven cycles after its read report,
 and an LSU register read at its bank within five cycles of its request) and on
 the top-level checkers ``ev_sb_chk``, ``ev_top_raw_chk`` and
-``ev_top_war_chk``. No test yet puts an FMA writer of v0 right in front of a
-masked memory access, which is the case where the LSU's v0 copy has no cycle
-to spare (design review R118), or a younger writer right behind a strided
-segment store (R117).
+``ev_top_war_chk``. ``mask_fma_v0`` puts FMA writers of v0 right in front of
+masked memory accesses, which is the case where the LSU's v0 copy has no cycle
+to spare (design review R118). No test yet puts a younger writer right behind
+a strided segment store (R117).
 
 Synthesis and layout
 --------------------
