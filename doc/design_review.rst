@@ -1618,8 +1618,8 @@ documents, added R117 and R118.
      - None in the design. ``sb_fixed_induction`` proves at the scoreboard
        core, with the FMA counted early, that every row a limit allows in
        cycle ``c`` is written by ``c + 1``, which is what the v0 copy needs,
-       and ``ev_sb_early_chk`` checks the same in ``test-sb-fixed``. The
-       tests of masked accesses behind a v0 writer use loads, compares and
-       moves, not the FMA, which the verification plan lists as a gap.
-     - ``ev_top_lat_chk`` in every top-level test, ``sb_fixed_induction``,
-       ``test-sb-fixed``; a test with an FMA writer of v0 is not written yet
+       and ``ev_sb_early_chk`` checks the same in ``test-sb-fixed`` and in
+       every top-level test. ``mask_fma_v0`` puts FMA writers of v0 right in
+       front of masked accesses.
+     - ``ev_top_lat_chk`` and ``ev_sb_early_chk`` in every top-level test,
+       ``sb_fixed_induction``, ``test-sb-fixed``, ``mask_fma_v0``

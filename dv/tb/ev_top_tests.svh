@@ -1135,6 +1135,7 @@
   `include "ev_inactive_tests.svh"
   `include "ev_mask_wait_tests.svh"
   `include "ev_store_war_tests.svh"
+  `include "ev_mask_fma_tests.svh"
 
   // Test processes
   `EV_TEST("smoke", test_smoke())
