@@ -7,6 +7,7 @@ rtl/top/ev_top_rows_if.sv
 rtl/top/ev_top_row_track.sv
 -f rtl/seq/ev_seq_chk.f
 -f rtl/sb/ev_sb_chk.f
+-f rtl/sb/ev_sb_early_chk.f
 -f rtl/cmt/ev_cmt_chk.f
 -f rtl/fma/ev_fma_chk.f
 -f rtl/ialu/ev_ialu_chk.f
