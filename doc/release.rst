@@ -82,9 +82,10 @@ these:
   netlist, which needs more memory than the machine has. On unit netlists the
   reset check passes on every unit and the netlist simulation has passed on
   ev_cmt and ev_cvt only.
-* CI with coverage took 40.7 minutes on eight cores, partly beside a layout,
-  against the half hour aimed at, and has not been run on two cores, where its
-  9,784 s of CPU alone take 81.5 of the 90 minutes of the target.
+* CI with coverage took 47.8 minutes on eight cores beside two layouts
+  (26.7 minutes alone for the previous version), against the half hour aimed
+  at, and has not been run on two cores, where its 13,399 s of CPU alone take
+  112 minutes against the 90 of the target.
 
 The other known issues are limits of rate or area that the specification
 allows, not faults of data or progress: the gather rate's margin,

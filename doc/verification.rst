@@ -1380,15 +1380,11 @@ Whole run
 ^^^^^^^^^
 
 ``make ci`` runs the coverage report at the end of every run, on the data of
-its own tests. The figures below come from the ``.ci/run`` on this version's
-RTL (eight cores, 215 runs with a data file each, 40 min 42 s and 9,784 s of
-CPU for the whole CI run). Its report passed with 6,150 of 6,151 lines and
-2,830 of 2,831 branch arms, because the exclusion of the address generator's
-default arm still named the line the arm had before the masked page check
-moved it, which fell inside a block that was hit. The exclusion now names the
-arm's line, the report fails an excluded line inside a hit block, and the
-report run again on the same data gives these figures (``make ci``, coverage
-report). Every test-plan cover bin was hit or is listed as unreachable.
+its own tests. The figures below come from the last ``.ci/run`` (eight cores, 226 runs
+with a data file each, 47 min 50 s and 13,399 s of CPU for the whole CI run,
+beside two layouts), whose coverage report passed (``make ci``, coverage
+report). Every test-plan cover bin was hit or is listed as unreachable. An
+excluded line inside a hit block fails the report.
 
 ========== ====================== ======================
 unit       lines hit              branches hit
@@ -2401,9 +2397,9 @@ four jobs on a loaded machine (2,457 s to build and 1,349 s for
 ``red_widen_limits``), that chain alone comes to about 64 minutes. Eight build
 jobs and a quieter machine would shorten it, but by how much was not measured.
 The instrumented ev_red unit build (57 minutes before it was stopped, in
-``make coverage``) runs in the second chain beside it. The ``.ci/run`` with
-coverage of this version took 40 min 42 s on eight cores, its first 25
-minutes beside the detailed routing of a layout.
+``make coverage``) runs in the second chain beside it. The last ``.ci/run`` with
+coverage took 47 min 50 s on eight cores beside the detailed routing of two
+layouts, and the CI run of the previous version 26 min 44 s alone.
 
 The top-level tests are slow because the whole design simulates at about 250
 cycles per second. ``trace_int_fixed_full`` runs 130,283 cycles for 1,137

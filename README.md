@@ -123,7 +123,7 @@ figures use the memory model at 40-cycle latency and no backpressure.
 | scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 | the same with a second port counted from its read reports, as ev_sb counts the FMA, against the rows actually written | proved | proved by 6-step induction, an early release reached at step 8 | `make formal` (`sb_fixed_induction`, `sb_fixed_cover`) |
 | mutants | 30 rows drawn, every survivor killed or proved equivalent, at most two waived | 40 rows, 39 killed, M042 waived as equivalent (M019 left the table with its line, M002 moved to the new entry ready) | `make mutants-ci` (the mutant stage of `make ci`) |
-| CI on eight cores, with coverage | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 40 min 42 s (9,784 s of CPU), its first 25 minutes beside the detailed routing of a layout; 160 checks passed and two failed, `make elab` and the mutant stage, which pass since (below) | `.ci/run` |
+| CI on eight cores, with coverage | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 47 min 50 s (13,399 s of CPU) beside two layouts; 172 checks passed and `make lint` failed on two unread checker registers, which pass since (below). The CI run of the previous version took 26 min 44 s alone | `.ci/run` |
 | CI on two cores, empty `HOME` | under 90 minutes | not run with coverage; 84.9 minutes (8,202 s of CPU) on an earlier version without it | `taskset -c 0,1 bash .ci/run` |
 | whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | +642.3 ps, no failing endpoint | `make synth` |
 | port budgets of the units between blocks, 500 ps outside each port or a delay pair | no failing port | 21 ports fail (158 on the previous tree), worst −309.4 ps | `make synth` (`budget.rpt`) |
@@ -276,21 +276,15 @@ names tests that fail and do not fail CI, and holds none.
   wiring between units left as RTL. The reset check passes on every unit, but
   only the netlists of ev_ialu, ev_cvt and ev_fma have the logic of the current
   RTL, and `make netlist-sim` has passed only on ev_cmt and ev_cvt.
-- **Code coverage.** The figures come from the coverage report of the last
-  `.ci/run` on this version's RTL, with the exclusion of the address
-  generator's default arm moved to its current line afterwards and the report
-  run again on the same data. That run's own report passed with the exclusion
-  on a stale line, which the report now fails.
-- **CI time.** With coverage on, CI took 40.7 minutes on eight cores, partly
-  beside a layout, against the half hour aimed at, and 9,784 s of CPU, which
-  on two cores is at least 81.5 of the 90 minutes of the target before any
-  wait between the chains (not run). That `.ci/run` failed in `make elab`
-  (ev_sb's new parameter had no elaboration part) and in the mutant stage
-  (M042's line could no longer be told apart).
-  Both are fixed, and `make elab` and `make mutants-ci` (40 of 40 rows as
-  expected, M042 surviving as waived and proved equivalent again by
-  `dv/mutants/equiv.py M042`) passed on the fixed tree. The whole `.ci/run`
-  was not repeated.
+- **CI time.** With coverage on, the last `.ci/run` took 47.8 minutes on
+  eight cores beside two layouts, against the half hour aimed at, and 13,399 s
+  of CPU, which on two cores is at least 112 minutes against the 90 of the
+  target (not run on two cores). The CI run of the previous version, alone on
+  the machine, took 26 min 44 s. The last run failed only in `make lint`,
+  because the scoreboard's landing checker leaves the second report register
+  of its early port unread at the top level. The waiver is in
+  `rtl/lint_chk.vlt`, and `make lint-verilator-chk` passed on the fixed tree.
+  The whole `.ci/run` was not repeated.
 - **Gather margin.** `gather` is only about 4% over its target (0.780 elements
   per cycle in `make test`). With 32 read slots, each held about 42 cycles, the
   ceiling is about 0.76 to 0.78 per cycle.
