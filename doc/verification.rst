@@ -3178,10 +3178,12 @@ The FMA (42,614 cells as one block) is placed as its two halves,
 3 to 5, block ``fma_back``), which meet at the stage-3 flip-flops, so the
 outputs of both halves come straight from flip-flops. The valid pipeline of
 ``ev_fma`` is part of the lane block.
-ev_sb is laid out as its core at 8 IDs (29,121 cells), because the core at 16
-IDs is 89,622 cells. The row pipeline of ev_perm (67,136 cells) is laid out as
-its two stages, ``ev_perm_rows_plan`` (39,335 cells) and ``ev_perm_rows_pass``
-(36,311 cells), which ``ev_perm_rows`` only connects. The sum engine of the
+ev_sb is laid out as its core at 8 IDs, with the FMA port's write count
+taken from its read reports as in ev_top (29,381 cells in the synthesis step
+of ``make pnr-sb``), because the core at 16 IDs is 89,622 cells. The row
+pipeline of ev_perm (67,136 cells) is laid out as its two stages,
+``ev_perm_rows_plan`` (39,335 cells) and ``ev_perm_rows_pass`` (36,311 cells),
+which ``ev_perm_rows`` only connects. The sum engine of the
 reduction unit, ``ev_red_fsum``, is 35,178 cells since its rebuild (94,019
 before), so it stays one block. These three counts come from the synthesis
 step of ``make pnr-perm_plan``, ``make pnr-perm_pass`` and ``make pnr-red_fsum``.
@@ -3218,11 +3220,11 @@ Blocks laid out to the end, each with ``make pnr-<block>`` (figures from
 lane joins were laid out in an earlier run, before ``syn/pnr/hold_repair.tcl``
 and the model behind the minimum input delay, with the same 60 ps figure, and
 were not laid out again. Their repair stayed under the flow's cap, so the
-larger cap would not change them. No block was laid out on the RTL of this
-release. Of the blocks that pass, ``cmt`` and ``lsu_rd_asm`` have changed RTL
-since their layout (the registered ID release of ev_cmt and the load write
-queue of ev_lsu) and must be laid out again. The RTL of the other passing
-blocks is unchanged.
+larger cap would not change them. Of the blocks in this table, only ``sb``
+was laid out on the RTL of this release. Of the blocks that pass, ``cmt`` and
+``lsu_rd_asm`` have changed RTL since their layout (the registered ID release
+of ev_cmt and the load write queue of ev_lsu) and must be laid out again. The
+RTL of the other passing blocks is unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -3370,6 +3372,17 @@ blocks is unchanged.
      - 0
      - 43.2 min
      - pass
+   * - ``sb``
+     - ``ev_sb_core``
+     - 29,381
+     - 30,803
+     - 3,598.0
+     - 41.6%
+     - +754.9 / +69.1
+     - +1,670.3 / +34.9
+     - 0
+     - 73.5 min
+     - pass
 
 Every signal net of these blocks is routed. The router needed five passes on
 ``red_int`` (2,206, 320, 301, 3 and 0 violations) and on ``lsu_rd_asm`` (3,993,
@@ -3381,6 +3394,18 @@ the flow's two threads and at most 5.4 GB, and its clock tree step placed
 stopped once when the memory that the machine had free fell under 3 GB, and
 restarted from the global routing result. The run time counts the restarted
 routing only.
+
+``sb`` needed eight router passes (9,335, 1,430, 895, 19, 6, 4, 4 and 0
+violations). Its clock tree step placed 2,185 hold buffers, and the repair
+after global routing found nothing left to do. The detailed routing took 60
+minutes on three threads (``NUM_CORES=3``) and at most 9.5 GB. It was stopped
+once, 22 minutes in, when the memory that the machine had free fell under
+2.5 GB, and restarted from the global routing result. The run time counts the
+restarted routing only. The worst setup path at WC starts at the table's head
+register and runs through the match of a progress ID against the entries, the
+add and compare of the new read front and the move down into a read front
+(``rd_front_q``). The worst hold path at WC runs from the delayed FMA read
+count (``fixed_count``) into the registered write count.
 
 ``v0_bcast`` is a pin-limited block (1,180 input and 295 output bits) whose 294
 data, byte-enable and row flip-flops each take an input port through its
