@@ -3212,8 +3212,9 @@ is therefore laid out at the lower of its set utilization and the highest one
 at which its port bits, with 5% to spare, fit around the die.
 ``syn/pnr/pin_util.py`` works that figure out from the port bit count and area
 in the block's synthesis report when the floorplan starts. ``lsu_rd_row``
-(6,110 port bits), ``perm_plan`` (5,462), ``perm_pass`` (5,202), ``perm_cmp``
-(4,924) and ``lsu_wr`` (4,539) are the blocks it can lower.
+(6,198 port bits, laid out at 18%), ``perm_plan`` (5,462), ``perm_pass``
+(5,202), ``perm_cmp`` (4,924) and ``lsu_wr`` (4,539) are the blocks it can
+lower.
 
 Blocks laid out to the end, each with ``make pnr-<block>`` (figures from
 ``syn/pnr/report.py``), on a machine shared with other builds. ``cmt`` and the
@@ -3446,12 +3447,27 @@ The other blocks have not passed:
 - ``perm_cmp`` was started once in an earlier run and stopped 10 minutes later,
   still in the technology mapping of its synthesis, when the memory that the
   machine had free fell under 3 GB. It has no cell count yet.
-- ``seq_iq`` (25,505 cells) was synthesized only. ``lsu_rd_row`` has not been
-  through the flow's synthesis, so whether it is under the limit is not
-  known. The synthesis of ``lsu_wr`` was stopped after 27 minutes in an earlier
-  run, still in its coarse optimization, so it has no count with the store
-  interleave yet. ``perm_plan``, ``perm_pass`` and ``red_fsum`` were synthesized
-  only, in an earlier run. These counts come from the synthesis step of
+- ``lsu_rd_row`` (32,620 cells after synthesis, 5,099 of them flip-flops) was
+  started once with ``make pnr-lsu_rd_row`` on this version's RTL, at 18%.
+  Its detailed routing was stopped in the first pass, when the memory that
+  the machine had free fell under 2.5 GB beside the detailed routing of
+  ``lsu_rd_req`` (16 GB), and has not finished. After global routing (the
+  flow's metrics, WC) it had 44,812 cells, 21.9% utilization and no
+  overflow, a worst setup slack of +0.3 ps and hold slack of +36.9 ps, with
+  7,367 hold buffers from clock tree synthesis. The worst setup path runs
+  through the block from input to output, so it has the 1,500 ps between the
+  two port delays. It starts at the instruction index of the emit queue's
+  head (``emit.head.tab``), reads that instruction's segment flag and field
+  count from the table input, and runs through the segment buffer's group
+  match into ``emit.ready``. It also passes nine hold buffers (343 ps), six
+  on the index input and three further on, which the hold repair placed for
+  the flip-flops that the same nets feed. The worst path between flip-flops
+  had +287.1 ps.
+- ``seq_iq`` (25,505 cells) was synthesized only. The synthesis of ``lsu_wr``
+  was stopped after 27 minutes in an earlier run, still in its coarse
+  optimization, so it has no count with the store interleave yet.
+  ``perm_plan``, ``perm_pass`` and ``red_fsum`` were synthesized only, in an
+  earlier run. These counts come from the synthesis step of
   ``make pnr-<block>``. Before the read pipe was split into its stages, the
   flow's synthesis of trial blocks counted 10,155 cells for its address
   generator (``ev_lsu_ag``), 14,167 for its instruction table (``ev_lsu_itab``)
@@ -3460,8 +3476,8 @@ The other blocks have not passed:
   chose each output byte among 32 positions came to 31,609 cells in
   ``lsu_rd_pick``, and the present one, which takes each output byte straight
   from its source bytes, to 12,717.
-- ``perm_mwr``, ``vrf_bank``, ``lsu_chk``, ``seq_iq``, ``sb``, ``red_fsum``,
-  ``perm_pass``, ``perm_plan``, ``perm_cmp``, ``lsu_rd_row`` and ``lsu_wr`` have not
+- ``perm_mwr``, ``vrf_bank``, ``lsu_chk``, ``seq_iq``, ``red_fsum``,
+  ``perm_pass``, ``perm_plan``, ``perm_cmp`` and ``lsu_wr`` have not
   been started, for the same reason. ``make synth`` (before placement, about
   7% below the flow's own count on ``ev_cmt``) counts 17,615 cells for
   ``ev_vrf_bank`` and 20,122 for ``ev_lsu_chk``, and 30,537 for ``ev_lsu_wr``

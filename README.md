@@ -195,8 +195,9 @@ of the three shared write ports across the lane's owner select).
 | `lsu_chk` | 34,105 (16 macros) | 47,955 | 44.9% | +298.2 / +103.6 | +1,168.7 / +23.4 | 0 | pass | unchanged |
 | `sb` | 29,381 | 30,803 | 41.6% | +754.9 / +69.1 | +1,670.3 / +34.9 | 0 | pass | unchanged |
 | `lsu_rd_req` | 29,093 | not finished | 24% | | | | ended by the out-of-memory killer in detailed routing | changed (the masked page check of the address generator) |
+| `lsu_rd_row` | 32,620 | not finished | 18% | | | | detailed routing stopped in its first pass when free memory ran low, +0.3 ps setup slack at WC after global routing | unchanged |
 | `lsu_rd_pick` | 12,717 | not finished | 40% | | | | global routing congested, a run at 30% not started | |
-| `perm_mwr`, `seq`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp`, `lsu_rd_row`, `lsu_wr` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out | |
+| `perm_mwr`, `seq`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp`, `lsu_wr` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out | |
 
 `lsu_chk` and `sb` ran on this version. A block placed in its parent ties the power rails of its RAM macros to its own grid (`syn/pnr/block_pdn.tcl`); its first run left them unconnected and failed the final power check. `vrf_bank` and `seq_iq` ran on the previous version's tree before its port changes, the others on earlier commits. Of the blocks not yet laid out, `lsu_wr`, `lsu_rd_row` and the `lsu` parent changed in this version. Blocks whose ports now have a delay pair (`cmt`, `lsu_rd_asm` and the LSU, perm, red and lane parents) keep the figures of the default delays until they are laid out again.
 
