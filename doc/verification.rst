@@ -3341,10 +3341,12 @@ The FMA (42,614 cells as one block) is placed as its two halves,
 3 to 5, block ``fma_back``), which meet at the stage-3 flip-flops, so the
 outputs of both halves come straight from flip-flops. The valid pipeline of
 ``ev_fma`` is part of the lane block.
-ev_sb is laid out as its core at 8 IDs (29,121 cells), because the core at 16
-IDs is 89,622 cells. The row pipeline of ev_perm (67,136 cells) is laid out as
-its two stages, ``ev_perm_rows_plan`` (39,335 cells) and ``ev_perm_rows_pass``
-(36,311 cells), which ``ev_perm_rows`` only connects. The sum engine of the
+ev_sb is laid out as its core at 8 IDs, with the FMA port's write count
+taken from its read reports as in ev_top (29,381 cells in the synthesis step
+of ``make pnr-sb``), because the core at 16 IDs is 89,622 cells. The row
+pipeline of ev_perm (67,136 cells) is laid out as its two stages,
+``ev_perm_rows_plan`` (39,335 cells) and ``ev_perm_rows_pass`` (36,311 cells),
+which ``ev_perm_rows`` only connects. The sum engine of the
 reduction unit, ``ev_red_fsum``, is 35,178 cells since its rebuild (94,019
 before), so it stays one block. These three counts come from the synthesis
 step of ``make pnr-perm_plan``, ``make pnr-perm_pass`` and ``make pnr-red_fsum``.
@@ -3373,19 +3375,20 @@ is therefore laid out at the lower of its set utilization and the highest one
 at which its port bits, with 5% to spare, fit around the die.
 ``syn/pnr/pin_util.py`` works that figure out from the port bit count and area
 in the block's synthesis report when the floorplan starts. ``lsu_rd_row``
-(6,110 port bits), ``perm_plan`` (5,462), ``perm_pass`` (5,202), ``perm_cmp``
-(4,924) and ``lsu_wr`` (4,539) are the blocks it can lower.
+(6,198 port bits, laid out at 18%), ``perm_plan`` (5,462), ``perm_pass``
+(5,202), ``perm_cmp`` (4,924) and ``lsu_wr`` (4,539) are the blocks it can
+lower.
 
 Blocks laid out to the end, each with ``make pnr-<block>`` (figures from
 ``syn/pnr/report.py``), on a machine shared with other builds. ``cmt`` and the
 lane joins were laid out in an earlier run, before ``syn/pnr/hold_repair.tcl``
 and the model behind the minimum input delay, with the same 60 ps figure, and
 were not laid out again. Their repair stayed under the flow's cap, so the
-larger cap would not change them. No block was laid out on the RTL of this
-release. Of the blocks that pass, ``cmt`` and ``lsu_rd_asm`` have changed RTL
-since their layout (the registered ID release of ev_cmt and the load write
-queue of ev_lsu) and must be laid out again. The RTL of the other passing
-blocks is unchanged.
+larger cap would not change them. Of the blocks in this table, only ``sb``
+was laid out on the RTL of this release. Of the blocks that pass, ``cmt`` and
+``lsu_rd_asm`` have changed RTL since their layout (the registered ID release
+of ev_cmt and the load write queue of ev_lsu) and must be laid out again. The
+RTL of the other passing blocks is unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -3533,6 +3536,17 @@ blocks is unchanged.
      - 0
      - 43.2 min
      - pass
+   * - ``sb``
+     - ``ev_sb_core``
+     - 29,381
+     - 30,803
+     - 3,598.0
+     - 41.6%
+     - +754.9 / +69.1
+     - +1,670.3 / +34.9
+     - 0
+     - 73.5 min
+     - pass
 
 Every signal net of these blocks is routed. The router needed five passes on
 ``red_int`` (2,206, 320, 301, 3 and 0 violations) and on ``lsu_rd_asm`` (3,993,
@@ -3544,6 +3558,18 @@ the flow's two threads and at most 5.4 GB, and its clock tree step placed
 stopped once when the memory that the machine had free fell under 3 GB, and
 restarted from the global routing result. The run time counts the restarted
 routing only.
+
+``sb`` needed eight router passes (9,335, 1,430, 895, 19, 6, 4, 4 and 0
+violations). Its clock tree step placed 2,185 hold buffers, and the repair
+after global routing found nothing left to do. The detailed routing took 60
+minutes on three threads (``NUM_CORES=3``) and at most 9.5 GB. It was stopped
+once, 22 minutes in, when the memory that the machine had free fell under
+2.5 GB, and restarted from the global routing result. The run time counts the
+restarted routing only. The worst setup path at WC starts at the table's head
+register and runs through the match of a progress ID against the entries, the
+add and compare of the new read front and the move down into a read front
+(``rd_front_q``). The worst hold path at WC runs from the delayed FMA read
+count (``fixed_count``) into the registered write count.
 
 ``v0_bcast`` is a pin-limited block (1,180 input and 295 output bits) whose 294
 data, byte-enable and row flip-flops each take an input port through its
@@ -3584,12 +3610,27 @@ The other blocks have not passed:
 - ``perm_cmp`` was started once in an earlier run and stopped 10 minutes later,
   still in the technology mapping of its synthesis, when the memory that the
   machine had free fell under 3 GB. It has no cell count yet.
-- ``seq_iq`` (25,505 cells) was synthesized only. ``lsu_rd_row`` has not been
-  through the flow's synthesis, so whether it is under the limit is not
-  known. The synthesis of ``lsu_wr`` was stopped after 27 minutes in an earlier
-  run, still in its coarse optimization, so it has no count with the store
-  interleave yet. ``perm_plan``, ``perm_pass`` and ``red_fsum`` were synthesized
-  only, in an earlier run. These counts come from the synthesis step of
+- ``lsu_rd_row`` (32,620 cells after synthesis, 5,099 of them flip-flops) was
+  started once with ``make pnr-lsu_rd_row`` on this version's RTL, at 18%.
+  Its detailed routing was stopped in the first pass, when the memory that
+  the machine had free fell under 2.5 GB beside the detailed routing of
+  ``lsu_rd_req`` (16 GB), and has not finished. After global routing (the
+  flow's metrics, WC) it had 44,812 cells, 21.9% utilization and no
+  overflow, a worst setup slack of +0.3 ps and hold slack of +36.9 ps, with
+  7,367 hold buffers from clock tree synthesis. The worst setup path runs
+  through the block from input to output, so it has the 1,500 ps between the
+  two port delays. It starts at the instruction index of the emit queue's
+  head (``emit.head.tab``), reads that instruction's segment flag and field
+  count from the table input, and runs through the segment buffer's group
+  match into ``emit.ready``. It also passes nine hold buffers (343 ps), six
+  on the index input and three further on, which the hold repair placed for
+  the flip-flops that the same nets feed. The worst path between flip-flops
+  had +287.1 ps.
+- ``seq_iq`` (25,505 cells) was synthesized only. The synthesis of ``lsu_wr``
+  was stopped after 27 minutes in an earlier run, still in its coarse
+  optimization, so it has no count with the store interleave yet.
+  ``perm_plan``, ``perm_pass`` and ``red_fsum`` were synthesized only, in an
+  earlier run. These counts come from the synthesis step of
   ``make pnr-<block>``. Before the read pipe was split into its stages, the
   flow's synthesis of trial blocks counted 10,155 cells for its address
   generator (``ev_lsu_ag``), 14,167 for its instruction table (``ev_lsu_itab``)
@@ -3598,8 +3639,8 @@ The other blocks have not passed:
   chose each output byte among 32 positions came to 31,609 cells in
   ``lsu_rd_pick``, and the present one, which takes each output byte straight
   from its source bytes, to 12,717.
-- ``perm_mwr``, ``vrf_bank``, ``lsu_chk``, ``seq_iq``, ``sb``, ``red_fsum``,
-  ``perm_pass``, ``perm_plan``, ``perm_cmp``, ``lsu_rd_row`` and ``lsu_wr`` have not
+- ``perm_mwr``, ``vrf_bank``, ``lsu_chk``, ``seq_iq``, ``red_fsum``,
+  ``perm_pass``, ``perm_plan``, ``perm_cmp`` and ``lsu_wr`` have not
   been started, for the same reason. ``make synth`` (before placement, about
   7% below the flow's own count on ``ev_cmt``) counts 17,615 cells for
   ``ev_vrf_bank`` and 20,122 for ``ev_lsu_chk``, and 30,537 for ``ev_lsu_wr``
