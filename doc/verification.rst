@@ -3626,7 +3626,7 @@ The other blocks have not passed:
   on the index input and three further on, which the hold repair placed for
   the flip-flops that the same nets feed. The worst path between flip-flops
   had +287.1 ps.
-- ``seq_iq`` (25,505 cells) was synthesized only. The synthesis of ``lsu_wr``
+- The synthesis of ``lsu_wr``
   was stopped after 27 minutes in an earlier run, still in its coarse
   optimization, so it has no count with the store interleave yet.
   ``perm_plan``, ``perm_pass`` and ``red_fsum`` were synthesized only, in an
@@ -3639,12 +3639,11 @@ The other blocks have not passed:
   chose each output byte among 32 positions came to 31,609 cells in
   ``lsu_rd_pick``, and the present one, which takes each output byte straight
   from its source bytes, to 12,717.
-- ``perm_mwr``, ``vrf_bank``, ``lsu_chk``, ``seq_iq``, ``red_fsum``,
-  ``perm_pass``, ``perm_plan``, ``perm_cmp`` and ``lsu_wr`` have not
-  been started, for the same reason. ``make synth`` (before placement, about
-  7% below the flow's own count on ``ev_cmt``) counts 17,615 cells for
-  ``ev_vrf_bank`` and 20,122 for ``ev_lsu_chk``, and 30,537 for ``ev_lsu_wr``
-  before the store interleave.
+- ``perm_mwr`` and ``lsu_wr`` have not been laid out, and ``perm_plan``,
+  ``perm_pass`` and ``red_fsum`` have not gone past their synthesis. ``make
+  synth`` (before placement, about 7% below the flow's own count on
+  ``ev_cmt``) counts 30,537 cells for ``ev_lsu_wr`` before the store
+  interleave.
 - The flow's synthesis of the whole of ``ev_seq`` was ended by the
   out-of-memory killer at 11.7 GB in an earlier run. The ``seq`` block leaves
   out the instruction queue but still holds the decoder, and its synthesis
