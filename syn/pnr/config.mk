@@ -8,8 +8,9 @@ export NUM_CORES ?= 2
 export DESIGN_NICKNAME = $(BLOCK)
 
 # Blocks: top module, the unit whose port pairs it takes where that is another
-# module, wrapper file, top-level parameters (name value pairs)
-# and core utilization in percent where it differs from the default
+# module, wrapper file, top-level parameters (name value pairs),
+# core utilization in percent where it differs from the default
+# and hold repair margin in ps
 TOP_cmt = ev_cmt
 TOP_seq = ev_seq
 MACROS_seq = u_disp.u_iq:seq_iq
@@ -48,6 +49,7 @@ TOP_red = ev_red
 MACROS_red = u_fsum:red_fsum u_int:red_int
 TOP_lsu_chk = ev_lsu_chk
 TOP_lsu_rd_req = ev_lsu_rd_req
+HOLD_MARGIN_lsu_rd_req = 50
 TOP_lsu_rd_asm = ev_lsu_rd_asm
 TOP_lsu_rd_row = ev_lsu_rd_row
 TOP_lsu_rd_pick = ev_lsu_seg_pick
@@ -143,6 +145,15 @@ endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Hold repair margin in ps where a block sets one. The last hold repair runs
+# after global routing, on estimated wires. In lsu_rd_req the routed clock
+# tree then gave the plan RAM macros about 33 ps less hold at BC than that
+# estimate, so their address and data pins failed by up to 28 ps, and that
+# block repairs to a margin.
+ifneq ($(HOLD_MARGIN_$(BLOCK)),)
+  export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(BLOCK))
+endif
 
 export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/pnr/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/pnr/hold_repair.tcl
