@@ -3160,6 +3160,15 @@ reach a fifth of the instance count. ``syn/pnr/hold_repair.tcl`` raises that
 cap to one buffer per instance in both steps. A block whose repair stays under
 the flow's own cap is laid out exactly as before.
 
+Both repairs work on estimated wires, and the flow does not repair hold after
+detailed routing. A block can therefore set a hold margin in ps
+(``HOLD_MARGIN_<block>`` in ``syn/pnr/config.mk``), which both repairs then
+leave on every endpoint. ``lsu_rd_req`` sets 50 ps, because in its routed
+layout the clock reached the flip-flops that write its plan RAM macros about
+47 ps earlier at BC than the estimate after global routing, and the macros
+only about 17 ps earlier. The macros' address and data pins, which these
+flip-flops drive directly, went from +3.9 ps of hold slack to −27.9 ps.
+
 A block passes when it has at most 40,000 cells, every signal net is routed,
 the detailed router reports no DRC violation, and the worst setup and hold
 slack are not negative at WC or BC. ``syn/pnr/report.py`` prints these figures
@@ -3204,8 +3213,9 @@ because at 40% its global routing ended with two overflowing M4 edges
 (GRT-0116). The pin placer puts a pin on every second M4 and M5 track, about
 40.6 positions per micron of die side, so a die at 40% holds fewer positions
 than some blocks have port bits. The request side of the read pipe
-(``lsu_rd_req``, 5,525 port bits) stopped in pin placement (PPL-0024) at 40%,
-where its die has about 4,520 positions, and went through at 24%. Every block
+(``lsu_rd_req``, then 5,525 port bits) stopped in pin placement (PPL-0024) at
+40%, where its die has about 4,520 positions. On this version it has 5,624
+port bits and is laid out at 23%. Every block
 is therefore laid out at the lower of its set utilization and the highest one
 at which its port bits, with 5% to spare, fit around the die.
 ``syn/pnr/pin_util.py`` works that figure out from the port bit count and area
@@ -3399,18 +3409,24 @@ same port, gate and flip-flop paths into the lanes and the LSU.
 
 The other blocks have not passed:
 
-- ``lsu_rd_req`` (29,093 cells after synthesis) was started twice with
-  ``make pnr-lsu_rd_req``. The first run stopped in pin placement (PPL-0024),
-  because its 5,525 port bits did not fit around a die of 40% utilization.
-  The second, at 24%, was ended by the out-of-memory killer at 14.3 GB in
-  the second pass of detailed routing (7,826 violations after the first),
-  while a CI run shared the machine. After global routing (the flow's
-  metrics, WC) it had 38,588 cells, a worst setup slack of +10.2 ps and hold
-  slack of +9.6 ps, with 2,798 hold buffers from clock tree synthesis. The
-  worst setup path runs from a flip-flop of the address generator's output
-  (``u_ag.out_o``) through about 30 gates of the ready logic to the output
-  ``addr_ready_o``, and reaches the port at 1,989.8 ps against 2,000 ps. It has
-  not been run a third time.
+- ``lsu_rd_req`` (32,114 cells after synthesis) was laid out to the end on
+  this version with ``make pnr-lsu_rd_req``, at 23%. Every net is routed, and
+  the router ended without a violation after five passes (9,960, 1,463, 740,
+  24 and 0). After layout it had 42,404 cells and its two macros (5,610.4 µm²,
+  26.9%), with 2,569 hold buffers from clock tree synthesis and 9 from global
+  routing. Setup holds at both corners (+118.4 ps at WC, +872.9 ps at BC) and
+  hold at WC (+19.0 ps), but hold fails at BC on 46 address and data pins of
+  the plan RAM macros (``u_plan``), by −27.9 ps at worst and −722.8 ps in all.
+  The worst of them starts at a flip-flop of the address generator's output
+  (``u_ag.out_o``) and runs without a gate into a write data pin. The cause
+  and the hold margin that answers it are described above. The worst setup
+  paths end at the outputs ``xlat.ready`` and ``addr_ready_o`` (+118.4 and
+  +118.5 ps at WC). The flow's steps took 74.6 minutes,
+  51 of them in detailed routing at up to 16.7 GB, and the abstract 25 more.
+  A second run with the 50 ps margin has not finished. On older RTL (29,093
+  cells) the block stopped in pin placement at 40%, and at 24% it was ended by
+  the out-of-memory killer at 14.3 GB in the second pass of detailed routing
+  while a CI run shared the machine.
 - ``lsu_rd_pick`` (12,717 cells after synthesis) was laid out once at 40%. Its
   global routing ended with congestion (GRT-0116), two overflowing M4 edges
   after 30 extra iterations at 77% of the routing resources in use, 24

@@ -193,11 +193,11 @@ of the three shared write ports across the lane's owner select).
 | `vrf_bank` | 17,612 | 17,977 | 41.3% | +690.0 / +43.2 | +1,081.0 / +31.4 | 0 | pass | unchanged |
 | `seq_iq` | 25,505 | 28,809 | 43.9% | +832.8 / +79.3 | +1,394.6 / +42.5 | 0 | pass | changed (the queue head register), to be laid out again |
 | `lsu_chk` | 34,105 (16 macros) | 47,955 | 44.9% | +298.2 / +103.6 | +1,168.7 / +23.4 | 0 | pass | unchanged |
-| `lsu_rd_req` | 29,093 | not finished | 24% | | | | ended by the out-of-memory killer in detailed routing | changed (the masked page check of the address generator) |
+| `lsu_rd_req` | 32,114 | 42,404 | 26.9% | +118.4 / +19.0 | +872.9 / −27.9 | 0 | hold fails at BC on the plan RAM macros, a run with a 50 ps hold margin not finished | unchanged |
 | `lsu_rd_pick` | 12,717 | not finished | 40% | | | | global routing congested, a run at 30% not started | |
 | `perm_mwr`, `seq`, `sb`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp`, `lsu_rd_row`, `lsu_wr` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out | |
 
-`lsu_chk` ran on this version. A block placed in its parent ties the power rails of its RAM macros to its own grid (`syn/pnr/block_pdn.tcl`); its first run left them unconnected and failed the final power check. `vrf_bank` and `seq_iq` ran on the previous version's tree before its port changes, the others on earlier commits. Of the blocks not yet laid out, `sb`, `lsu_wr`, `lsu_rd_row` and the `lsu` parent changed in this version. Blocks whose ports now have a delay pair (`cmt`, `lsu_rd_asm` and the LSU, perm, red and lane parents) keep the figures of the default delays until they are laid out again.
+`lsu_chk` and `lsu_rd_req` ran on this version. A block placed in its parent ties the power rails of its RAM macros to its own grid (`syn/pnr/block_pdn.tcl`); its first run left them unconnected and failed the final power check. `vrf_bank` and `seq_iq` ran on the previous version's tree before its port changes, the others on earlier commits. Of the blocks not yet laid out, `sb`, `lsu_wr`, `lsu_rd_row` and the `lsu` parent changed in this version. Blocks whose ports now have a delay pair (`cmt`, `lsu_rd_asm` and the LSU, perm, red and lane parents) keep the figures of the default delays until they are laid out again.
 
 ## Building and testing
 
@@ -262,9 +262,11 @@ names tests that fail and do not fail CI, and holds none.
 - **Layout.** Fifteen blocks pass `make pnr`, five on RTL changed since.
   `lsu_rd_req` and `lsu_rd_pick` have not passed, and the other blocks, the
   parents and the top level have not been laid out, so clock skew between
-  blocks is not counted. At WC the flow's
-  metrics gave `lsu_rd_req` +10.2 ps setup and +9.6 ps hold after global
-  routing, and `lsu_rd_pick` +344.0 and +153.5 ps after clock tree synthesis.
+  blocks is not counted. `lsu_rd_req` routes on this version without a DRC
+  violation but fails hold at BC by 27.9 ps on its plan RAM macros (`make
+  pnr-lsu_rd_req`), and its run with a 50 ps hold repair margin has not
+  finished. At WC the flow's metrics gave `lsu_rd_pick` +344.0 ps setup and
+  +153.5 ps hold after clock tree synthesis.
   `v0_bcast` meets hold only with 806 hold buffers, because one minimum input
   delay serves both corners.
 - **Netlist checks.** The whole netlist needs more memory than the 23 GB machine
