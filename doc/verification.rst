@@ -3380,6 +3380,17 @@ blocks is unchanged.
      - 0
      - 43.2 min
      - pass
+   * - ``lsu_rd_req``
+     - ``ev_lsu_rd_req``
+     - 32,114
+     - 44,141
+     - 5,737.4
+     - 27.5%
+     - +121.1 / +102.7
+     - +867.6 / +19.0
+     - 0
+     - 105.1 min
+     - pass
 
 Every signal net of these blocks is routed. The router needed five passes on
 ``red_int`` (2,206, 320, 301, 3 and 0 violations) and on ``lsu_rd_asm`` (3,993,
@@ -3391,6 +3402,26 @@ the flow's two threads and at most 5.4 GB, and its clock tree step placed
 stopped once when the memory that the machine had free fell under 3 GB, and
 restarted from the global routing result. The run time counts the restarted
 routing only.
+
+``lsu_rd_req`` was laid out twice on this version, at 23%. The first run
+routed without a violation after five passes (9,960, 1,463, 740, 24 and 0)
+and met setup at both corners (+118.4 ps at WC, +872.9 ps at BC) and hold at
+WC (+19.0 ps), but failed hold at BC on 46 address and data pins of the plan
+RAM macros (``u_plan``), by −27.9 ps at worst and −722.8 ps in all. The worst
+of these paths runs from a flip-flop of the address generator's output
+(``u_ag.out_o``) without a gate into a write data pin. That run had 42,404
+cells after layout, with 2,569 hold buffers from clock tree synthesis and 9
+from global routing, and took 74.6 minutes, 51 of them in detailed routing
+at up to 16.7 GB. The second run, with the hold margin of 50 ps described
+above, placed 4,085 hold buffers after clock tree synthesis and 176 after
+global routing, and its router needed five passes (9,788, 1,507, 864, 15 and
+0). Its detailed routing peaked at 16.7 GB and was stopped for 21 minutes
+while that of ``sb`` ran, which its run time includes. The worst setup path
+ends at the output ``xlat.ready`` in the first run and at ``addr_ready_o``,
+from ``u_ag.out_o`` through the ready logic, in the second. On older
+RTL (29,093 cells) the block stopped in pin placement at 40%, and at 24% it
+was ended by the out-of-memory killer at 14.3 GB in the second pass of
+detailed routing while a CI run shared the machine.
 
 ``v0_bcast`` is a pin-limited block (1,180 input and 295 output bits) whose 294
 data, byte-enable and row flip-flops each take an input port through its
@@ -3409,24 +3440,6 @@ same port, gate and flip-flop paths into the lanes and the LSU.
 
 The other blocks have not passed:
 
-- ``lsu_rd_req`` (32,114 cells after synthesis) was laid out to the end on
-  this version with ``make pnr-lsu_rd_req``, at 23%. Every net is routed, and
-  the router ended without a violation after five passes (9,960, 1,463, 740,
-  24 and 0). After layout it had 42,404 cells and its two macros (5,610.4 µm²,
-  26.9%), with 2,569 hold buffers from clock tree synthesis and 9 from global
-  routing. Setup holds at both corners (+118.4 ps at WC, +872.9 ps at BC) and
-  hold at WC (+19.0 ps), but hold fails at BC on 46 address and data pins of
-  the plan RAM macros (``u_plan``), by −27.9 ps at worst and −722.8 ps in all.
-  The worst of them starts at a flip-flop of the address generator's output
-  (``u_ag.out_o``) and runs without a gate into a write data pin. The cause
-  and the hold margin that answers it are described above. The worst setup
-  paths end at the outputs ``xlat.ready`` and ``addr_ready_o`` (+118.4 and
-  +118.5 ps at WC). The flow's steps took 74.6 minutes,
-  51 of them in detailed routing at up to 16.7 GB, and the abstract 25 more.
-  A second run with the 50 ps margin has not finished. On older RTL (29,093
-  cells) the block stopped in pin placement at 40%, and at 24% it was ended by
-  the out-of-memory killer at 14.3 GB in the second pass of detailed routing
-  while a CI run shared the machine.
 - ``lsu_rd_pick`` (12,717 cells after synthesis) was laid out once at 40%. Its
   global routing ended with congestion (GRT-0116), two overflowing M4 edges
   after 30 extra iterations at 77% of the routing resources in use, 24

@@ -193,7 +193,7 @@ of the three shared write ports across the lane's owner select).
 | `vrf_bank` | 17,612 | 17,977 | 41.3% | +690.0 / +43.2 | +1,081.0 / +31.4 | 0 | pass | unchanged |
 | `seq_iq` | 25,505 | 28,809 | 43.9% | +832.8 / +79.3 | +1,394.6 / +42.5 | 0 | pass | changed (the queue head register), to be laid out again |
 | `lsu_chk` | 34,105 (16 macros) | 47,955 | 44.9% | +298.2 / +103.6 | +1,168.7 / +23.4 | 0 | pass | unchanged |
-| `lsu_rd_req` | 32,114 | 42,404 | 26.9% | +118.4 / +19.0 | +872.9 / −27.9 | 0 | hold fails at BC on the plan RAM macros, a run with a 50 ps hold margin not finished | unchanged |
+| `lsu_rd_req` | 32,114 | 44,141 | 27.5% | +121.1 / +102.7 | +867.6 / +19.0 | 0 | pass | unchanged |
 | `lsu_rd_pick` | 12,717 | not finished | 40% | | | | global routing congested, a run at 30% not started | |
 | `perm_mwr`, `seq`, `sb`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp`, `lsu_rd_row`, `lsu_wr` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out | |
 
@@ -259,14 +259,11 @@ names tests that fail and do not fail CI, and holds none.
   from `resp_in.ready` and `spare`, and `chk.ready` after the MMU flush request.
   ev_seq alone also fails its own issue port and `sb.alloc_valid` (`make
   synth-seq`, 9 ports).
-- **Layout.** Fifteen blocks pass `make pnr`, five on RTL changed since.
-  `lsu_rd_req` and `lsu_rd_pick` have not passed, and the other blocks, the
-  parents and the top level have not been laid out, so clock skew between
-  blocks is not counted. `lsu_rd_req` routes on this version without a DRC
-  violation but fails hold at BC by 27.9 ps on its plan RAM macros (`make
-  pnr-lsu_rd_req`), and its run with a 50 ps hold repair margin has not
-  finished. At WC the flow's metrics gave `lsu_rd_pick` +344.0 ps setup and
-  +153.5 ps hold after clock tree synthesis.
+- **Layout.** Sixteen blocks pass `make pnr`, five on RTL changed since.
+  `lsu_rd_pick` has not passed, and the other blocks, the parents and the top
+  level have not been laid out, so clock skew between blocks is not counted.
+  At WC the flow's metrics gave `lsu_rd_pick` +344.0 ps setup and +153.5 ps
+  hold after clock tree synthesis.
   `v0_bcast` meets hold only with 806 hold buffers, because one minimum input
   delay serves both corners.
 - **Netlist checks.** The whole netlist needs more memory than the 23 GB machine
