@@ -265,9 +265,13 @@ names tests that fail and do not fail CI, and holds none.
   and the LSU's load write row against its delay pair (−20.1 ps).
   ev_seq alone also fails its own issue port and `sb.alloc_valid` (`make
   synth-seq`, 9 ports).
-- **Layout.** Sixteen blocks pass `make pnr`, five on RTL changed since.
-  `lsu_rd_pick` has not passed, and the other blocks, the parents and the top
-  level have not been laid out, so clock skew between blocks is not counted.
+- **Layout.** Seventeen blocks pass `make pnr`, five on RTL changed since.
+  `lsu_rd_pick` has not passed, `lsu_rd_row` (changed in this version) has
+  not finished its detailed routing, and `lsu_wr` (changed in this version),
+  the other blocks, the parents and the top level have not been laid out, so
+  clock skew between blocks is not counted. After global routing `lsu_rd_row`
+  had +0.3 ps of setup slack at WC, on a path from its emit queue's head index
+  through the segment buffer's group match to `emit.ready`.
   At WC the flow's metrics gave `lsu_rd_pick` +344.0 ps setup and +153.5 ps
   hold after clock tree synthesis.
   `v0_bcast` meets hold only with 806 hold buffers, because one minimum input
