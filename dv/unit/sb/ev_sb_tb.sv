@@ -21,6 +21,18 @@ module ev_sb_tb #(
   ev_prog_if ld_prog ();
   ev_prog_if st_prog ();
 
+  // Ports this testbench does not drive
+  ev_prog_if quiet_prog[5] ();
+
+  for (genvar u = 0; u < 5; u++) begin : g_quiet
+    assign quiet_prog[u].rd_valid = 1'b0;
+    assign quiet_prog[u].rd_id = '0;
+    assign quiet_prog[u].rd_count = '0;
+    assign quiet_prog[u].wr_valid = 1'b0;
+    assign quiet_prog[u].wr_id = '0;
+    assign quiet_prog[u].wr_count = '0;
+  end
+
   ev_sb #(
       .FMA_FIXED_WR(FMA_FIXED_WR)
   ) dut (
@@ -36,18 +48,6 @@ module ev_sb_tb #(
       .perm_prog(quiet_prog[3]),
       .red_prog (quiet_prog[4])
   );
-
-  // Ports this testbench does not drive
-  ev_prog_if quiet_prog[5] ();
-
-  for (genvar u = 0; u < 5; u++) begin : g_quiet
-    assign quiet_prog[u].rd_valid = 1'b0;
-    assign quiet_prog[u].rd_id = '0;
-    assign quiet_prog[u].rd_count = '0;
-    assign quiet_prog[u].wr_valid = 1'b0;
-    assign quiet_prog[u].wr_id = '0;
-    assign quiet_prog[u].wr_count = '0;
-  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
