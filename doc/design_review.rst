@@ -110,13 +110,16 @@ documents, added R117 and R118.
      - critical
      - Entry closes behind an unanswered memory instruction and after an
        illegal instruction. Nothing is ever discarded.
-     - ``trap_holdoff``
+     - ``trap_holdoff`` (a vset\* is offered only behind a faulting load,
+       ``csrw vstart`` behind a faulting load and behind an illegal
+       instruction)
    * - R3
      - An illegal instruction behind a long instruction did not stop younger
        instructions from writing registers.
      - critical
      - As R2.
-     - ``illegal_behind_long``
+     - ``illegal_behind_long`` (the long instructions in front are FMAs at
+       LMUL 8, not a ``vfdiv``)
    * - R4
      - vstart was cleared at completion, so an instruction entering behind a
        resumed load recorded the load's vstart and skipped elements.
@@ -129,7 +132,8 @@ documents, added R117 and R118.
      - critical
      - Every page is checked before data moves. Row assembly and WSTRB stop
        below the faulting element.
-     - ``straddle``, ``mem_faults``
+     - ``straddle``, ``mem_faults``, ``seg_fault_page`` (segment loads and
+       stores whose straddling segment faults on the upper page)
    * - R6
      - Unit-stride stores had no rotate, so a store to a base that is not
        32-byte aligned wrote to the aligned address.
@@ -143,7 +147,8 @@ documents, added R117 and R118.
      - major
      - The core waits for ``drained_o`` before it reads or writes fflags,
        fcsr, vxsat or vcsr.
-     - ``flags``
+     - ``flags`` (the long instructions raise OF in FMAs at LMUL 8, not DZ in
+       a ``vfdiv``)
    * - R8
      - A reset of the VPU alone left AXI bursts half done.
      - major
@@ -156,7 +161,8 @@ documents, added R117 and R118.
      - critical
      - The adder starts in stage 3 and the correction moves to stage 5. The
        split is set from a slow-corner synthesis.
-     - ``make -f syn/fma/fma.mk`` timing run
+     - ``make synth-fma`` (slow-corner synthesis and timing of ``ev_fma``,
+       worst paths in its timing report)
    * - R10
      - One in-order address stage for reads and writes gave about 80% of the
        FMA-loop target.
@@ -169,7 +175,7 @@ documents, added R117 and R118.
        large table.
      - major
      - The gather figure is stated for a 64 KiB table in 4 KiB pages.
-     - not built yet (indexed accesses)
+     - ``gather`` (64 KiB table). No run gives the figure for a 1 MiB table.
    * - R12
      - Two-beat bursts on a 16-byte aligned access move 18 beats for 16.
      - major
@@ -190,7 +196,7 @@ documents, added R117 and R118.
      - ``mem_busy_o`` shows outstanding vector accesses. The core holds
        scalar accesses while it is high and finishes older scalar stores
        before sending a vector memory instruction.
-     - ``mem_busy``
+     - ``mem_busy``, ``scalar_mem_busy``
    * - R15
      - The instruction after a faulting one could be accepted in the cycle
        after the fault response, and then cleared vstart.
@@ -204,7 +210,8 @@ documents, added R117 and R118.
        moved only part of the element under AXI's size rules.
      - major
      - Every transfer uses AxSIZE of 32 bytes with the address aligned to the
-       beat, and the slave model corrupts bytes outside the transfer.
+       beat, and the slave model fails any other AxSIZE and any address not
+       aligned to a beat.
      - ``strided_in_beat``
    * - R17
      - Byte-range ordering on virtual addresses missed a load and a store
@@ -357,11 +364,11 @@ documents, added R117 and R118.
        reads inactive segments, against the rule that inactive elements never
        access memory.
      - minor
-     - open. The specification should exempt the beats of pages that only
-       inactive segments touch, as the ``no_access`` translations of the
-       checker do, and allow the reads of inactive bytes that share a beat
-       with active ones.
-     - ``masked_unmapped_segidx``
+     - Closed by R113 and R114. The specification now says that a page which
+       only inactive elements touch is never accessed, and that the beats of
+       a range on a page with an active element may carry inactive bytes
+       (specification, AXI4 master port and Execution).
+     - ``masked_unmapped_segidx``, ``mask_noaccess``
    * - R32
      - ``vlseg2e64.v v8`` at LMUL 4 behind a ``vfmacc`` at LMUL 8 that keeps
        the lanes writing, with ``vfmacc.vf v16, f, v8`` chained on field 0.
@@ -758,8 +765,8 @@ documents, added R117 and R118.
        ``ev_top_rows_if``. Each check keeps only its own table of rows and
        its assertion (``a_no_older_write``, ``a_no_younger_write``), which
        are unchanged.
-     - ``smoke``, ``hazards``, ``memwait_v0_store``,
-       ``random_review_memwait``
+     - ``smoke``, ``hazards``, ``memwait_v0_store``, ``two_timings``
+       (``random_review_memwait`` at seed 77)
    * - R61
      - The segment buffer's read-out network shifted the whole 256-byte bank
        down by ``f * EEW`` bytes in six stages and then chose each output byte
@@ -1056,7 +1063,7 @@ documents, added R117 and R118.
        that the current limit forbids. The bound checker of the write stage
        still compares every row write with the current ``dst_lim``.
      - ``make -f dv/unit/lsu/lsu.mk test-lsu``, ``hazards``, ``fma_loop_64``,
-       ``random_review_memwait``
+       ``two_timings`` (``random_review_memwait`` at seed 77)
    * - R79
      - ``axi_wr.w_ready`` reached the W register, the rotate stage and the
        beat stage (575 ps into a flop). ``axi_rd.r_valid`` freed a read slot

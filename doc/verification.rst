@@ -373,10 +373,11 @@ hazards                 WAW and WAR on groups written at other SEW and LMUL, vse
 illegal_behind_long     an illegal instruction behind FMAs at LMUL 8 with a younger
                         instruction offered; the younger one is held off and the
                         registers are compared before it is sent again
-trap_holdoff            vset* and ``csrw vstart`` behind a faulting load and behind
-                        an illegal instruction are held off; the handler reads
-                        vtype, vl and vstart; an instruction kept offered from the
-                        cycle after a fault response is taken only after the trap
+trap_holdoff            vset* behind a faulting load, and ``csrw vstart`` behind a
+                        faulting load and behind an illegal instruction, are held
+                        off; the handler reads vtype, vl and vstart; an instruction
+                        kept offered from the cycle after a fault response is taken
+                        only after the trap
 resume_vstart           vstart 5 under mask undisturbed, a dependent vfmacc at once
                         and ``csrr vstart``
 flags                   OF from a long FMA, a clear and a read after drained, an sNaN
