@@ -888,10 +888,9 @@ For layout, the page checker and the write pipe are one block each
 ``make synth`` counted 78,273 cells for ``ev_lsu_rd`` as one module, which is
 over the 40,000-cell limit of a block, and most of them are in the segment
 buffer and its read-out network. ``ev_lsu`` places the six blocks as macros,
-and the wiring of ``ev_lsu_rd`` is part of the ``lsu`` block. The synthesis
-step of ``make pnr-<block>`` counts 29,093 cells for the request side, 15,334
-for the row assembly and 12,717 for the read-out network, and the row write
-stage has not been counted yet.
+and the wiring of ``ev_lsu_rd`` is part of the ``lsu`` block. The README's
+layout table gives each block's cells after the synthesis step of ``make
+pnr-<block>``.
 
 LSU storage
 ~~~~~~~~~~~

@@ -3296,7 +3296,9 @@ configuration, ``syn/pnr/config.mk``, which picks the block with ``BLOCK=<name>`
 and one constraint file, ``syn/pnr/constraint.sdc``. The flow runs in the
 layout folder, ``$(BUILD)/pnr``. The clock is 2.5 ns. Inputs have a maximum
 delay of 500 ps and a minimum of 60 ps, and outputs a maximum of 500 ps and a
-minimum of 30 ps. There is no timing exception. The lane joins
+minimum of 30 ps, except that the ports of the eight delay pairs of
+``syn/pnr/port_budget.tcl`` (Port budgets) take the pair's maximum delay.
+There is no timing exception. The lane joins
 (``ev_lane_join``, ``ev_lane_mask_join``) have no clock port, so their ports are
 timed against a virtual clock of the same period. Synthesis and repair use
 the slow corner (WC), and the routed block is timed at WC and BC.
@@ -3340,19 +3342,24 @@ report or an unparsed line.
 
 A unit over 40,000 cells is laid out as its submodules, and its own logic in a
 parent block that holds the children as macros, placed from the abstracts that
-the children's layouts write. Macros are one level deep. The lane block, for
-example, holds ``ev_lane`` with the register file's own logic and operand
-collector, and places the arithmetic units, ``ev_lane_red`` and the two
-register banks as macros. The arithmetic units go through wrappers in
-``syn/pnr/`` that give them the lane's tag type, so their pins match the lane.
-The FMA (42,614 cells as one block) is placed as its two halves,
+the children's layouts write. Macros are one level deep. A child block is
+laid out with ``syn/pnr/block_pdn.tcl`` as its power grid, which adds to the
+platform's block grid a grid that ties the M4 rails of the block's RAM macros
+to its M5 stripes. The platform's block grid alone leaves those rails
+unconnected, and a block laid out with it failed the final power check.
+The lane block, for example, holds ``ev_lane`` with the register file's own
+logic and operand collector, and places the arithmetic units, ``ev_lane_red``
+and the two register banks as macros. The arithmetic units go through
+wrappers in ``syn/pnr/`` that give them the lane's tag type, so their pins
+match the lane. The FMA (42,614 cells as one block) is placed as its two halves,
 ``ev_fma_front`` (stages 1 and 2, block ``fma_front``) and ``ev_fma_back`` (stages
 3 to 5, block ``fma_back``), which meet at the stage-3 flip-flops, so the
 outputs of both halves come straight from flip-flops. The valid pipeline of
 ``ev_fma`` is part of the lane block.
 ev_sb is laid out as its core at 8 IDs, with the FMA port's write count
 taken from its read reports as in ev_top (29,381 cells in the synthesis step
-of ``make pnr-sb``), because the core at 16 IDs is 89,622 cells. The row
+of ``make pnr-sb``), because the core at 16 IDs is more than twice the cell
+limit (the README gives its count in ``make synth-sb``). The row
 pipeline of ev_perm (67,136 cells) is laid out as its two stages,
 ``ev_perm_rows_plan`` (39,335 cells) and ``ev_perm_rows_pass`` (36,311 cells),
 which ``ev_perm_rows`` only connects. The sum engine of the
@@ -3394,11 +3401,10 @@ Blocks laid out to the end, each with ``make pnr-<block>`` (figures from
 lane joins were laid out in an earlier run, before ``syn/pnr/hold_repair.tcl``
 and the model behind the minimum input delay, with the same 60 ps figure, and
 were not laid out again. Their repair stayed under the flow's cap, so the
-larger cap would not change them. Of the blocks in this table, only ``sb``
-was laid out on the RTL of this release. Of the blocks that pass, ``cmt`` and
-``lsu_rd_asm`` have changed RTL since their layout (the registered ID release
-of ev_cmt and the load write queue of ev_lsu) and must be laid out again. The
-RTL of the other passing blocks is unchanged.
+larger cap would not change them. The README's layout table gives the RTL of
+each run and the blocks whose RTL has changed since, which must be laid out
+again. The area and run time of ``vrf_bank``, ``seq_iq`` and ``lsu_chk`` are
+not recorded.
 
 .. list-table::
    :header-rows: 1
@@ -3545,6 +3551,39 @@ RTL of the other passing blocks is unchanged.
      - +1,039.7 / +34.1
      - 0
      - 43.2 min
+     - pass
+   * - ``vrf_bank``
+     - ``ev_vrf_bank``
+     - 17,612
+     - 17,977
+     - not recorded
+     - 41.3%
+     - +690.0 / +43.2
+     - +1,081.0 / +31.4
+     - 0
+     - not recorded
+     - pass
+   * - ``seq_iq``
+     - ``ev_seq_iq_instr``
+     - 25,505
+     - 28,809
+     - not recorded
+     - 43.9%
+     - +832.8 / +79.3
+     - +1,394.6 / +42.5
+     - 0
+     - not recorded
+     - pass
+   * - ``lsu_chk``
+     - ``ev_lsu_chk``
+     - 34,105 (16 macros)
+     - 47,955
+     - not recorded
+     - 44.9%
+     - +298.2 / +103.6
+     - +1,168.7 / +23.4
+     - 0
+     - not recorded
      - pass
    * - ``sb``
      - ``ev_sb_core``
