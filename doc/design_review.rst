@@ -357,11 +357,12 @@ documents, added R117 and R118.
        reads inactive segments, against the rule that inactive elements never
        access memory.
      - minor
-     - open. The specification should exempt the beats of pages that only
-       inactive segments touch, as the ``no_access`` translations of the
-       checker do, and allow the reads of inactive bytes that share a beat
-       with active ones.
-     - ``masked_unmapped_segidx``
+     - The specification exempts them (interface specification, Memory
+       instructions). A page without an active segment is never accessed,
+       and a beat on a page with one may carry inactive bytes. The address
+       generators skip such pages with or without a fault in the check
+       (R113, R114).
+     - ``masked_unmapped_segidx``, ``mask_noaccess``
    * - R32
      - ``vlseg2e64.v v8`` at LMUL 4 behind a ``vfmacc`` at LMUL 8 that keeps
        the lanes writing, with ``vfmacc.vf v16, f, v8`` chained on field 0.

@@ -215,7 +215,7 @@ integrator. The VPU uses read ID 0 and write ID 0, so responses return in order.
   block that the access touches in one beat only gets a single-beat burst. The
   range of a segment access runs from the first byte of segment vstart to the
   last byte of the segment below the limit, so every byte of it on a page that
-  holds an active element crosses the port once. A segment store sends every
+  holds an active segment crosses the port once. A segment store sends every
   beat of its range on those pages, with WSTRB off for the bytes of inactive
   segments.
 * Strided and indexed accesses and strided and indexed segment accesses use
@@ -300,11 +300,9 @@ choices:
 * fflags and vxsat collect the flags of active elements only. The update comes
   when the instruction retires.
 * Misaligned elements are accessed, never trapped.
-* Inactive elements never fault. A strided or indexed access makes no transfer
-  for an inactive element. A unit-stride access may move the beats of its
-  range on a page that holds an active element, also beats with only inactive
-  bytes, and writes them with WSTRB off. A page that only inactive elements
-  touch is never accessed.
+* Inactive elements never fault, and a page that only inactive elements touch
+  is never accessed (Memory instructions gives the transfers of a masked
+  access).
 * Instructions not yet executed by this unit are answered illegal. The README
   lists them.
 
@@ -427,9 +425,17 @@ older writer of the index rows has written them and every element has been
 checked, which takes about one cycle per element, so the answer time of a
 unit-stride access does not apply.
 
-The VPU may ask the MMU to translate a page that only inactive elements touch.
-A fault reported for such a page is ignored, and the page is never accessed on
-the AXI port.
+A masked access moves no data on a page that only inactive elements touch (for
+a segment access, a page without an active segment), whether or not another
+page of the access faults. The VPU may still ask the MMU to translate such a
+page, and it ignores a fault reported for it. A strided or indexed access
+makes no transfer for an inactive element. A unit-stride access, also a
+segment or fault-only-first one, may move every beat of its range on a page
+that holds an active element, including beats with only inactive bytes, and a
+store writes those with WSTRB off. For example, ``vle32.v v8, (a0), v0.t`` at
+SEW 32 and vl 8 with v0 = 0x03 and ``a0`` 8 bytes below a 4 KiB boundary reads
+the beat that holds elements 0 and 1 and sends no AR for the page above the
+boundary, whether that page is mapped or not.
 
 Permutations, mask instructions and scalar moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -620,18 +620,24 @@ element belongs to both pages. For example, a ``vle32.v`` from 8 bytes below a
 4 KiB boundary with vstart 0 and vl 8 has ``split_elem`` 2 and no straddle, so
 its pages hold elements 0 to 1 and 2 to 7.
 
-The pipes' address generators use these bounds for a masked unit-stride access
-(also a segment or fault-only-first one). A pipe takes an instruction only with
-its check result, and an address generator starts a masked access only once
-v0 is final for it. Each instruction takes its first translation with its
-first block, and a later translation is its second page. The block carries
-the bounds of the page it would take into the translate stage, and when it
-takes a new translation the address generator ANDs v0 with a thermometer mask
-from each bound. A page whose bounds hold no set bit is treated as
-``no_access`` for every block on it. For example, ``vmseq.vv v0,
-...`` followed by a masked ``vle8.v`` that hits is answered two cycles after its
-handshake, and the load's read pipe skips the pages without an active element
-once the compare has written v0.
+A page of a masked unit-stride access (also a segment or fault-only-first one)
+that holds no active element, or for a segment access no active segment, is
+never accessed. The pipes' address generators find these pages from the split
+in the check result, with or without a fault in the check. A pipe takes an
+instruction only with its check result, and an address generator starts a
+masked access only once v0 is final for it. Each instruction takes its first
+translation with its first block, and a later translation is its second page.
+The block carries the bounds of the page it would take into the translate
+stage, and when it takes a new translation the address generator ANDs v0 with
+a thermometer mask from each bound. A page whose bounds hold no set bit is
+treated as ``no_access`` for every block on it. For example, ``vmseq.vv
+v0, ...`` followed by a masked ``vle8.v`` that hits is answered two cycles
+after its handshake, and the load's read pipe skips the pages without an
+active element once the compare has written v0. A check that found a fault has
+read v0 already, so its translations of these pages also carry ``no_access``.
+A strided or indexed walk gets ``no_access`` only from its first fault on,
+because its pipe reads v0 itself and makes no transfer for an inactive
+element.
 
 A strided or segment walk touches a page only in consecutive steps, because
 its addresses move in one direction. The step stage therefore takes the
@@ -649,16 +655,11 @@ pages and across 41 mapped pages, and a walk up across 256 pages.
 For a unit-stride access whose pages hit in the micro-TLB the answer comes at
 most two cycles after the ``chk`` handshake, and ``ev_cmt`` may put it on the
 response port in the cycle it arrives, so the core sees it at most three
-cycles after the instruction was accepted. It answers on ``ev_ans_if`` and passes to the
-instruction's pipe every translation in visit order (``ev_xlat_if``) and then
-the check result (``ev_chkres_if``). The pipes never translate again, so a
-store that was answered no-fault always finds its pages. A page of a masked
-unit-stride access that holds no active element (for a segment access, no
-active segment) is never accessed. The checker marks it ``no_access`` only when
-it has read v0 for a fault, and otherwise the address generator finds it from
-the split in the check result. A strided or indexed walk marks its pages only
-from its first fault on, because its pipe reads v0 itself and makes no
-transfer for an inactive element.
+cycles after the instruction was accepted. The checker answers on
+``ev_ans_if`` and passes to the instruction's pipe every translation in visit
+order (``ev_xlat_if``) and then the check result (``ev_chkres_if``). The pipes
+never translate again, so a store that was answered no-fault always finds its
+pages.
 
 A micro-TLB flush request is acknowledged once no checked memory instruction
 is still moving data (``ld_retire_i`` and ``st_retire_i`` count them down) and
