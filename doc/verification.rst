@@ -1591,10 +1591,8 @@ Within a chain a ``---`` line waits for everything above it, and a failed build
 step fails the rest of its own chain. Lists given after a ``=`` wait for every
 chain and run last. ``make test`` runs the top-level chain and the unit tests.
 
-``CI_COVERAGE`` decides whether ``make ci`` includes coverage. Its default is
-0, because the coverage report has not yet passed a whole run (see Code
-coverage), so CI runs without coverage for now.
-With ``CI_COVERAGE=1`` the first two chains run exactly as in ``make
+``CI_COVERAGE`` decides whether ``make ci`` includes coverage, and its default
+is 1. The first two chains then run exactly as in ``make
 coverage``: every unit and top-level testbench is built once with line
 coverage (``COVERAGE=1``), every run writes its own data file, and the report
 of ``dv/coverage.list`` runs after every chain has ended. It fails below 90%
