@@ -77,11 +77,9 @@ the top-level list passed (``make test-top``), with the rates of the README. The
 whole-design budget check that several rows name then ran once (``make
 synth``, 21 failing port bits, listed in the verification plan).
 R113 records a masked unit-stride access that moved data on pages where no
-element was active. Its first fix held the page checker until v0 was final,
-and a review of that fix, worked from the specification and the
-microarchitecture, added R114, which moved the decision into the pipes'
-address generators. R115 records bound checkers that looked back past a short
-reset. R116 records the load, ``vfmacc`` and store loop with the same
+element was active, and a review of its fix, worked from the specification
+and the microarchitecture, added R114. R115 records bound checkers that
+looked back past a short reset. R116 records the load, ``vfmacc`` and store loop with the same
 registers every iteration, and a review of its fix, worked from the same
 documents, added R117 and R118.
 
@@ -1557,7 +1555,9 @@ documents, added R117 and R118.
        checker read v0 only for a check that found a fault.
      - major
      - Every masked unit-stride, segment and fault-only-first access skips the
-       pages that hold no active element (R114 gives where this is decided).
+       pages that hold no active element (for a segment access, no active
+       segment), with or without a fault in its check. R114 gives where this
+       is decided.
      - ``mask_noaccess``; ``test-lsu`` (``maskpage``); ``test-lsu-chk``
    * - R114
      - The first fix of R113 held the page checker after its answer until
