@@ -77,11 +77,9 @@ the top-level list passed (``make test-top``), with the rates of the README. The
 whole-design budget check that several rows name then ran once (``make
 synth``, 21 failing port bits, listed in the verification plan).
 R113 records a masked unit-stride access that moved data on pages where no
-element was active. Its first fix held the page checker until v0 was final,
-and a review of that fix, worked from the specification and the
-microarchitecture, added R114, which moved the decision into the pipes'
-address generators. R115 records bound checkers that looked back past a short
-reset. R116 records the load, ``vfmacc`` and store loop with the same
+element was active, and a review of its fix, worked from the specification
+and the microarchitecture, added R114. R115 records bound checkers that
+looked back past a short reset. R116 records the load, ``vfmacc`` and store loop with the same
 registers every iteration, and a review of its fix, worked from the same
 documents, added R117 and R118.
 
@@ -364,10 +362,11 @@ documents, added R117 and R118.
        reads inactive segments, against the rule that inactive elements never
        access memory.
      - minor
-     - Closed by R113 and R114. The specification now says that a page which
-       only inactive elements touch is never accessed, and that the beats of
-       a range on a page with an active element may carry inactive bytes
-       (specification, AXI4 master port and Execution).
+     - The specification exempts them (interface specification, Memory
+       instructions). A page without an active segment is never accessed,
+       and a beat on a page with one may carry inactive bytes. The address
+       generators skip such pages with or without a fault in the check
+       (R113, R114).
      - ``masked_unmapped_segidx``, ``mask_noaccess``
    * - R32
      - ``vlseg2e64.v v8`` at LMUL 4 behind a ``vfmacc`` at LMUL 8 that keeps
@@ -1563,7 +1562,9 @@ documents, added R117 and R118.
        checker read v0 only for a check that found a fault.
      - major
      - Every masked unit-stride, segment and fault-only-first access skips the
-       pages that hold no active element (R114 gives where this is decided).
+       pages that hold no active element (for a segment access, no active
+       segment), with or without a fault in its check. R114 gives where this
+       is decided.
      - ``mask_noaccess``; ``test-lsu`` (``maskpage``); ``test-lsu-chk``
    * - R114
      - The first fix of R113 held the page checker after its answer until
