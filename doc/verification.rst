@@ -2870,11 +2870,11 @@ the lane's tag type and a fifth of the period outside each port.
      - +765.8
      - from an operand input into the first stage's slice register
      - ``make synth-fma``
-   * - ev_sb (ev_sb_core)
-     - 89,622
-     - 4,188
-     - +616
-     - from a progress input to a read front
+   * - ev_sb (ev_sb_core), with the FMA port's early write count
+     - 89,896
+     - 4,451
+     - +888.7
+     - from a hazard mask register (``raw_mask_q``) to a source limit register (``src_lim_o``)
      - ``make synth-sb``
    * - ev_perm, with the row pipeline split into its plan and pass stages
      - 187,113

@@ -139,7 +139,7 @@ are in the verification plan (`doc/verification.rst`, Synthesis and layout).
 | whole design | the previous version (6ecfe6e), before the changes to the page checker, the address generators, the write pipe's read reports and ev_sb's FMA port | 1,572,777 (201,000 µm², 21 fakeregfile macros) | 148,999 listed by `syn/summary.py`, which leaves out the lanes' second register banks | +642.3 ps, from ev_perm's engine into its value register, no failing endpoint, 1 h 17 min, 6.0 GB | `make synth` |
 | one lane (lane 0) with its units | this version's lane, before the last ev_seq changes | 223,665 | not counted | +782.3 ps, unit-alone port check passes with the shared write pairs | `make synth-lane` |
 | ev_lsu | the previous version (6ecfe6e) | 240,705 (21 macros) | not counted | +734.5 ps, unit-alone port check fails 3 ports (`chk.ready` −161.0 ps, `mmu.flush_req` −161.0, `axi_wr.b_ready` −60.0), the delay pairs hold | `make synth-lsu` |
-| ev_sb (ev_sb_core) | the previous version (6ecfe6e), without the delayed FMA write count | 90,661 | 4,441 | +942.9 ps, unit-alone port check passes | `make synth-sb` |
+| ev_sb (ev_sb_core) | this version | 89,896 | 4,451 | +888.7 ps, unit-alone port check passes, 4 min 28 s, 0.85 GB | `make synth-sb` |
 | ev_perm | this version | 194,132 | 19,785 | +717.6 ps, unit-alone port check passes | `make synth-perm` |
 | ev_red | this version | 71,644 | 5,348 | +909.8 ps, unit-alone port check passes | `make synth-red` |
 | ev_seq | this version | 68,934 | 11,934 | +1,170.1 ps, unit-alone port check fails 9 ports | `make synth-seq` |
@@ -309,7 +309,7 @@ names tests that fail and do not fail CI, and holds none.
   LMUL 4 was answered 335 cycles after acceptance (`rev_idx_window`, design
   review R26).
 - **Strided and indexed segment accesses** move one field per transfer, by design.
-- **Area.** ev_sb computes the limits of all 16 IDs every cycle (90,661 cells
+- **Area.** ev_sb computes the limits of all 16 IDs every cycle (89,896 cells
   in `make synth-sb`) and cannot shrink until its interface changes. The shared
   ev_fdiv recurrence is no smaller than the per-slot unit it replaced, and the
   ev_ialu multiplier is an AND array without Booth recoding.
