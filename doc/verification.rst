@@ -3606,6 +3606,17 @@ not recorded.
      - 0
      - 105.1 min
      - pass
+   * - ``lsu_rd_row``
+     - ``ev_lsu_rd_row``
+     - 32,620
+     - 44,812
+     - 5,350.4
+     - 21.9%
+     - +12.9 / +79.4
+     - +821.8 / +36.0
+     - 0
+     - 70.7 min
+     - pass
 
 Every signal net of these blocks is routed. The router needed five passes on
 ``red_int`` (2,206, 320, 301, 3 and 0 violations) and on ``lsu_rd_asm`` (3,993,
@@ -3650,6 +3661,21 @@ RTL (29,093 cells) the block stopped in pin placement at 40%, and at 24% it
 was ended by the out-of-memory killer at 14.3 GB in the second pass of
 detailed routing while a CI run shared the machine.
 
+``lsu_rd_row`` (32,620 cells after synthesis, 5,099 of them flip-flops) was
+laid out at 18% for its 6,198 port bits and passed on its first complete run
+of this version. Its clock tree step placed 7,367 hold buffers and the repair
+after global routing 4 more. The router needed seven passes (10,233, 1,686,
+991, 41, 1, 1 and 0 violations), which took 45 minutes on three threads at
+up to 18.2 GB, with nothing else heavy on the machine. After global routing
+the worst setup slack at WC was +0.3 ps, on a path through the block from the
+instruction index of the emit queue's head (``emit.head.tab``) through the
+segment buffer's group match to ``emit.ready``. That path passes nine hold
+buffers (343 ps) that the hold repair placed for the flip-flops on the same
+nets. After detailed routing the worst setup path at WC runs from the same
+input into a byte-enable register of the row write stage (``e2_be_q``), at
++12.9 ps. Two earlier starts on this RTL were stopped in detailed routing by
+low free memory beside the routing of ``lsu_rd_req``.
+
 ``v0_bcast`` is a pin-limited block (1,180 input and 295 output bits) whose 294
 data, byte-enable and row flip-flops each take an input port through its
 input buffer and one gate. Its clock tree is three buffers deep and clocks
@@ -3677,22 +3703,6 @@ The other blocks have not passed:
 - ``perm_cmp`` was started once in an earlier run and stopped 10 minutes later,
   still in the technology mapping of its synthesis, when the memory that the
   machine had free fell under 3 GB. It has no cell count yet.
-- ``lsu_rd_row`` (32,620 cells after synthesis, 5,099 of them flip-flops) was
-  started once with ``make pnr-lsu_rd_row`` on this version's RTL, at 18%.
-  Its detailed routing was stopped in the first pass, when the memory that
-  the machine had free fell under 2.5 GB beside the detailed routing of
-  ``lsu_rd_req`` (16 GB), and has not finished. After global routing (the
-  flow's metrics, WC) it had 44,812 cells, 21.9% utilization and no
-  overflow, a worst setup slack of +0.3 ps and hold slack of +36.9 ps, with
-  7,367 hold buffers from clock tree synthesis. The worst setup path runs
-  through the block from input to output, so it has the 1,500 ps between the
-  two port delays. It starts at the instruction index of the emit queue's
-  head (``emit.head.tab``), reads that instruction's segment flag and field
-  count from the table input, and runs through the segment buffer's group
-  match into ``emit.ready``. It also passes nine hold buffers (343 ps), six
-  on the index input and three further on, which the hold repair placed for
-  the flip-flops that the same nets feed. The worst path between flip-flops
-  had +287.1 ps.
 - The synthesis of ``lsu_wr``
   was stopped after 27 minutes in an earlier run, still in its coarse
   optimization, so it has no count with the store interleave yet.

@@ -196,7 +196,7 @@ of the three shared write ports across the lane's owner select).
 | `lsu_chk` | 34,105 (16 macros) | 47,955 | 44.9% | +298.2 / +103.6 | +1,168.7 / +23.4 | 0 | pass | unchanged |
 | `sb` | 29,381 | 30,803 | 41.6% | +754.9 / +69.1 | +1,670.3 / +34.9 | 0 | pass | unchanged |
 | `lsu_rd_req` | 32,114 | 44,141 | 27.5% | +121.1 / +102.7 | +867.6 / +19.0 | 0 | pass | unchanged |
-| `lsu_rd_row` | 32,620 | not finished | 18% | | | | detailed routing stopped in its first pass when free memory ran low, +0.3 ps setup slack at WC after global routing | unchanged |
+| `lsu_rd_row` | 32,620 | 44,812 | 21.9% | +12.9 / +79.4 | +821.8 / +36.0 | 0 | pass | unchanged |
 | `lsu_rd_pick` | 12,717 | not finished | 40% | | | | global routing congested, a run at 30% not started | |
 | `perm_mwr`, `seq`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp`, `lsu_wr` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out | |
 
