@@ -423,12 +423,13 @@ module ev_issue_bfm
       wait_response(number);
   endtask
 
-  // Offer an instruction behind a trap: withdrawn in the cycle after the trap is taken
+  // Offer an instruction behind a trap: withdrawn in the cycle after the trap is taken. With
+  // no_gap it is offered in the cycle after the last acceptance.
   task automatic offer_until_trap(input logic [31:0] insn, input logic [63:0] rs1,
                                   input logic [63:0] rs2, output bit was_accepted);
     int taken_at_offer = traps_taken;
     int waited = 0;
-    @(negedge clk_i);
+    if (!no_gap || clk_i !== 1'b0) @(negedge clk_i);
     issue_valid = 1;
     issue_insn = insn;
     issue_rs1 = rs1;

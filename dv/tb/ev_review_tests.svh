@@ -1,4 +1,5 @@
-// Review cases: reduction windows, indexed accesses, compare mask credits, pending values
+// Review cases: reduction windows, indexed accesses, compare mask credits, pending values, and
+// traps and flags behind long divides
 
   // Responses as they leave the port, while a test logs them
   typedef struct {
@@ -559,4 +560,190 @@
     end
     u_issue.mode = MODE_STEP;
     skip_unknown_stop("random review");
+  endtask
+
+  // The answer of the illegal instruction the trap was taken for
+  function automatic void expect_illegal(string where, logic [31:0] insn);
+    resp_t r = u_issue.last_resp;
+    if (r.kind != RESP_ILLEGAL || r.cause != 4'd2 || r.tval != 64'(insn))
+      tb_error($sformatf("%s: expected ILLEGAL cause=2 tval=0x%0h, seen %s", where, insn,
+                         resp_str(r)));
+  endfunction
+
+  // A vsetvli offered from the cycle after an illegal instruction is accepted until the trap is
+  // taken. The handler must then read the vtype, vl and vstart of the illegal instruction. The
+  // last round sets vstart 5 first, because a vsetvli let in would clear it.
+  task automatic test_rev_vset_illegal();
+    int delays[4] = '{0, 6, 20, 3};
+    int ready_pcts[4] = '{100, 100, 100, 30};
+    init_registers();
+    bus_quiet();
+    for (int round = 0; round < 4; round++) begin
+      logic [31:0] illegal = enc_fma_vv(OP_FMACC, 0, 4, 5, 0);
+      int start = (round == 3) ? 5 : 0;
+      bit accepted;
+      longint accept_cycle;
+      logic [63:0] vtype_read;
+      logic [63:0] vl_read;
+      logic [63:0] vstart_read;
+      string where = $sformatf("round %0d, trap delay up to %0d, response ready %0d%%", round,
+                               delays[round], ready_pcts[round]);
+      u_issue.mode = MODE_B2B;
+      u_issue.trap_delay_max = delays[round];
+      u_issue.resp_ready_pct = ready_pcts[round];
+      vsetvli(64, 0, 8, 0, 0);
+      if (start != 0) csr_write_vstart(start);
+
+      // the vsetvli goes on the port in the cycle after the illegal instruction is taken
+      u_issue.no_gap = 1;
+      u_issue.issue(illegal);
+      accept_cycle = u_issue.last_accept_cycle;
+      u_issue.offer_until_trap(enc_vsetvli(X_RD, X_AVL, vtypei(32, 2, 0, 0)), 64'd17, 0,
+                               accepted);
+      u_issue.no_gap = 0;
+      if (accepted) tb_error($sformatf("%s: the vsetvli was accepted before the trap", where));
+      expect_illegal(where, illegal);
+      tb_info($sformatf("%s: vsetvli offered until the trap, %0d cycles after the illegal instruction was accepted",
+                        where, longint'(cycle) - accept_cycle));
+
+      // e64, m1, tu, mu
+      u_issue.resp_ready_pct = 100;
+      csr_read(CSR_VTYPE, vtype_read);
+      csr_read(CSR_VL, vl_read);
+      csr_read(CSR_VSTART, vstart_read);
+      if (vtype_read != 64'h18 || vl_read != 64'd8 || vstart_read != 64'(start))
+        tb_error($sformatf("%s: vtype 0x%0h, vl %0d, vstart %0d read after the trap, expected 0x18, 8, %0d",
+                           where, vtype_read, vl_read, vstart_read, start));
+    end
+    u_issue.trap_delay_max = 2;
+    u_issue.mode = MODE_STEP;
+  endtask
+
+  // An illegal instruction right behind a vfdiv at LMUL 8, and a vadd that rewrites the divide's
+  // vs2 offered from the next cycle until the trap. The vadd must stay out, and once the divide
+  // has finished only its destination group may have changed.
+  task automatic test_rev_illegal_divide();
+    int delays[3] = '{0, 8, 40};
+    init_registers();
+    bus_quiet();
+    vsetvli(64, 3, -1);
+    for (int round = 0; round < 3; round++) begin
+      logic [31:0] illegal = enc_fma_vv(OP_FMACC, 9, 16, 24, 1);
+      logic [31:0] younger = enc_op("vadd", "vi", 16, 1, 24);
+      logic [63:0] dividends[$];
+      logic [63:0] divisors[$];
+      byte unsigned original[32][VLENB];
+      bit known[32][VLENB];
+      bit accepted;
+      longint accept_cycle;
+      int mismatches = 0;
+      string where = $sformatf("round %0d, trap delay up to %0d", round, delays[round]);
+
+      // normal operands and divisors that are not powers of two, so every word iterates
+      for (int i = 0; i < 64; i++) begin
+        dividends.push_back($realtobits(real'(i + 2) * (1.25 + real'(round))));
+        divisors.push_back($realtobits(3.0 + 2.0 * real'(i % 5)));
+      end
+      u_issue.mode = MODE_STEP;
+      set_group(16, 8, 64, dividends);
+      set_group(24, 8, 64, divisors);
+      wait_drained();
+      original = ev_ref_model_pkg::vrf;
+      known = ev_ref_model_pkg::vrf_known;
+
+      u_issue.mode = MODE_B2B;
+      u_issue.trap_delay_max = delays[round];
+      op_vv("vfdiv", 8, 16, 24);
+      u_issue.no_gap = 1;
+      u_issue.issue(illegal);
+      accept_cycle = u_issue.last_accept_cycle;
+      u_issue.offer_until_trap(younger, 0, 0, accepted);
+      u_issue.no_gap = 0;
+      if (accepted) tb_error($sformatf("%s: the vadd was accepted before the trap", where));
+      if (drained)
+        tb_error($sformatf("%s: the vfdiv had finished by the trap, the case is not reached",
+                           where));
+      expect_illegal(where, illegal);
+      tb_info($sformatf("%s: vadd offered until the trap, %0d cycles after the illegal instruction was accepted",
+                        where, longint'(cycle) - accept_cycle));
+
+      // the dump is compared with the model, and every register outside v8-v15 with its
+      // contents before the divide
+      u_issue.mode = MODE_STEP;
+      wait_drained();
+      dump_and_check(where);
+      for (int r = 0; r < 32; r++) begin
+        if (r >= 8 && r < 16) continue;
+        for (int b = 0; b < VLENB; b++) begin
+          byte unsigned seen = bus_read(PA_DUMP + 64'(r * VLENB + b));
+          if (known[r][b] && seen != original[r][b]) begin
+            if (mismatches < 4)
+              tb_error($sformatf("%s: v%0d byte %0d changed from 0x%02h to 0x%02h", where, r, b,
+                                 original[r][b], seen));
+            mismatches++;
+          end
+        end
+      end
+      if (mismatches > 4)
+        tb_error($sformatf("%s: %0d bytes outside v8-v15 changed", where, mismatches));
+    end
+    u_issue.trap_delay_max = 2;
+  endtask
+
+  // Flag updates as they arrive, while a test logs them
+  longint rev_flag_cycle = -1;
+  logic [4:0] rev_flag_bits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && fflags_valid && fflags != 0) begin
+      rev_flag_cycle = longint'(cycle);
+      rev_flag_bits = fflags;
+    end
+  end
+
+  // A vfdiv at LMUL 8 divides 1.0 by +0 in one element and every other quotient is exact, so it
+  // raises DZ alone. The core waits for drained_o, reads the flags and clears them, and sends a
+  // vfdiv that raises nothing (x / x). DZ must have arrived by drained_o and nothing after the
+  // clear.
+  task automatic test_rev_flags_divide();
+    int zero_elements[2] = '{63, 0};
+    init_registers();
+    bus_quiet();
+    vsetvli(64, 3, -1);
+    for (int round = 0; round < 2; round++) begin
+      int zero = zero_elements[round];
+      logic [63:0] dividends[$];
+      logic [63:0] divisors[$];
+      string where = $sformatf("1.0 / +0 in element %0d", zero);
+      for (int i = 0; i < 64; i++) begin
+        dividends.push_back((i == zero) ? $realtobits(1.0) : $realtobits(3.0 * real'(i + 1)));
+        divisors.push_back((i == zero) ? 64'h0 : $realtobits(3.0));
+      end
+      u_issue.mode = MODE_STEP;
+      set_group(16, 8, 64, dividends);
+      set_group(24, 8, 64, divisors);
+      clear_flags_after_drained();
+
+      u_issue.mode = MODE_B2B;
+      op_vv("vfdiv", 8, 16, 24);
+      rev_flag_cycle = -1;
+      wait_drained();
+      check_flags({where, ", before the clear"});
+      if (u_issue.fflags_seen != 5'b01000)
+        tb_error($sformatf("%s: fflags 0x%02h by drained, expected DZ alone (0x08)", where,
+                           u_issue.fflags_seen));
+      tb_info($sformatf("%s: last flag update 0x%02h in cycle %0d, drained seen in cycle %0d",
+                        where, rev_flag_bits, rev_flag_cycle, cycle));
+
+      clear_flags_after_drained();
+      rev_flag_cycle = -1;
+      op_vv("vfdiv", 8, 16, 16);
+      wait_drained();
+      check_flags({where, ", after the clear"});
+      if (u_issue.fflags_seen != 0 || rev_flag_cycle >= 0)
+        tb_error($sformatf("%s: fflags 0x%02h after the clear, the last update 0x%02h in cycle %0d",
+                           where, u_issue.fflags_seen, rev_flag_bits, rev_flag_cycle));
+      dump_and_check(where);
+    end
+    u_issue.mode = MODE_STEP;
   endtask
