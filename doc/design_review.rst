@@ -110,16 +110,18 @@ documents, added R117 and R118.
      - critical
      - Entry closes behind an unanswered memory instruction and after an
        illegal instruction. Nothing is ever discarded.
-     - ``trap_holdoff`` (a vset\* is offered only behind a faulting load,
-       ``csrw vstart`` behind a faulting load and behind an illegal
-       instruction)
+     - ``trap_holdoff`` (a vset\* behind a faulting load, ``csrw vstart``
+       behind a faulting load and behind an illegal instruction),
+       ``rev_vset_illegal`` (a vset\* offered behind an illegal instruction
+       from the cycle after its acceptance)
    * - R3
      - An illegal instruction behind a long instruction did not stop younger
        instructions from writing registers.
      - critical
      - As R2.
-     - ``illegal_behind_long`` (the long instructions in front are FMAs at
-       LMUL 8, not a ``vfdiv``)
+     - ``illegal_behind_long`` (FMAs at LMUL 8 in front),
+       ``rev_illegal_divide`` (a ``vfdiv`` at LMUL 8 in front, and only its
+       destination group changes)
    * - R4
      - vstart was cleared at completion, so an instruction entering behind a
        resumed load recorded the load's vstart and skipped elements.
@@ -147,8 +149,8 @@ documents, added R117 and R118.
      - major
      - The core waits for ``drained_o`` before it reads or writes fflags,
        fcsr, vxsat or vcsr.
-     - ``flags`` (the long instructions raise OF in FMAs at LMUL 8, not DZ in
-       a ``vfdiv``)
+     - ``flags`` (OF from FMAs at LMUL 8), ``rev_flags_divide`` (DZ from a
+       ``vfdiv`` at LMUL 8)
    * - R8
      - A reset of the VPU alone left AXI bursts half done.
      - major

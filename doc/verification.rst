@@ -105,7 +105,9 @@ cycles after a fault or illegal response. An instruction offered behind a trap i
 withdrawn at random and offered again after the trap. Any instruction accepted
 between a fault or illegal acceptance and the trap pulse is an error. With the
 ``no_gap`` switch the next instruction is offered in the cycle after an
-acceptance, so two instructions can be accepted in consecutive cycles. The
+acceptance, so two instructions can be accepted in consecutive cycles, and an
+instruction offered until a trap goes on the port in the cycle after the
+acceptance of the instruction that traps. The
 model executes an instruction in the cycle the port accepts it, so its state is
 always the architectural state behind the last accepted instruction.
 
@@ -782,6 +784,26 @@ rev_pending_value       ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` and ``vfirst.m`` 
                         younger response, the load's no-fault answer included, leaves
                         after the value; the same with response backpressure, where
                         only the order and values are checked
+rev_vset_illegal        ``vsetvli`` at e64, m1 and vl 8, then the illegal
+                        ``vfmacc.vv v0, v4, v5, v0.t`` with a ``vsetvli`` at e32
+                        and m4 offered from the next cycle until the trap pulse,
+                        in four rounds with other trap delays, the last with
+                        response backpressure and vstart 5; the ``vsetvli`` must
+                        stay out, and vtype, vl and vstart must read 0x18, 8 and
+                        the vstart of the illegal instruction
+rev_illegal_divide      ``vfdiv.vv v8, v16, v24`` at SEW 64 and LMUL 8 on normal
+                        operands, the illegal ``vfmacc.vv v9, v16, v24`` in the
+                        next cycle and ``vadd.vi v16, v24, 1`` offered from the
+                        cycle after until the trap pulse, in three rounds with
+                        other trap delays; the ``vadd`` must stay out, the divide
+                        must still be running at the trap, and once drained every
+                        register outside v8-v15 must hold its value from before the
+                        divide
+rev_flags_divide        ``vfdiv.vv v8, v16, v24`` at SEW 64 and LMUL 8 with exact
+                        quotients except 1.0 / +0 in element 63 or 0: DZ alone
+                        must have arrived by ``drained_o``; the flags are then
+                        cleared, a ``vfdiv.vv v8, v16, v16`` that raises nothing
+                        follows, and no flag update may arrive after the clear
 random_review_*         random streams (back-to-back and memory-wait, 400
                         instructions) of reductions, divides, indexed and segment
                         accesses, compares and FMAs with unit-stride and strided
@@ -1125,6 +1147,17 @@ seeds of both test lists. ``dep_trap`` faults in all twelve rounds at seed 158
 and in eleven at seed 547, where the masked store of round 9 has every
 element on the read-only page masked off.
 
+``rev_vset_illegal``, ``rev_illegal_divide`` and ``rev_flags_divide`` pass
+when their lines of ``make test-top`` are run alone (seeds 78 to 80, 0.2, 2.6
+and 3.9 s of CPU). They offer the younger instruction from the cycle after the
+illegal instruction is accepted. The trap comes 5 to 14 cycles after that
+acceptance for the ``vsetvli`` and 5 to 84 cycles after it for the ``vadd``,
+while the ``vfdiv`` is still running, and neither is accepted before it. The
+DZ update of the ``vfdiv`` arrives in the cycle before the testbench sees
+``drained_o`` high, in both rounds. No planted fault that lets an instruction
+in behind an illegal one or moves a flag update past ``drained_o`` has been
+run against these tests.
+
 Some checks run in every test: the response order and contents, the trap
 window, valid and ready low in reset, ``mem_busy_o`` high while AXI writes are
 outstanding, ``drained_o`` low while any AXI transfer is outstanding, and the
@@ -1224,11 +1257,14 @@ test rows                           cover points
 ``fma_*``, ``fma_widen``            ``cg_insn`` FP classes x SEW x LMUL, ``cg_fp``
 ``rdn_cancel``                      ``cg_plan.fma_rdn``, ``cg_fp.cp_frm``
 ``random_*``, ``trap_holdoff``,     ``cg_resp.x_kind_mode``
-``illegal_behind_long``
+``illegal_behind_long``,
+``rev_vset_illegal``,
+``rev_illegal_divide``
 ``resume_vstart``                   ``cg_plan.resume_mask_undisturbed``,
                                     ``cg_insn.x_class_vstart``
 ``flags``, ``red_flags``,           ``cg_plan.flag_*``
-``fp_compare_snan``
+``fp_compare_snan``,
+``rev_flags_divide``
 ``mem_faults``, ``idx_faults``,     ``cg_resp.x_cause_elem``, ``cg_plan.idx_fault_later``,
 ``seg_access``                      ``cg_plan.seg_fault_later``
 ``ff``, ``seg_ff``                  ``cg_plan.ff_fault_first``, ``cg_plan.ff_trim``,

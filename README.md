@@ -317,13 +317,8 @@ names tests that fail and do not fail CI, and holds none.
   whole-group rate, so a younger writer of that source waits until they retire.
 - **Reference model.** It cannot predict results that rest on bytes an unordered
   indexed store left open, so every random stream skips such draws and counts them.
-- **Design review tests in part.** Three tests cover their rows of the design
-  review (R2, R3 and R7) only in part. `trap_holdoff` offers a vset\* behind a
-  faulting load but not behind an illegal instruction, `illegal_behind_long`
-  puts FMAs at LMUL 8 in front of the illegal instruction instead of a
-  `vfdiv`, and `flags` clears fflags behind an FMA that raises OF, not behind a
-  `vfdiv` that raises DZ. No run gives the gather figure for a 1 MiB table
-  (R11).
+- **Design review tests in part.** No run gives the gather figure for a 1 MiB
+  table (R11).
 - **slang on unit testbenches.** No make target runs slang on a testbench.
   slang stops on the testbenches of ev_cmt and the page checker (names used
   before their declaration), ev_seq (assignment patterns without a type, and a
