@@ -74,11 +74,11 @@ these:
   −309.4 ps, after two rounds of fixes. The layouts of the blocks therefore do
   not show that the whole chip closes at 2.5 ns. The ports are in the README
   (Synthesis and layout).
-* ``make pnr`` has laid out seventeen blocks within the 40,000-cell limit,
-  five of them on RTL that has changed since. ``lsu_rd_pick`` has not passed,
-  ``lsu_rd_row`` has not finished its detailed routing, ``lsu_wr``, the other
-  blocks and the parents have not been laid out, and the top level is not
-  laid out.
+* ``make pnr`` has laid out eighteen blocks within the 40,000-cell limit,
+  five of them on RTL that has changed since. ``lsu_wr`` is over the limit
+  after synthesis (112,309 cells) and has not been split, ``lsu_rd_pick`` has
+  not passed, the other blocks and the parents have not been laid out, and
+  the top level is not laid out.
 * ``make netlist-sim`` and ``make netlist-xreset`` have no result on the whole
   netlist, which needs more memory than the machine has. On unit netlists the
   reset check passes on every unit and the netlist simulation has passed on

@@ -3739,9 +3739,13 @@ The other blocks have not passed:
 - ``perm_cmp`` was started once in an earlier run and stopped 10 minutes later,
   still in the technology mapping of its synthesis, when the memory that the
   machine had free fell under 3 GB. It has no cell count yet.
-- The synthesis of ``lsu_wr``
-  was stopped after 27 minutes in an earlier run, still in its coarse
-  optimization, so it has no count with the store interleave yet.
+- ``lsu_wr`` went through the synthesis step of ``make pnr-lsu_wr`` on this
+  version in 37 minutes at up to 6.0 GB and came out at 112,309 cells, 12,437
+  of them flip-flops, with 3 fakeregfile macros. That is nearly three times
+  the limit, so the write pipe must be laid out as its children, like the read
+  pipe. The run was stopped in its floorplan. An earlier start of the same
+  synthesis was stopped by low free memory beside the detailed routing of
+  ``lsu_rd_row``.
   ``perm_plan``, ``perm_pass`` and ``red_fsum`` were synthesized only, in an
   earlier run. These counts come from the synthesis step of
   ``make pnr-<block>``. Before the read pipe was split into its stages, the
@@ -3752,7 +3756,7 @@ The other blocks have not passed:
   chose each output byte among 32 positions came to 31,609 cells in
   ``lsu_rd_pick``, and the present one, which takes each output byte straight
   from its source bytes, to 12,717.
-- ``perm_mwr`` and ``lsu_wr`` have not been laid out, and ``perm_plan``,
+- ``perm_mwr`` has not been laid out, and ``perm_plan``,
   ``perm_pass`` and ``red_fsum`` have not gone past their synthesis. ``make
   synth`` (before placement, about 7% below the flow's own count on
   ``ev_cmt``) counts 30,537 cells for ``ev_lsu_wr`` before the store

@@ -198,9 +198,10 @@ of the three shared write ports across the lane's owner select).
 | `lsu_rd_req` | 32,114 | 44,141 | 27.5% | +121.1 / +102.7 | +867.6 / +19.0 | 0 | pass | unchanged |
 | `lsu_rd_row` | 32,620 | 44,812 | 21.9% | +12.9 / +79.4 | +821.8 / +36.0 | 0 | pass | unchanged |
 | `lsu_rd_pick` | 12,717 | not finished | 40% | | | | global routing congested, a run at 30% not started | |
-| `perm_mwr`, `seq`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp`, `lsu_wr` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out | |
+| `lsu_wr` | 112,309 (3 macros) | | | | | | over the 40,000-cell limit after synthesis, so it must be laid out as its children | |
+| `perm_mwr`, `seq`, `red_fsum`, `perm_plan`, `perm_pass`, `perm_cmp` and the parents `vrf`, `lane`, `perm`, `red`, `lsu` | | | | | | | not laid out | |
 
-`lsu_chk`, `sb` and `lsu_rd_req` ran on this version. A block placed in its parent ties the power rails of its RAM macros to its own grid (`syn/pnr/block_pdn.tcl`); its first run left them unconnected and failed the final power check. `vrf_bank` and `seq_iq` ran on the previous version's tree before its port changes, the others on earlier commits. Of the blocks not yet laid out to the end, `lsu_wr`, `lsu_rd_row` and the `lsu` parent changed in this version. Blocks whose ports now have a delay pair (`cmt`, `lsu_rd_asm` and the LSU, perm, red and lane parents) keep the figures of the default delays until they are laid out again.
+`lsu_chk`, `sb`, `lsu_rd_req` and `lsu_rd_row` ran on this version, and `lsu_wr` went through the flow's synthesis only. A block placed in its parent ties the power rails of its RAM macros to its own grid (`syn/pnr/block_pdn.tcl`); its first run left them unconnected and failed the final power check. `vrf_bank` and `seq_iq` ran on the previous version's tree before its port changes, the others on earlier commits. Of the blocks not yet laid out, `lsu_wr` and the `lsu` parent changed in this version. Blocks whose ports now have a delay pair (`cmt`, `lsu_rd_asm` and the LSU, perm, red and lane parents) keep the figures of the default delays until they are laid out again.
 
 ## Building and testing
 
@@ -265,13 +266,13 @@ names tests that fail and do not fail CI, and holds none.
   and the LSU's load write row against its delay pair (−20.1 ps).
   ev_seq alone also fails its own issue port and `sb.alloc_valid` (`make
   synth-seq`, 9 ports).
-- **Layout.** Seventeen blocks pass `make pnr`, five on RTL changed since.
-  `lsu_rd_pick` has not passed, `lsu_rd_row` (changed in this version) has
-  not finished its detailed routing, and `lsu_wr` (changed in this version),
-  the other blocks, the parents and the top level have not been laid out, so
-  clock skew between blocks is not counted. After global routing `lsu_rd_row`
-  had +0.3 ps of setup slack at WC, on a path from its emit queue's head index
-  through the segment buffer's group match to `emit.ready`.
+- **Layout.** Eighteen blocks pass `make pnr`, five on RTL changed since.
+  `lsu_wr` (changed in this version) has 112,309 cells after the flow's
+  synthesis, nearly three times the 40,000-cell limit, and has no split into
+  children yet. `lsu_rd_pick` has not passed, and the other blocks, the
+  parents and the top level have not been laid out, so clock skew between
+  blocks is not counted. The `lsu` parent can only be laid out once all six
+  of its children, `lsu_wr` among them, have been laid out in the same tree.
   At WC the flow's metrics gave `lsu_rd_pick` +344.0 ps setup and +153.5 ps
   hold after clock tree synthesis.
   `v0_bcast` meets hold only with 806 hold buffers, because one minimum input
