@@ -1066,9 +1066,8 @@ next case, which starts only after the unit has drained, begins a median of
 467 cycles after the first of them. So the writers reach the design while the
 store is still moving its data on the slow W channel. In the first case the
 ``vadd.vi`` of v17 is accepted 72 cycles after ``vssseg2e8.v v16``, and the
-next case begins 631 cycles after the store. No planted fault that lets a
-writer overtake a store has been run against these tests, so they have not
-yet been shown to catch one.
+next case begins 631 cycles after the store. A planted fault that lets a
+writer overtake a segment store fails both tests (see Planted faults).
 
 ``owner_bubble`` measures the cycle that the registered write owners cost
 where a shared port writes a bank that another port owned last, on a quiet bus
@@ -1924,6 +1923,65 @@ arbiter. Every unit part passed, and only the pass across units failed, with
 17 loops through ev_seq and the lanes. That copy was run before the nets of
 ``ev_top`` had a part of their own, with the same pass across units.
 
+Two one-line faults were run against the top-level tests of masked accesses and
+store order. They are deliberate test bugs. Each was applied by a text
+substitution that had to match exactly once, in its own copy of the tree at
+commit 9612082, never in the design. In the v0 fault, ``assign v0_ok_o =
+free_now & free_d1_q & free_d2_q & free_d3_q;`` lost ``& free_d3_q``, so the
+LSU uses its v0 copy after three free cycles of the v0 limit instead of four.
+In the segment-store fault, ``assign commit_valid_o = rr_hs && !rr_instr.seg;``
+became ``assign commit_valid_o = rr_hs;``, so segment stores report their reads
+at the request. The testbench of each copy was built with ``make
+dvtop-build`` (``DVTOP_JOBS=2``, 15.5 and 15.7 minutes, at most 4.7 GB in one
+process). On each build we ran 30 lines with their own commands and the cycle
+watchdog as the only limit: every line of ``mask_fma_v0``,
+``mask_noaccess_random``, ``seg_store_war`` and ``random_store_war`` in
+``dv/tests/top.list`` and the 20 ``random_store_war`` lines of
+``dv/tests/top_long.list``. No build of the unchanged commit was made. The 30
+lines pass on the v0 copy, whose ``ev_lsu_wr_rows`` is as designed.
+
+=================== ============================= ===== ===================================
+fault               file                          lines result
+=================== ============================= ===== ===================================
+v0 wait             ``rtl/lsu/ev_lsu_v0.sv``      30    survives, every line passes
+segment-store reads ``rtl/lsu/ev_lsu_wr_rows.sv`` 30    killed by every line, first by
+                                                        ``a_prog_live_monotonic`` of
+                                                        ``ev_sb_chk``
+=================== ============================= ===== ===================================
+
+The segment-store fault stops each line at its first segment store, the mask
+tests included, within 6 s. That assertion needs no younger writer, so we ran
+``seg_store_war`` (seed 98) and ``random_store_war`` (seeds 181 to 183) on the
+same build twice more. With ``+verilator+error+limit+100000``,
+``a_no_younger_write`` of ``ev_top_war_chk`` fails in all four as well. With
+``+RTL_ASSERT_OFF`` all four fail on the testbench's own check, first on a W
+byte that no store writes. The 20 seeds of ``dv/tests/top_long.list`` were not
+run in these two ways.
+
+The v0 fault survives. We compared the ``+VERBOSE`` logs of the three
+``mask_fma_v0`` lines on its build with those of the segment-store build run
+with ``+RTL_ASSERT_OFF``, whose ``ev_lsu_v0`` is unchanged. The fault moved the
+first transfer of 50 of the 216 cases one cycle earlier and changed nothing
+else, and every result stayed right. The fault can change an outcome only when
+the access reads its v0 copy while a v0 row that decides one of its pages is
+still on its way. In this test the FMA's last v0 row decides a page only for
+the accesses at SEW 8, LMUL 8 and vl 512. In ``mask_fma_v0`` the FMA's sources
+are ready, and the moved first transfers came 25 to 84 cycles after the FMA was
+accepted, so we expect every row to have landed before the access read the
+copy. ``mask_noaccess_random`` writes v0 in the same way and was not compared.
+The following case would catch the fault. It was not written or run.
+
+* Program: at SEW 64 and LMUL 1, ``vle64.v v8`` on a bus with 40 cycles of
+  latency, then ``vfmacc.vv v0, v16, v8`` with v16 of 1.0 and v8 chosen so that
+  the new v0 clears bits 256 to 511 that the old one had set, then ``vsetvli``
+  to SEW 8, LMUL 8 and vl 512, and ``vse8.v v24, (a0), v0.t`` with a0 256 bytes
+  below a page boundary. The FMA waits for the load, so the store is already
+  waiting for v0 when the FMA's last row is written.
+* Expected: no AW or W on the second page, which only inactive elements touch,
+  and the first page written under bits 0 to 255 of the new v0.
+* Seen with the fault (predicted): the store reads its copy one cycle before
+  the last row arrives and writes the second page under the old bits.
+
 Stage times
 ~~~~~~~~~~~
 
@@ -2715,6 +2773,8 @@ at its bank within five cycles of its request) and on the top-level checkers
 ``ev_sb_chk``, ``ev_top_raw_chk`` and ``ev_top_war_chk``. ``mask_fma_v0``
 puts FMA writers of v0 right in front of masked memory accesses, which is the
 case where the LSU's v0 copy has no cycle to spare (design review R118).
+The test still passes with a planted fault that takes that cycle away (see
+Planted faults).
 Younger writers right behind strided segment stores (R117) are the cases of
 ``seg_store_war`` and ``random_store_war``.
 

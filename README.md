@@ -317,5 +317,11 @@ names tests that fail and do not fail CI, and holds none.
   whole-group rate, so a younger writer of that source waits until they retire.
 - **Reference model.** It cannot predict results that rest on bytes an unordered
   indexed store left open, so every random stream skips such draws and counts them.
+- **v0 wait of masked accesses.** `mask_fma_v0` and `mask_noaccess_random`
+  still pass when the LSU uses its v0 copy after three free cycles of the v0
+  limit instead of four (a planted fault in `ev_lsu_v0`). Their FMA writers of
+  v0 have ready sources, so the rows have most likely landed before the access
+  reads the copy. No test yet chains such a writer behind a slow producer. The
+  verification plan (Planted faults) gives the case.
 - **Mutant M042** survives and is waived as equivalent, proved by a miter in ABC
   and a bounded run because eqy cannot match its registers (`doc/mutants.rst`).
