@@ -83,10 +83,10 @@ these:
   netlist, which needs more memory than the machine has. On unit netlists the
   reset check passes on every unit and the netlist simulation has passed on
   ev_cmt and ev_cvt only.
-* CI with coverage took 47.8 minutes on eight cores beside two layouts
-  (26.7 minutes alone for the previous version), against the half hour aimed
-  at, and has not been run on two cores, where its 13,399 s of CPU alone take
-  112 minutes against the 90 of the target.
+* CI with coverage took 35.9 minutes on eight cores beside ``make
+  synth-lsu`` (25.8 minutes for the previous version), against the half hour
+  aimed at, and has not been run on two cores, where its 12,968 s of CPU alone
+  take 108 minutes against the 90 of the target.
 
 The other known issues are limits of rate or area that the specification
 allows, not faults of data or progress: the gather rate's margin,

@@ -1416,9 +1416,9 @@ Whole run
 ^^^^^^^^^
 
 ``make ci`` runs the coverage report at the end of every run, on the data of
-its own tests. The figures below come from the last ``.ci/run`` (eight cores, 226 runs
-with a data file each, 47 min 50 s and 13,399 s of CPU for the whole CI run,
-beside two layouts), whose coverage report passed (``make ci``, coverage
+its own tests. The figures below come from the last ``.ci/run`` (eight cores, 229 runs
+with a data file each, 35 min 55 s and 12,968 s of CPU for the whole CI run,
+beside ``make synth-lsu``), whose coverage report passed (``make ci``, coverage
 report). Every test-plan cover bin was hit or is listed as unreachable. An
 excluded line inside a hit block fails the report.
 
@@ -1905,11 +1905,12 @@ The unit-alone checks of this version pass on ``ev_sb`` (``make synth-sb``),
 ``ev_cmt``, ``ev_perm``, ``ev_red`` and the lane (``make synth-lane``, with the
 shared write pairs). ``make synth-seq`` fails 9 ports: the VPU's issue port,
 which the core side times, ``resp.ready`` and ``resp.spare`` into
-``issue_ready_o``, ``sb.alloc_valid`` (555.6 ps) and ``uop.ready``. ``make synth-lsu`` (240,705
-cells, +734.5 ps, 30.5 min, 4.9 GB) fails 3 ports: ``chk.ready`` and
-``mmu.flush_req`` (−161.0 ps each, the flush path) and ``axi_wr.b_ready``
-(−60.0 ps). Both of its delay pairs hold: the answer leaves at 141.7 ps
-against 250, and ``chk.instr`` is required at 1,234.5 ps against 1,000. Registering
+``issue_ready_o``, ``sb.alloc_valid`` (555.6 ps) and ``uop.ready``. ``make synth-lsu`` on this version
+(247,897 cells, +631.2 ps, 49 min, 5.0 GB) fails 2 ports: ``chk.ready`` and
+``mmu.flush_req`` (−157.7 ps each, the flush path). Its delay pairs hold.
+On the previous version (240,705 cells) ``axi_wr.b_ready`` failed as well, by
+60.0 ps, and the answer left at 141.7 ps against 250 and ``chk.instr`` was
+required at 1,234.5 ps against 1,000. Registering
 ``resp.ready`` would cost a response-queue place or the entry rate of one
 instruction per cycle, and registering the issue inputs would make the
 scalar answer four cycles. The cost of the second round in rates is in the
@@ -2491,8 +2492,8 @@ four jobs on a loaded machine (2,457 s to build and 1,349 s for
 jobs and a quieter machine would shorten it, but by how much was not measured.
 The instrumented ev_red unit build (57 minutes before it was stopped, in
 ``make coverage``) runs in the second chain beside it. The last ``.ci/run`` with
-coverage took 47 min 50 s on eight cores beside the detailed routing of two
-layouts, and the CI run of the previous version 26 min 44 s alone.
+coverage took 35 min 55 s on eight cores beside ``make synth-lsu``, and the CI
+run of the previous version 25 min 47 s.
 
 The top-level tests are slow because the whole design simulates at about 250
 cycles per second. ``trace_int_fixed_full`` runs 130,283 cycles for 1,137
@@ -2978,6 +2979,12 @@ the lane's tag type and a fifth of the period outside each port.
      - +680.6
      - from the engine's body flag to the value register
      - ``make synth-perm``
+   * - ev_lsu, this version
+     - 247,897 (21 fakeregfile macros)
+     - not counted
+     - +631.2
+     - from the page checker's instruction input (``chk.instr``) into its first step's range register (``s1_lo``)
+     - ``make synth-lsu``
    * - ev_lsu, with the store interleave
      - 257,794 (21 fakeregfile macros)
      - 28,200

@@ -123,7 +123,7 @@ figures use the memory model at 40-cycle latency and no backpressure.
 | scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 | the same with a second port counted from its read reports, as ev_sb counts the FMA, against the rows actually written | proved | proved by 6-step induction, an early release reached at step 8 | `make formal` (`sb_fixed_induction`, `sb_fixed_cover`) |
 | mutants | 30 rows drawn, every survivor killed or proved equivalent, at most two waived | 40 rows, 39 killed, M042 waived as equivalent (M019 left the table with its line, M002 moved to the new entry ready) | `make mutants-ci` (the mutant stage of `make ci`) |
-| CI on eight cores, with coverage | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 47 min 50 s (13,399 s of CPU) beside two layouts; 172 checks passed and `make lint` failed on two unread checker registers, which pass since (below). The CI run of the previous version took 26 min 44 s alone | `.ci/run` |
+| CI on eight cores, with coverage | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 35 min 55 s (12,968 s of CPU) beside `make synth-lsu`, 176 checks passed. The CI run of the previous version took 25 min 47 s | `.ci/run` |
 | CI on two cores, empty `HOME` | under 90 minutes | not run with coverage; 84.9 minutes (8,202 s of CPU) on an earlier version without it | `taskset -c 0,1 bash .ci/run` |
 | whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | +642.3 ps, no failing endpoint | `make synth` |
 | port budgets of the units between blocks, 500 ps outside each port or a delay pair | no failing port | 21 ports fail (158 on the previous tree), worst −309.4 ps | `make synth` (`budget.rpt`) |
@@ -138,7 +138,7 @@ are in the verification plan (`doc/verification.rst`, Synthesis and layout).
 |---|---|---|---|---|---|
 | whole design | the previous version (6ecfe6e), before the changes to the page checker, the address generators, the write pipe's read reports and ev_sb's FMA port | 1,572,777 (201,000 µm², 21 fakeregfile macros) | 148,999 listed by `syn/summary.py`, which leaves out the lanes' second register banks | +642.3 ps, from ev_perm's engine into its value register, no failing endpoint, 1 h 17 min, 6.0 GB | `make synth` |
 | one lane (lane 0) with its units | this version's lane, before the last ev_seq changes | 223,665 | not counted | +782.3 ps, unit-alone port check passes with the shared write pairs | `make synth-lane` |
-| ev_lsu | the previous version (6ecfe6e) | 240,705 (21 macros) | not counted | +734.5 ps, unit-alone port check fails 3 ports (`chk.ready` −161.0 ps, `mmu.flush_req` −161.0, `axi_wr.b_ready` −60.0), the delay pairs hold | `make synth-lsu` |
+| ev_lsu | this version | 247,897 (21 macros) | not counted | +631.2 ps, unit-alone port check fails 2 ports (`chk.ready` and `mmu.flush_req`, −157.7 ps each), the delay pairs hold, 49 min, 5.0 GB | `make synth-lsu` |
 | ev_sb (ev_sb_core) | this version | 89,896 | 4,451 | +888.7 ps, unit-alone port check passes, 4 min 28 s, 0.85 GB | `make synth-sb` |
 | ev_perm | this version | 194,132 | 19,785 | +717.6 ps, unit-alone port check passes | `make synth-perm` |
 | ev_red | this version | 71,644 | 5,348 | +909.8 ps, unit-alone port check passes | `make synth-red` |
@@ -282,15 +282,11 @@ names tests that fail and do not fail CI, and holds none.
   wiring between units left as RTL. The reset check passes on every unit, but
   only the netlists of ev_ialu, ev_cvt and ev_fma have the logic of the current
   RTL, and `make netlist-sim` has passed only on ev_cmt and ev_cvt.
-- **CI time.** With coverage on, the last `.ci/run` took 47.8 minutes on
-  eight cores beside two layouts, against the half hour aimed at, and 13,399 s
-  of CPU, which on two cores is at least 112 minutes against the 90 of the
-  target (not run on two cores). The CI run of the previous version, alone on
-  the machine, took 26 min 44 s. The last run failed only in `make lint`,
-  because the scoreboard's landing checker leaves the second report register
-  of its early port unread at the top level. The waiver is in
-  `rtl/lint_chk.vlt`, and `make lint-verilator-chk` passed on the fixed tree.
-  The whole `.ci/run` was not repeated.
+- **CI time.** With coverage on, the last `.ci/run` took 35.9 minutes on
+  eight cores beside `make synth-lsu`, against the half hour aimed at, and
+  12,968 s of CPU, which on two cores is at least 108 minutes against the 90
+  of the target (not run on two cores). The CI run of the previous version
+  took 25 min 47 s.
 - **Gather margin.** `gather` is only about 4% over its target (0.780 elements
   per cycle in `make test`). With 32 read slots, each held about 42 cycles, the
   ceiling is about 0.76 to 0.78 per cycle.
