@@ -555,6 +555,164 @@
                       mf_unpredicted));
   endtask
 
+  // A masked access that is already waiting for v0 when its FMA writer writes the last row,
+  // because the FMA's source comes from a slow load:
+  //   vle64.v v8, (a1); vfmacc.vv v0, v16, v8; <0 to 8 others>; vsetvli e8, m8, vl 512;
+  //   vle8.v or vse8.v v24, (a0), v0.t
+  // The FMA runs at SEW 64 and LMUL 1 with v16 = 1.0. a0 is 256 bytes below a page boundary,
+  // so bits 256 to 511 of v0, the FMA's second row, decide the upper page. The FMA clears
+  // them all where the old v0 had them set, and only inactive elements touch that page.
+
+  localparam int ML_PAGE = 24;
+  localparam int ML_SOURCE_PAGE = 30;
+  localparam int ML_MAX_GAP = 8;
+  int ml_latencies[3] = '{40, 16, 72};
+  int ml_rounds = 0;
+  int ml_waiting = 0;
+  int ml_first_min = 1_000_000;
+  int ml_first_max = -1_000_000;
+
+  function automatic longint unsigned ml_page_of(longint unsigned va);
+    return va_to_pa(va) & ~64'hFFF;
+  endfunction
+
+  task automatic ml_round(input int gap, input bit store, input int latency);
+    longint unsigned a0 = mp_va(ML_PAGE + 1) - 64'd256;
+    longint unsigned a1 = mp_va(ML_SOURCE_PAGE) + 64'h140;
+    longint unsigned source_page = ml_page_of(a1);
+    longint unsigned lower_page = ml_page_of(a0);
+    longint unsigned upper_page = ml_page_of(a0 + 64'd256);
+    mp_access_t a;
+    logic [63:0] old_values[$];
+    logic [63:0] control[$];
+    logic [63:0] one[$];
+    logic [511:0] new_bits;
+    logic [511:0] seen_new;
+    longint unsigned allowed[$];
+    longint source_ar = -1;
+    longint first_transfer = -1;
+    longint accepted;
+    string where;
+    int first;
+
+    a.form = MP_UNIT;
+    a.store = store;
+    a.ordered = 0;
+    a.nf = 1;
+    a.eew = 8;
+    a.sew = 8;
+    a.vd = 24;
+    a.vs2 = 0;
+    a.base = a0;
+    a.stride = 0;
+    where = $sformatf("mask_fma_v0_late, %s v24 at SEW 8 LMUL 8 vl 512 behind vfmacc.vv v0 with %0d between, latency %0d",
+                      store ? "vse8.v" : "vle8.v", gap, latency);
+
+    // Old and new v0 element by element. Elements 4 to 7 are cleared, element 0 is kept or
+    // set, and elements 1 to 3 are kept, cleared or set, so the lower page stays active.
+    for (int j = 0; j < 8; j++) begin
+      logic [63:0] o = fp_plain(rnd64(), 64);
+      logic [63:0] n = fp_plain(rnd64(), 64);
+      int pick = (j >= 4) ? 1 : (j == 0) ? 2 * rnd_range(0, 1) : rnd_range(0, 2);
+      if (o == 0) o = fp_one(64);
+      if (n == 0) n = fp_one(64);
+      case (pick)
+        0: n = o;
+        1: n = 0;
+        default: o = 0;
+      endcase
+      old_values.push_back(o);
+      if (pick == 0) control.push_back(64'd0);
+      else if (pick == 1) control.push_back(o ^ (64'd1 << 63));
+      else control.push_back(n);
+      new_bits[64*j+:64] = n;
+    end
+
+    // the old v0, the factor and the FMA's source in memory, then every page into the micro-TLB
+    u_issue.mode = MODE_STEP;
+    wait_drained();
+    u_axi.latency_min = latency;
+    u_axi.latency_max = latency;
+    vsetvli(64, 0, -1);
+    set_group(0, 1, 64, old_values);
+    one.push_back(fp_one(64));
+    set_group(16, 1, 64, one);
+    foreach (control[j]) preload_elem(a1 + 64'(8 * j), 8, control[j]);
+    vle(64, 4, a1);
+    vle(8, 4, mp_va(ML_PAGE));
+    vle(8, 4, mp_va(ML_PAGE + 1));
+    wait_drained();
+
+    port_log.delete();
+    port_log_on = 1;
+    u_issue.answer_log.delete();
+    u_issue.record_answers = 1;
+    u_issue.mode = MODE_B2B;
+    u_issue.no_gap = 1;
+    first = u_issue.accepted;
+    vle(64, 8, a1);
+    fma_vv(OP_FMACC, 0, 16, 8);
+    for (int k = 0; k < gap; k++) mf_independent(k + gap + int'(store), 64, 8);
+    vsetvli(8, 3, 512);
+    seen_new = mp_model_v0();
+    mp_active_pages(a, 0, 512, seen_new, allowed);
+    allowed.push_back(source_page);
+    u_issue.issue(mp_insn(a), a.base, 64'(a.stride));
+    u_issue.no_gap = 0;
+    wait_drained();
+    u_issue.record_answers = 0;
+    port_log_on = 0;
+    u_issue.mode = MODE_STEP;
+
+    if (seen_new != new_bits)
+      tb_error($sformatf("%s: the model's v0 after the FMA is 0x%0h, not the chosen 0x%0h", where,
+                         seen_new, new_bits));
+    check_port_pages(where, allowed);
+    compare_memory_now(where);
+    if (!store) mv_check_group(where, 24, 8);
+
+    // The access waited for v0 if it was accepted before the data of v8 were due. Its first
+    // transfer is counted from that cycle.
+    foreach (port_log[k]) begin
+      longint unsigned page = port_log[k].addr & ~64'hFFF;
+      if (port_log[k].channel == "AR" && page == source_page && source_ar < 0)
+        source_ar = port_log[k].at;
+      if (port_log[k].channel != "W" && (page == lower_page || page == upper_page) &&
+          first_transfer < 0)
+        first_transfer = port_log[k].at;
+    end
+    accepted = mv_accept_cycle(first + gap + 3);
+    if (source_ar < 0 || first_transfer < 0 || accepted < 0) begin
+      tb_error($sformatf("%s: the read of v8, the access's first transfer or its acceptance was not seen",
+                         where));
+    end else begin
+      int after = int'(first_transfer - (source_ar + longint'(latency)));
+      if (accepted < source_ar + longint'(latency)) ml_waiting++;
+      if (after < ml_first_min) ml_first_min = after;
+      if (after > ml_first_max) ml_first_max = after;
+      tb_info($sformatf("%s: accepted %0d cycles and first transfer %0d cycles after the data of v8 were due",
+                        where, int'(accepted - (source_ar + longint'(latency))), after));
+    end
+    ml_rounds++;
+  endtask
+
+  task automatic test_mask_fma_v0_late();
+    init_registers();
+    bus_quiet();
+    mp_map_area();
+    mf_encodings();
+    for (int gap = 0; gap <= ML_MAX_GAP; gap++)
+    for (int store = 0; store < 2; store++)
+    ml_round(gap, store, ml_latencies[(gap + store) % 3]);
+    bus_quiet();
+    dump_and_check("mask_fma_v0_late");
+    check_flags("mask_fma_v0_late");
+    tb_info($sformatf("mask_fma_v0_late: %0d rounds, %0d accepted before the FMA's source, first transfer %0d to %0d cycles after it",
+                      ml_rounds, ml_waiting, ml_first_min, ml_first_max));
+    if (ml_waiting == 0)
+      tb_error("mask_fma_v0_late: no access was accepted before the data of its FMA's source were due");
+  endtask
+
   // Random masked accesses of every form with long runs of inactive elements and whole pages
   // inactive, near page ends, with faults on pages with and without active elements, under
   // random bus timing. v0 is loaded ahead, or written right before the access by vmv1r.v,
@@ -822,4 +980,5 @@
   endtask
 
   `EV_TEST("mask_fma_v0", test_mask_fma_v0())
+  `EV_TEST("mask_fma_v0_late", test_mask_fma_v0_late())
   `EV_TEST("mask_noaccess_random", test_mask_noaccess_random())
