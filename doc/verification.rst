@@ -466,6 +466,18 @@ mask_fma_v0             an FMA writer of v0 (``vfmacc`` or ``vfmadd``, ``.vv`` o
                         model. It fails when no access came within 3 cycles of its
                         FMA, or when no case of a SEW and form lost a page to the
                         new v0
+mask_fma_v0_late        ``vle64.v v8`` at 40, 16 or 72 cycles latency, then
+                        ``vfmacc.vv v0, v16, v8`` at SEW 64 and LMUL 1 with v16 of
+                        1.0, 0 to 8 independent instructions, ``vsetvli`` to SEW 8,
+                        LMUL 8 and vl 512, and a masked ``vle8.v`` or ``vse8.v``
+                        of v24 from 256 bytes below a page boundary, 18 rounds. The
+                        FMA waits for the load, so the access is already waiting
+                        for v0 when the FMA writes its second row. That row clears
+                        every bit that the old v0 had set for the upper page, and
+                        the first row keeps, clears or sets the bits of the lower
+                        page. No transfer may reach the upper page, and the loaded
+                        group and memory are compared with the model. It fails
+                        when no access was accepted before the data of v8 were due
 mask_noaccess_random    150 random masked accesses (``+ROUNDS=<n>`` for another
                         count): unit-stride, fault-only-first, strided and indexed,
                         with 1 to 8 fields, loads and stores, at random SEW, LMUL,
@@ -2004,7 +2016,7 @@ the accesses at SEW 8, LMUL 8 and vl 512. In ``mask_fma_v0`` the FMA's sources
 are ready, and the moved first transfers came 25 to 84 cycles after the FMA was
 accepted, so we expect every row to have landed before the access read the
 copy. ``mask_noaccess_random`` writes v0 in the same way and was not compared.
-The following case would catch the fault. It was not written or run.
+We expected the following case to catch the fault.
 
 * Program: at SEW 64 and LMUL 1, ``vle64.v v8`` on a bus with 40 cycles of
   latency, then ``vfmacc.vv v0, v16, v8`` with v16 of 1.0 and v8 chosen so that
@@ -2016,6 +2028,22 @@ The following case would catch the fault. It was not written or run.
   and the first page written under bits 0 to 255 of the new v0.
 * Seen with the fault (predicted): the store reads its copy one cycle before
   the last row arrives and writes the second page under the old bits.
+
+That case is now ``mask_fma_v0_late`` (seed 179), with loads beside the
+stores, 0 to 8 instructions between the FMA and the ``vsetvli``, and 16, 40 or
+72 cycles of latency, 18 rounds in all. It passes on the design, and it also
+passes with the v0 fault, so the fault still survives. Both testbenches were
+built from the same tree with ``make dvtop-build`` (``DVTOP_JOBS=2``), in 17.6
+minutes for the design and 16.2 minutes for the copy with the fault, at most
+4.6 GB in one process, and the test ran in 5.6 and 5.8 s. With the fault, the
+first transfer of every one of the 18 accesses came one cycle earlier (29 to
+35 cycles after the data of v8 were due instead of 30 to 36), every AR, AW and
+W stayed on the lower page, and the loaded groups and memory matched the model.
+In 12 rounds the access was accepted before those data were due, and in the
+other six 21 to 23 cycles after. The prediction above therefore does not hold,
+because the FMA's last row was written before the access read its copy, also
+one cycle early. No case that catches the fault has been found, and no other
+test was run on the build with the fault.
 
 Stage times
 ~~~~~~~~~~~
@@ -2808,8 +2836,9 @@ at its bank within five cycles of its request) and on the top-level checkers
 ``ev_sb_chk``, ``ev_top_raw_chk`` and ``ev_top_war_chk``. ``mask_fma_v0``
 puts FMA writers of v0 right in front of masked memory accesses, which is the
 case where the LSU's v0 copy has no cycle to spare (design review R118).
-The test still passes with a planted fault that takes that cycle away (see
-Planted faults).
+``mask_fma_v0_late`` makes the FMA wait for a slow load, so the access is
+already waiting for v0 when the last row is written. Both tests still pass with
+a planted fault that takes that cycle away (see Planted faults).
 Younger writers right behind strided segment stores (R117) are the cases of
 ``seg_store_war`` and ``random_store_war``.
 

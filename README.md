@@ -325,11 +325,12 @@ names tests that fail and do not fail CI, and holds none.
   before their declaration), ev_seq (assignment patterns without a type, and a
   name used before its declaration) and ev_lsu (files without a time scale
   beside files with one). Verilator builds and runs all of them.
-- **v0 wait of masked accesses.** `mask_fma_v0` and `mask_noaccess_random`
-  still pass when the LSU uses its v0 copy after three free cycles of the v0
-  limit instead of four (a planted fault in `ev_lsu_v0`). Their FMA writers of
-  v0 have ready sources, so the rows have most likely landed before the access
-  reads the copy. No test yet chains such a writer behind a slow producer. The
-  verification plan (Planted faults) gives the case.
+- **v0 wait of masked accesses.** `mask_fma_v0`, `mask_fma_v0_late` and
+  `mask_noaccess_random` still pass when the LSU uses its v0 copy after three
+  free cycles of the v0 limit instead of four (a planted fault in
+  `ev_lsu_v0`). `mask_fma_v0_late` chains the FMA writer of v0 behind a slow
+  load, so the masked access is already waiting for v0, and the fault only
+  moves its first transfer one cycle earlier. No test yet catches the fault.
+  The verification plan (Planted faults) gives the runs.
 - **Mutant M042** survives and is waived as equivalent, proved by a miter in ABC
   and a bounded run because eqy cannot match its registers (`doc/mutants.rst`).
