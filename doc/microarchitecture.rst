@@ -883,9 +883,11 @@ assertions has its own checker (``ev_lsu_rd_req_chk``, ``ev_lsu_rd_asm_chk``,
 ``ev_lsu_chk_gen_chk``), and the checkers of the three tops keep the
 assertions on their own ports and state.
 
-For layout, the page checker is one block (``lsu_chk``). The write pipe is
-configured as one block too (``lsu_wr``), but the flow's synthesis counts
-112,309 cells for it, so it has to be split like the read pipe. The read pipe is laid out as four blocks
+For layout, the page checker is one block (``lsu_chk``). The write pipe came to 112,309
+cells in the flow's synthesis as one block, so it is laid out as four blocks
+(``lsu_wr_ag``, ``lsu_wr_rows``, ``lsu_wr_segst`` and ``lsu_wr_beat``), and its
+instruction table, overlap check, AW queue and plan queues stay in ``lsu``.
+The store interleave alone is 47,238 cells, over the limit. The read pipe is laid out as four blocks
 (``lsu_rd_req``, ``lsu_rd_asm``, ``lsu_rd_row`` and ``lsu_rd_pick``), because
 ``make synth`` counted 78,273 cells for ``ev_lsu_rd`` as one module, which is
 over the 40,000-cell limit of a block, and most of them are in the segment
