@@ -1513,11 +1513,8 @@ Whole run
 
 ``make ci`` runs the coverage report at the end of every run, on the data of
 its own tests. The figures below come from the last ``.ci/run`` (eight cores, 236 runs
-with a data file each, 48 min 48 s and 18,152 s of CPU for the whole CI run,
-beside a two-core layout). Its coverage report failed on an exclusion whose
-line the sequencer's dispatch change had removed, and passed when run again on
-the same data with that exclusion taken out (``python3 dv/tb/cov_report.py``,
-the command of ``dv/coverage.list``). Every test-plan cover bin was hit or is listed as unreachable. An
+with a data file each, 51 min 7 s and 20,146 s of CPU for the whole CI run).
+Every test-plan cover bin was hit or is listed as unreachable. An
 excluded line inside a hit block fails the report.
 
 ========== ====================== ======================
@@ -2722,8 +2719,7 @@ four jobs on a loaded machine (2,457 s to build and 1,349 s for
 jobs and a quieter machine would shorten it, but by how much was not measured.
 The instrumented ev_red unit build (57 minutes before it was stopped, in
 ``make coverage``) runs in the second chain beside it. The last ``.ci/run`` with
-coverage took 35 min 55 s on eight cores beside ``make synth-lsu``, and the CI
-run of the previous version 25 min 47 s.
+coverage took 51 min 7 s on eight cores.
 
 The top-level tests are slow because the whole design simulates at about 250
 cycles per second. ``trace_int_fixed_full`` runs 130,283 cycles for 1,137
