@@ -85,9 +85,9 @@ these:
   netlist, which needs more memory than the machine has. On unit netlists the
   reset check passes on every unit and the netlist simulation has passed on
   ev_cmt and ev_cvt only.
-* CI with coverage took 51.1 minutes on eight cores, against the half hour
-  aimed at, and has not been run on two cores, where its 20,146 s of CPU alone
-  take at least 168 minutes against the 90 of the target.
+* CI with coverage took 50 min 57 s on eight cores, against the half hour
+  aimed at, and has not been run on two cores, where its 20,090 s of CPU alone
+  take at least 167 minutes against the 90 of the target.
 
 The other known issues are limits of rate or area that the specification
 allows, not faults of data or progress: the gather rate's margin,

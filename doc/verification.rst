@@ -1513,7 +1513,7 @@ Whole run
 
 ``make ci`` runs the coverage report at the end of every run, on the data of
 its own tests. The figures below come from the last ``.ci/run`` (eight cores, 236 runs
-with a data file each, 51 min 7 s and 20,146 s of CPU for the whole CI run).
+with a data file each, 50 min 57 s and 20,090 s of CPU for the whole CI run).
 Every test-plan cover bin was hit or is listed as unreachable. An
 excluded line inside a hit block fails the report.
 
@@ -2248,9 +2248,10 @@ test was run on the build with the fault.
 Stage times
 ~~~~~~~~~~~
 
-The latest ``.ci/run`` ran on a clean clone with an empty ``HOME``, pinned to
-two of the eight cores (``taskset -c 0,1 bash .ci/run``, so ``JOBS=2``),
-while a layout ran on four of the other cores. It passed all 139 checks in
+A ``.ci/run`` of an earlier version, without coverage, ran on a clean clone
+with an empty ``HOME``, pinned to two of the eight cores (``taskset -c 0,1
+bash .ci/run``, so ``JOBS=2``), while a layout ran on four of the other cores.
+It passed all 139 checks in
 5,096 s (84.9 minutes, against the 90 of the budget) with 8,202 s of CPU
 (7,983 s user, 219 s system) and at most 3.2 GB in one process. Its lines
 ended as follows (wall and CPU time of the line, and when its chain ended):
@@ -2273,8 +2274,7 @@ other unit tests, 12 lines         10 to 137    876          3,546
 The mutant stage killed every row but M042, which is waived, in 15.9 minutes
 of run time and 22.6 minutes of CPU summed over the rows. The longest
 top-level tests were ``red_widen_limits`` (164 s) and ``segidx_fields``
-(155 s). On eight cores the CI of the previous version, before the changes
-below, took 1,616 s; this version was not run on eight idle cores.
+(155 s). On eight cores the CI of the version before it took 1,616 s.
 
 The run before, on the version without the changes below, was pinned to six
 cores while a layout and an instrumented ``make coverage`` run shared the
@@ -2495,7 +2495,7 @@ expect about 15 minutes.
 
 Older figures follow.
 
-A ``.ci/run`` of this version, without coverage, passed in 56.5 minutes
+A ``.ci/run`` of an earlier version, without coverage, passed in 56.5 minutes
 (351.8 minutes of user CPU) on a clean clone and the eight-core, 23 GB build
 machine. Another testbench build and a small Yosys run shared the machine for
 most of that time. The steps ended as follows:
@@ -2718,8 +2718,8 @@ four jobs on a loaded machine (2,457 s to build and 1,349 s for
 ``red_widen_limits``), that chain alone comes to about 64 minutes. Eight build
 jobs and a quieter machine would shorten it, but by how much was not measured.
 The instrumented ev_red unit build (57 minutes before it was stopped, in
-``make coverage``) runs in the second chain beside it. The last ``.ci/run`` with
-coverage took 51 min 7 s on eight cores.
+``make coverage``) runs in the second chain beside it. The whole run with
+coverage is timed under Whole run.
 
 The top-level tests are slow because the whole design simulates at about 250
 cycles per second. ``trace_int_fixed_full`` runs 130,283 cycles for 1,137

@@ -123,7 +123,7 @@ figures use the memory model at 40-cycle latency and no backpressure.
 | scoreboard hazard freedom at 4 IDs and 8 rows | proved | proved by 2-step induction and by a bounded run to depth 9 | `make formal` (`sb_hazard_induction`, `sb_hazard_bmc`) |
 | the same with a second port counted from its read reports, as ev_sb counts the FMA, against the rows actually written | proved | proved by 6-step induction, an early release reached at step 8 | `make formal` (`sb_fixed_induction`, `sb_fixed_cover`) |
 | mutants | 30 rows drawn, every survivor killed or proved equivalent, at most two waived | 40 rows, 39 killed, M042 waived as equivalent (M019 left the table with its line, M002 moved to the new entry ready) | `make mutants-ci` (the mutant stage of `make ci`) |
-| CI on eight cores, with coverage | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 51 min 7 s (20,146 s of CPU) with no other heavy job, 183 of 183 checks passed | `.ci/run` |
+| CI on eight cores, with coverage | about 10 minutes for lint, elaboration and tests, half an hour for the whole run | 50 min 57 s (20,090 s of CPU) with no other heavy job, 183 of 183 checks passed | `.ci/run` |
 | CI on two cores, empty `HOME` | under 90 minutes | not run with coverage; 84.9 minutes (8,202 s of CPU) on an earlier version without it | `taskset -c 0,1 bash .ci/run` |
 | whole design at the ASAP7 slow corner, 2.5 ns, before placement | positive slack | +706.3 ps, no failing endpoint | `make synth` |
 | port budgets of the units between blocks, 500 ps outside each port or a delay pair | no failing port | 10 ports fail with 534 port bits, worst −152.0 ps (the previous version: 21 port bits, worst −309.4 ps) | `make synth` (`budget.rpt`) |
@@ -315,11 +315,11 @@ names tests that fail and do not fail CI, and holds none.
   −384.4 ps), because registering them would make the scalar answer four
   cycles; the block constraints give those inputs 2,000 ps.
 - **Layout.** `make pnr` does not pass. Of the 35 blocks, four passed on
-  this version's flow settings and `red` was stopped, and `v0_bcast` and
-  `lane_join` passed under the settings before the pin spacing change. The
-  children laid out under the earlier settings, which let a child route on M6
-  and M7, cannot have their abstracts placed in a parent and must be laid out
-  again. The `red` parent, the first parent to be tried, was stopped in
+  this version's flow settings and `red` was stopped. `v0_bcast` and
+  `lane_join` passed before the pin spacing change. The children in the table
+  of earlier runs were laid out when a child could still route on M6 and M7,
+  so a parent cannot place their abstracts and they must be laid out again.
+  The `red` parent, the first parent to be tried, was stopped in
   detailed routing after 68 minutes (8,422 violations after the first pass,
   15.1 GB): its clock tree reaches its flip-flops 291 ps after the clock port
   at BC, so every input needed about 230 ps of buffers to meet the 60 ps
@@ -336,9 +336,9 @@ names tests that fail and do not fail CI, and holds none.
   wiring between units left as RTL. The reset check passes on every unit, but
   only the netlists of ev_ialu, ev_cvt and ev_fma have the logic of the current
   RTL, and `make netlist-sim` has passed only on ev_cmt and ev_cvt.
-- **CI time.** With coverage on, the last `.ci/run` took 51.1 minutes on
-  eight cores, against the half hour aimed at, and 20,146 s of CPU, which on
-  two cores is at least 168 minutes against the 90 of the target (not run on
+- **CI time.** With coverage on, the last `.ci/run` took 50 min 57 s on
+  eight cores, against the half hour aimed at, and 20,090 s of CPU, which on
+  two cores is at least 167 minutes against the 90 of the target (not run on
   two cores).
 - **Gather margin.** `gather` is only about 4% over its target (0.780 elements
   per cycle in `make test`). With 32 read slots, each held about 42 cycles, the
